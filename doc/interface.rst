@@ -1,0 +1,669 @@
+Khulna-IFU interface specification
+==================================
+
+Khulna-IFU fetches, decodes and delivers RV64GC instructions to a rename stage as micro-ops (uops).
+This document specifies everything that is seen at the ports of ``kh_ifu``: the port groups, the uop
+format, the redirect and commit rules, the status codes of the L1I and the iTLB, the trap uops and the
+outcome wherever two requests meet in one cycle. You can verify the block from this document and the
+port list alone. The types named here are declared in ``rtl/pkg/kh_pkg.sv``.
+
+Clock, reset and addresses
+--------------------------
+
+The block has one clock, ``clk`` (400 MHz), which also clocks the APB port, and one asynchronous
+active-low reset, ``rst_n``, which the SoC releases synchronously to ``clk``. The L1I, the iTLB, the
+back end, the APB master and the safety manager are in the same reset domain, so a reset discards every
+transfer in flight on both sides of every port.
+
+While ``rst_n`` is low, every valid and ready output of the block is low. No port accepts a transfer
+while the block is in reset. In the first cycle after ``rst_n`` rises, the block samples
+``soc_ifu_boot_pc`` and starts fetching there. A request on any port in that first cycle is legal: a
+response with no request outstanding cannot occur, because the block has made no request yet, and an
+APB access in that cycle is answered normally.
+
+A PC is ``PC_WIDTH`` (40) bits wide. Under Sv39 a PC holds the virtual address with bit 39 equal to bit
+38. With translation off it holds the physical address, whose width is ``PA_WIDTH`` (40). Bit 0 of a PC
+is always zero. The back end detects targets that a PC cannot hold (a non-canonical Sv39 address, or a
+physical address above 40 bits) and reports them with the redirect's ``target_fault`` field.
+
+A window is a 32-byte aligned region. An instruction belongs to the window that holds its first
+halfword, so the last instruction of a window can straddle into the next window and the next page.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously
+   * - ``soc_ifu_boot_pc``
+     - in
+     - 40
+     - Boot PC strap, stable while ``rst_n`` is low and afterwards
+   * - ``ifu_itlb_req_valid``
+     - out
+     - 1
+     - iTLB request
+   * - ``itlb_ifu_req_ready``
+     - in
+     - 1
+     - iTLB accepts the request in this cycle
+   * - ``ifu_itlb_req_vaddr``
+     - out
+     - 40
+     - Window base address (bits 4:0 are zero)
+   * - ``ifu_itlb_req_id``
+     - out
+     - 6
+     - Request ID, returned with the response
+   * - ``itlb_ifu_resp_valid``
+     - in
+     - 1
+     - iTLB response, in request order
+   * - ``itlb_ifu_resp_id``
+     - in
+     - 6
+     - ID of the request answered
+   * - ``itlb_ifu_resp_ppn``
+     - in
+     - 28
+     - Physical page number
+   * - ``itlb_ifu_resp_page_fault``
+     - in
+     - 1
+     - Instruction page fault for this page
+   * - ``itlb_ifu_resp_access_fault``
+     - in
+     - 1
+     - Instruction access fault found during translation
+   * - ``ifu_l1i_req_valid``
+     - out
+     - 1
+     - L1I request
+   * - ``l1i_ifu_req_ready``
+     - in
+     - 1
+     - L1I accepts the request in this cycle
+   * - ``ifu_l1i_req_paddr``
+     - out
+     - 40
+     - Physical window address (bits 4:0 are zero)
+   * - ``ifu_l1i_req_id``
+     - out
+     - 6
+     - Request ID, returned with the response
+   * - ``l1i_ifu_resp_valid``
+     - in
+     - 1
+     - L1I response, in request order
+   * - ``l1i_ifu_resp_id``
+     - in
+     - 6
+     - ID of the request answered
+   * - ``l1i_ifu_resp_data``
+     - in
+     - 256
+     - The 32-byte window, byte 0 in bits 7:0
+   * - ``l1i_ifu_resp_status``
+     - in
+     - 4 x 2
+     - Status of each 8-byte chunk (``l1i_status_e``), chunk 0 holds bytes 7:0
+   * - ``l1i_ifu_resp_access_fault``
+     - in
+     - 1
+     - Access fault for the whole window
+   * - ``l1i_ifu_evict_valid``
+     - in
+     - 1
+     - Eviction notice for a 64-byte L1I line
+   * - ``ifu_l1i_evict_ready``
+     - out
+     - 1
+     - The block takes the notice in this cycle
+   * - ``l1i_ifu_evict_paddr``
+     - in
+     - 40
+     - Physical address of the evicted line (bits 5:0 are zero)
+   * - ``ifu_rename_valid``
+     - out
+     - 6
+     - Valid lanes to rename, contiguous from lane 0
+   * - ``ifu_rename_uop``
+     - out
+     - 6 x ``uop_t``
+     - The uops, lane 0 oldest
+   * - ``rename_ifu_ready``
+     - in
+     - 1
+     - Rename takes every valid lane in this cycle
+   * - ``be_ifu_redirect_valid``
+     - in
+     - 1
+     - Back-end redirect
+   * - ``be_ifu_redirect``
+     - in
+     - ``backend_redirect_t``
+     - Redirect fields, below
+   * - ``be_ifu_commit_valid``
+     - in
+     - 1
+     - Commit index update
+   * - ``be_ifu_commit_ftq_index``
+     - in
+     - 4
+     - Every FTQ entry up to and including this index is committed
+   * - ``apb_ifu_psel`` .. ``apb_ifu_pprot``
+     - in
+     - APB4
+     - APB4 slave request, 12-bit address, 32-bit data
+   * - ``ifu_apb_prdata``, ``ifu_apb_pready``, ``ifu_apb_pslverr``
+     - out
+     - APB4
+     - APB4 slave response
+   * - ``sm_ifu_safe_request_async``
+     - in
+     - 1
+     - Safe-state request pin, asynchronous
+   * - ``ifu_sm_fault_valid``
+     - out
+     - 1
+     - Fault event to the safety manager
+   * - ``sm_ifu_fault_ready``
+     - in
+     - 1
+     - The safety manager takes the event in this cycle
+   * - ``ifu_sm_fault``
+     - out
+     - ``fault_event_t``
+     - Source array and severity
+   * - ``ifu_sm_fault_pending``
+     - out
+     - 1
+     - A fault is recorded and not yet cleared by software
+   * - ``ifu_sm_safe_state``
+     - out
+     - 1
+     - The block is in safe-state fetch
+
+Every request port uses valid and ready. Once the block asserts a request valid, it keeps the valid and
+the payload stable until ready is sampled high. The iTLB and L1I responses have no ready: the block
+never holds more requests outstanding than it has room for, so it always takes a response.
+
+The APB port, the safety-manager port and the eviction notices are served by units that are not built
+yet. Until then the APB port answers every access with ``PREADY`` high and ``PSLVERR`` high and reads
+zero, eviction notices are taken and ignored (nothing is cached), ``ifu_sm_fault_valid``,
+``ifu_sm_fault_pending`` and ``ifu_sm_safe_state`` are low, and the safe-state pin is synchronized
+but has no effect. The README lists these as known issues.
+
+iTLB
+----
+
+The block sends one iTLB request for every window it fetches through the decode path, with the window's
+base address. The iTLB answers in request order, one response per request, after any number of cycles,
+and returns the request's ID unchanged. A response with ``page_fault`` or ``access_fault`` set makes
+every halfword of the window fault. The block makes no L1I request for such a window. With translation
+off, the iTLB returns the PC's own page number.
+
+L1I
+---
+
+For each window that translated without a fault, the block sends the physical window address with the
+same ID. The L1I answers in request order, one response per request, after any number of cycles, and
+returns the ID unchanged. IDs are ``{epoch, slot}`` (3 bits each). The block drops responses to requests
+that a redirect has squashed. A window request for the second window of a page straddle is translated on
+its own, so the second page's fault applies only to the halfwords in that page.
+
+.. list-table:: Chunk status (``l1i_status_e``)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Effect on the instructions that touch the chunk
+   * - 0
+     - ``L1I_OK``
+     - None
+   * - 1
+     - ``L1I_CORRECTED``
+     - None, the data is used as returned
+   * - 2
+     - ``L1I_UNCORRECTABLE``
+     - One refetch, then a hardware-error trap uop
+   * - 3
+     - ``L1I_POISON``
+     - Hardware-error trap uop at once
+
+Micro-op format
+---------------
+
+Every instruction becomes exactly one uop (``uop_t``). The decode is that of the RV64GC instruction sets
+I, M, A, F, D, C, Zicsr and Zifencei, plus the privileged instructions MRET, SRET, WFI and SFENCE.VMA,
+as the RISC-V Unprivileged and Privileged ISA specifications define them. A compressed instruction is
+decoded as the 32-bit instruction it expands to, with ``compressed`` set.
+
+.. list-table:: uop fields
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``pc``
+     - 40
+     - Address of the instruction's first halfword
+   * - ``ftq_index``
+     - 4
+     - FTQ entry of the block that holds the instruction
+   * - ``last_in_block``
+     - 1
+     - The instruction is the last of its fetch block as predicted
+   * - ``compressed``
+     - 1
+     - The instruction is 16 bits long
+   * - ``inst``
+     - 32
+     - The 32-bit encoding, after expansion for a compressed instruction. For an illegal instruction the
+       raw bits (16 bits zero-extended for a compressed encoding). Zero for a fetch-fault trap
+   * - ``op``
+     - 5
+     - Class (``uop_op_e``), below
+   * - ``fn``
+     - 5
+     - Function within the class, below
+   * - ``word``
+     - 1
+     - 32-bit operation: OP-32 and OP-IMM-32 instructions, the W forms of M, and AMO and LR/SC with
+       funct3 = 2
+   * - ``use_imm``
+     - 1
+     - The second ALU operand is ``imm`` (OP-IMM and OP-IMM-32)
+   * - ``rd``, ``rs1``, ``rs2``, ``rs3``
+     - 7 each
+     - Register operands: ``valid``, ``fp`` (floating-point file) and ``index``
+   * - ``imm``
+     - 32
+     - Immediate, sign-extended to 32 bits, by the instruction's format
+   * - ``cfi``
+     - 3
+     - Control-transfer kind (``cfi_kind_e``)
+   * - ``pred_taken``
+     - 1
+     - The unit follows this uop with a taken transfer
+   * - ``pred_target``
+     - 40
+     - The PC the unit follows with when ``pred_taken``, else zero
+   * - ``trap``
+     - 1
+     - Trap uop
+   * - ``trap_cause``
+     - 5
+     - RISC-V exception code of the trap
+   * - ``tval``
+     - 40
+     - Trap value
+
+Classes and function codes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 58
+
+   * - ``op``
+     - Instructions
+     - ``fn``
+   * - ``OP_ALU`` (0)
+     - OP, OP-IMM, OP-32, OP-IMM-32
+     - ``{funct7[5], funct3}`` of the register form: ADD 0, SLL 1, SLT 2, SLTU 3, XOR 4, SRL 5, OR 6,
+       AND 7, SUB 8, SRA 13. The immediate forms use the same codes (ADDI is ADD, SRAI is SRA)
+   * - ``OP_LUI`` (1), ``OP_AUIPC`` (2)
+     - LUI, AUIPC
+     - 0
+   * - ``OP_BRANCH`` (3)
+     - BEQ .. BGEU
+     - funct3
+   * - ``OP_JAL`` (4), ``OP_JALR`` (5)
+     - JAL, JALR
+     - 0
+   * - ``OP_LOAD`` (6), ``OP_STORE`` (7)
+     - LB .. LD, LBU .. LWU, SB .. SD
+     - funct3
+   * - ``OP_MULDIV`` (8)
+     - MUL .. REMU, MULW .. REMUW
+     - funct3
+   * - ``OP_AMO`` (9)
+     - LR, SC and AMOs, W and D
+     - funct5 (bits 31:27)
+   * - ``OP_FENCE`` (10), ``OP_FENCE_I`` (11)
+     - FENCE, FENCE.TSO, PAUSE, FENCE.I
+     - 0
+   * - ``OP_CSR`` (12)
+     - CSRRW .. CSRRCI
+     - funct3
+   * - ``OP_SYSTEM`` (13)
+     - ECALL 0, EBREAK 1, MRET 2, SRET 3, WFI 4, SFENCE.VMA 5
+     - As listed
+   * - ``OP_FP_LOAD`` (14), ``OP_FP_STORE`` (15)
+     - FLW, FLD, FSW, FSD
+     - funct3
+   * - ``OP_FP_FMA`` (16)
+     - FMADD 0, FMSUB 1, FNMSUB 2, FNMADD 3 (S and D)
+     - As listed
+   * - ``OP_FP_OP`` (17)
+     - Every OP-FP instruction
+     - funct5 (bits 31:27)
+   * - ``OP_TRAP`` (31)
+     - Illegal instruction or fetch fault
+     - 0
+
+Fields that carry no meaning for an instruction are zero: ``fn``, ``word``, ``use_imm`` and ``imm``
+where the table and the rules below give none, the register operands that the instruction does not
+use (all seven bits zero), and ``pred_taken``, ``pred_target`` and ``cfi`` for non-transfers.
+The rounding mode, the format of a floating-point instruction, the AMO ordering bits and the FENCE
+fields are read from ``inst``.
+
+Operands and immediates
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An operand is valid when the instruction's format reads or writes that register field, including x0, so
+an instruction that writes x0 has ``rd.valid`` set with index 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Instructions
+     - Operands
+     - ``imm``
+   * - OP, OP-32, M
+     - rd, rs1, rs2
+     - 0
+   * - OP-IMM, OP-IMM-32
+     - rd, rs1
+     - I-immediate; for shifts the shift amount (bits 25:20, or 24:20 for the W forms)
+   * - LUI, AUIPC
+     - rd
+     - U-immediate (bits 31:12, low 12 bits zero)
+   * - JAL
+     - rd
+     - J-immediate
+   * - JALR, loads
+     - rd, rs1
+     - I-immediate
+   * - Branches
+     - rs1, rs2
+     - B-immediate
+   * - Stores
+     - rs1, rs2
+     - S-immediate
+   * - FLW, FLD
+     - rd (fp), rs1
+     - I-immediate
+   * - FSW, FSD
+     - rs1, rs2 (fp)
+     - S-immediate
+   * - LR
+     - rd, rs1
+     - 0
+   * - SC, AMOs
+     - rd, rs1, rs2
+     - 0
+   * - FENCE, FENCE.I, ECALL, EBREAK, MRET, SRET, WFI
+     - None
+     - 0
+   * - SFENCE.VMA
+     - rs1, rs2
+     - 0
+   * - CSRRW, CSRRS, CSRRC
+     - rd, rs1
+     - CSR address, zero-extended
+   * - CSRRWI, CSRRSI, CSRRCI
+     - rd; ``rs1.index`` holds the 5-bit immediate with ``rs1.valid`` and ``rs1.fp`` clear
+     - CSR address, zero-extended
+   * - FMADD, FMSUB, FNMSUB, FNMADD
+     - rd, rs1, rs2, rs3 (all fp)
+     - 0
+   * - FADD, FSUB, FMUL, FDIV, FSGNJ*, FMIN, FMAX
+     - rd, rs1, rs2 (all fp)
+     - 0
+   * - FSQRT, FCVT.S.D, FCVT.D.S
+     - rd (fp), rs1 (fp)
+     - 0
+   * - FEQ, FLT, FLE
+     - rd, rs1 (fp), rs2 (fp)
+     - 0
+   * - FCVT.W[U]/L[U].S/D, FCLASS, FMV.X.W, FMV.X.D
+     - rd, rs1 (fp)
+     - 0
+   * - FCVT.S/D.W[U]/L[U], FMV.W.X, FMV.D.X
+     - rd (fp), rs1
+     - 0
+
+Control transfers
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``cfi``
+   :header-rows: 1
+
+   * - Value
+     - Instruction
+   * - ``CFI_BRANCH`` (1)
+     - Conditional branch
+   * - ``CFI_JUMP`` (2)
+     - JAL with rd not x1 or x5
+   * - ``CFI_CALL`` (3)
+     - JAL with rd x1 or x5
+   * - ``CFI_INDIRECT`` (4)
+     - JALR with rd not x1 or x5 and rs1 not x1 or x5
+   * - ``CFI_CALL_INDIRECT`` (5)
+     - JALR with rd x1 or x5
+   * - ``CFI_RETURN`` (6)
+     - JALR with rd not x1 or x5 and rs1 x1 or x5
+
+``pred_taken`` and ``pred_target`` give the path that the unit follows after the uop. A JAL is always
+followed at its target. A conditional branch is followed at its target when it is predicted taken, and
+a JALR when it is predicted taken with a predicted target. Everything else is followed at its
+fall-through. Without predictors every conditional branch and JALR is followed at its fall-through, so
+``pred_taken`` is set for JAL only.
+
+Legal encodings
+~~~~~~~~~~~~~~~
+
+An encoding that the listed instruction sets do not define is illegal and becomes a trap uop. In
+particular:
+
+- Bits 1:0 equal to 11 with bits 4:2 equal to 111 (instructions longer than 32 bits) are illegal.
+- Every field that an instruction's encoding fixes must hold its fixed value, for example funct7 of OP
+  and OP-32, bits 31:26 of SLLI, SRLI and SRAI, bits 31:25 of SLLIW, SRLIW and SRAIW, funct3 of JALR,
+  rs2 of LR, the whole encodings of ECALL, EBREAK, MRET, SRET and WFI, and rd and funct3 of
+  SFENCE.VMA.
+- FENCE is legal for every value of its fm, pred, succ, rs1 and rd fields, as the Unprivileged ISA
+  specification requires implementations to ignore them. FENCE.I likewise ignores imm, rs1 and rd.
+- CSR instructions are legal for every CSR address. The back end checks the address and the privilege.
+- Floating-point instructions are legal only with fmt S (00) or D (01). A rounding mode of 5 or 6 is
+  illegal. A rounding mode of 7 (dynamic) is legal in decode, the back end checks ``frm``. Instructions
+  whose funct3 selects the operation (FSGNJ, FMIN, FMAX, FEQ, FLT, FLE, FMV and FCLASS) are legal only
+  with the defined values, and the rs2 field of FSQRT, the FCVT forms, FMV and FCLASS must hold its
+  defined value.
+- Compressed encodings that the C extension reserves are illegal: the all-zero halfword, C.ADDI4SPN
+  with a zero immediate, C.ADDIW with rd x0, C.ADDI16SP and C.LUI with a zero immediate, C.LWSP and
+  C.LDSP with rd x0, C.JR with rs1 x0, quadrant 0 funct3 100, and quadrant 1 funct3 100 with bit 12 set
+  and bits 6:5 equal to 10 or 11. The encodings that the C extension calls HINTs are legal and decode to
+  their expansion (for example C.ADDI with rd x0 is ``addi x0, x0, imm``, and C.SRLI with a zero shift
+  amount is ``srli rd, rd, 0``).
+
+Expansion of compressed instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``inst`` holds the expansion that the C extension's tables give for RV64, with every field that the
+expansion leaves free at zero. C.NOP is ``addi x0, x0, 0``, C.MV is ``add rd, x0, rs2``, C.ADD is
+``add rd, rd, rs2``, C.J is ``jal x0, offset``, C.JR is ``jalr x0, 0(rs1)``, C.JALR is
+``jalr x1, 0(rs1)``, C.BEQZ is ``beq rs1', x0, offset``, C.LI is ``addi rd, x0, imm`` and C.EBREAK is
+``ebreak``.
+
+Trap uops
+~~~~~~~~~
+
+A trap uop has ``op`` = ``OP_TRAP``, ``trap`` set, the cause and tval below, and every other field zero
+except ``pc``, ``ftq_index``, ``last_in_block``, ``compressed`` and ``inst``, which follow the rules
+above.
+
+.. list-table:: Trap causes
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Cause
+     - Name
+     - Raised for
+   * - 1
+     - Instruction access fault
+     - An access fault from the iTLB or the L1I on a halfword of the instruction, or a redirect target
+       with ``TARGET_FAULT_ACCESS``
+   * - 2
+     - Illegal instruction
+     - An illegal encoding. tval holds the instruction bits, 16 bits zero-extended for a compressed one
+   * - 12
+     - Instruction page fault
+     - A page fault from the iTLB on a halfword of the instruction, or a redirect target with
+       ``TARGET_FAULT_PAGE``
+   * - 19
+     - Hardware error
+     - Poison on a halfword, or an uncorrectable status on the retry of the instruction
+
+For a fetch fault, tval is the address of the faulting halfword. The halfwords of an instruction are
+examined in address order, and the first one with a fault decides the cause. Within one halfword a page
+fault comes first, then an access fault, then poison, then an uncorrectable status. For a fetch-fault
+trap ``compressed`` and ``inst`` are zero, because the bits cannot be trusted. A redirect target with a
+target fault becomes a trap uop at the target PC with tval equal to that PC, and the back end, which
+holds the full 64-bit target, writes the architectural trap value.
+
+The first uncorrectable status of an instruction makes the unit refetch from that instruction once. No
+uop is delivered for the failed fetch. If the retried fetch of the same instruction reports an
+uncorrectable status again, the instruction becomes a hardware-error trap uop. A retried fetch that
+reads clean delivers the normal uop.
+
+After a trap uop the unit delivers nothing more until the next redirect.
+
+Fetch blocks and FTQ indices
+----------------------------
+
+The prediction pipeline writes fetch blocks into a 16-entry fetch target queue (FTQ). Every uop names the
+FTQ entry of its block in ``ftq_index``. A block covers at most 32 bytes and two windows. Without
+predictors every block runs from its start PC to the end of its start window, and the next block starts
+there. ``last_in_block`` marks the last instruction of a block. A straddling instruction belongs to the
+block of its first halfword.
+
+The back end frees FTQ entries with the commit port. ``be_ifu_commit_ftq_index`` names the youngest entry
+with no uncommitted uop, and every entry up to and including it is freed. The back end raises it when
+it commits a uop with ``last_in_block`` set (naming that uop's entry), and when it commits a uop whose
+entry differs from that of the previously committed uop (naming the entry before the new one). The
+second rule covers blocks that a redirect truncated after their last delivered uop, and entries that a
+redirect left without uops. A commit index outside the entries in use is ignored. The FTQ holds 15
+blocks in normal fetch, because one entry is reserved for safe-state entry, so at one block a cycle the
+back end's commit latency decides whether prediction stalls.
+
+Redirects
+---------
+
+``be_ifu_redirect`` (``backend_redirect_t``) has these fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``kind``
+     - ``REDIRECT_MISPREDICT`` (0) or ``REDIRECT_FLUSH`` (1)
+   * - ``ftq_index``
+     - FTQ entry of instruction X (mispredict only)
+   * - ``pc``
+     - PC of X (mispredict only)
+   * - ``compressed``
+     - X is 16 bits long (mispredict only)
+   * - ``cfi``
+     - Control-transfer kind of X (mispredict only)
+   * - ``taken``
+     - X's actual direction (mispredict only)
+   * - ``target``
+     - The PC to restart at: X's actual successor, or the flush target
+   * - ``target_fault``
+     - ``TARGET_FAULT_NONE`` (0), ``TARGET_FAULT_ACCESS`` (1) or ``TARGET_FAULT_PAGE`` (2)
+   * - ``cache_flush``
+     - Also flush the micro-op cache
+
+A mispredict redirect names a delivered instruction X, which commits. The unit keeps every FTQ entry up
+to X's, cuts X's entry after X, discards everything younger in every queue, and restarts at ``target``.
+A flush redirect discards everything, frees every FTQ entry and restarts at ``target``. The back end
+sends a flush for exceptions, interrupts, xRET, FENCE.I, SFENCE.VMA and satp writes, and it must set
+``cache_flush`` on every redirect after which the same address can hold other code: FENCE.I,
+SFENCE.VMA, satp writes, and every redirect that changes the privilege mode or the translation mode
+that fetch uses (trap entry, xRET). This keeps a line cached under one mode from hitting under another.
+
+When ``target_fault`` is not ``TARGET_FAULT_NONE``, the unit makes no iTLB or L1I request for the target
+and delivers one trap uop at the target (cause 1 or 12, tval = the target PC).
+
+A redirect takes effect at the end of its cycle. A group of uops that rename takes in the same cycle as
+a redirect (``rename_ifu_ready`` and ``be_ifu_redirect_valid`` both high) is transferred and belongs to
+the old path, so the back end must drop it. From the next cycle on, no uop of the old path is
+presented. After a redirect the first uop delivered is the one at ``target`` (or the trap uop for a
+target fault).
+
+Inside the unit, the branch and continuity check compares every uop with the PC that the previous uop
+leads to. A uop that does not match is not delivered, and the unit refetches from the expected PC. This
+decoder redirect is invisible at the ports except as a delay. It never drops a uop that would have been
+correct and never delivers one that was not on the followed path.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - Back-end redirect and a decoder redirect
+     - The back-end redirect wins and the decoder redirect is dropped, because the back end names an
+       older instruction
+   * - Back-end redirect and an L1I or iTLB response
+     - The response belongs to the old path and is dropped. Requests outstanding at a redirect are
+       answered as usual and their responses dropped
+   * - Back-end redirect and ``rename_ifu_ready`` with valid lanes
+     - The lanes transfer and belong to the old path; the back end drops them
+   * - Back-end redirect and a commit update
+     - Both take effect; a flush frees every entry anyway
+   * - Two back-end redirects in consecutive cycles
+     - Each takes effect; the second decides the restart PC
+   * - Reset and any transfer
+     - Reset wins; every transfer in flight is discarded on both sides
+   * - A request on any port in the first cycle after reset
+     - Accepted as in any other cycle
+
+Back-end expectations
+---------------------
+
+The back end sees each correct-path instruction as exactly one uop, in program order, with none lost or
+duplicated. A uop that is not a control transfer is followed by the uop of the next sequential
+instruction. A control transfer is followed by the uop at ``pred_target`` when ``pred_taken`` is set,
+and by the uop at its fall-through otherwise. When that successor is wrong, the back end redirects with
+a mispredict naming the transfer. A trap uop is followed by nothing until the back end redirects.
+
+Safety manager
+--------------
+
+The safety-manager port carries fault events as ``fault_event_t`` (source array and severity) with
+valid and ready, a pending level and a safe-state level. The safe-state request pin is asynchronous
+and enters through a synchronizer. The units that drive these signals are not built yet; their values
+until then are given under Ports.
