@@ -749,8 +749,39 @@ package kh_ref_pkg;
   // Name of the table row an encoding matches, or "" when none does.
   function automatic string rule_name(input logic [31:0] inst);
     build_tables();
-    foreach (rules32[i]) if ((inst & rules32[i].mask) == rules32[i].match) return rules32[i].name;
+    foreach (rules32[i]) begin
+      if ((inst & rules32[i].mask) == rules32[i].match) begin
+        if (rules32[i].has_rm && (inst[14:12] == 3'd5 || inst[14:12] == 3'd6)) return {rules32[i].name, "/rm"};
+        return rules32[i].name;
+      end
+    end
     return "";
+  endfunction
+
+  // Readable name of an encoding for reports, such as "C.LUI>LUI" or "illegal".
+  function automatic string instruction_name(input logic [31:0] bits);
+    logic [31:0] expanded;
+    bit legal;
+    string name;
+    build_tables();
+    if (bits[1:0] != 2'b11) begin
+      string form;
+      form = "C.reserved";
+      foreach (rules16[i]) begin
+        if ((bits[15:0] & rules16[i].mask) == rules16[i].match) begin
+          form = rules16[i].form.name();
+          form = {"C.", form.substr(2, form.len() - 1)};
+          break;
+        end
+      end
+      expand_rvc(bits[15:0], expanded, legal);
+      if (!legal) return {form, ">illegal"};
+      name = rule_name(expanded);
+      return {form, ">", (name == "") ? "illegal" : name};
+    end
+    if (bits[4:2] == 3'b111) return "illegal";
+    name = rule_name(bits);
+    return (name == "") ? "illegal" : name;
   endfunction
 
   function automatic uop_t decode32(input logic [PC_WIDTH-1:0] pc, input logic [31:0] inst,
