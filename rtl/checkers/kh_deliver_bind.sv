@@ -1,0 +1,40 @@
+// Delivery checker binding
+
+bind kh_deliver kh_deliver_checker #(
+    .DECODE_QUEUE_DEPTH  (DECODE_QUEUE_DEPTH),
+    .ORDER_QUEUE_DEPTH   (ORDER_QUEUE_DEPTH),
+    .DELIVERY_QUEUE_DEPTH(DELIVERY_QUEUE_DEPTH),
+    .CHECK_UOP_BITS      ($bits(check_uop_t))
+) u_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .soc_deliver_boot_pc       (soc_deliver_boot_pc),
+    .ftq_squash                (ftq_squash),
+    .fetch_deliver_token_valid (fetch_deliver_token_valid),
+    .fetch_deliver_token       (fetch_deliver_token),
+    .deliver_fetch_token_ready (deliver_fetch_token_ready),
+    .decode_deliver_valid      (decode_deliver_valid),
+    .deliver_decode_ready      (deliver_decode_ready),
+    .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
+    .deliver_ftq_redirect      (deliver_ftq_redirect),
+    .deliver_resume_pc         (deliver_resume_pc),
+    .ifu_rename_valid          (ifu_rename_valid),
+    .ifu_rename_uop            (ifu_rename_uop),
+    .active_q                  (active_q),
+    .decode_count              (32'(decode_count_q)),
+    .order_count               (32'(order_count_q)),
+    .delivery_count            (32'(delivery_count_q)),
+    .decode_write              (decode_write),
+    .decode_write_count        (32'(decode_write_count)),
+    .decode_pop_count          (32'(decode_pop_count)),
+    .order_write               (order_write),
+    .order_pop_count           (32'(order_pop_count)),
+    .merge_fire_m              (merge_fire_m),
+    .merge_take_m              (merge_take_m),
+    .merge_decode_window_m     (merge_decode_window_m),
+    .check_valid_c             (check_valid_c),
+    .check_uop_c               (check_uop_c),
+    .check_accept_c            (check_accept_c),
+    .check_fire_c              (check_fire_c),
+    .check_redirect_c          (check_redirect_c)
+);

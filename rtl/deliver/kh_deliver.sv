@@ -1,0 +1,484 @@
+// Khulna-IFU delivery
+
+module kh_deliver
+  import kh_pkg::*;
+#(
+    parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
+    parameter int unsigned ORDER_QUEUE_DEPTH    = 16,
+    parameter int unsigned DELIVERY_QUEUE_DEPTH = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PC_WIDTH-1:0] soc_deliver_boot_pc,
+
+    input squash_t ftq_squash,
+
+    input  logic           fetch_deliver_token_valid,
+    input  segment_token_t fetch_deliver_token,
+    output logic           deliver_fetch_token_ready,
+
+    input  logic        [DECODE_WIDTH-1:0] decode_deliver_valid,
+    input  decode_uop_t [DECODE_WIDTH-1:0] decode_deliver_uop,
+    output logic                           deliver_decode_ready,
+
+    output logic                             deliver_ftq_redirect_valid,
+    output decoder_redirect_t                deliver_ftq_redirect,
+    output logic              [PC_WIDTH-1:0] deliver_resume_pc,
+
+    output logic [RENAME_WIDTH-1:0] ifu_rename_valid,
+    output uop_t [RENAME_WIDTH-1:0] ifu_rename_uop,
+    input  logic                    rename_ifu_ready
+);
+
+  localparam int unsigned DECODE_POINTER_WIDTH = $clog2(DECODE_QUEUE_DEPTH);
+  localparam int unsigned DECODE_COUNT_WIDTH = $clog2(DECODE_QUEUE_DEPTH + 1);
+  localparam int unsigned ORDER_POINTER_WIDTH = $clog2(ORDER_QUEUE_DEPTH);
+  localparam int unsigned ORDER_COUNT_WIDTH = $clog2(ORDER_QUEUE_DEPTH + 1);
+  localparam int unsigned DELIVERY_POINTER_WIDTH = $clog2(DELIVERY_QUEUE_DEPTH);
+  localparam int unsigned DELIVERY_COUNT_WIDTH = $clog2(DELIVERY_QUEUE_DEPTH + 1);
+  localparam int unsigned DECODE_LANE_INDEX_WIDTH = $clog2(DECODE_WIDTH);
+  localparam int unsigned DECODE_LANE_COUNT_WIDTH = $clog2(DECODE_WIDTH + 1);
+  localparam int unsigned LANE_INDEX_WIDTH = $clog2(RENAME_WIDTH);
+  localparam int unsigned LANE_COUNT_WIDTH = $clog2(RENAME_WIDTH + 1);
+  // Segments closed by one merge step, enough for 6 uops a cycle over blocks of 6 or more
+  localparam int unsigned MERGE_SEGMENTS = 2;
+  localparam int unsigned MERGE_SEGMENT_COUNT_WIDTH = $clog2(MERGE_SEGMENTS + 1);
+
+  // Uop as held from the merge onwards
+  typedef struct packed {
+    logic                refetch;
+    logic [PC_WIDTH-1:0] next_pc;
+    uop_t                uop;
+  } check_uop_t;
+
+  // Queue pointer steps, depths need not be powers of two
+  function automatic logic [DECODE_POINTER_WIDTH-1:0] decode_pointer_add(
+      input logic [DECODE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
+    int unsigned sum;
+    sum = int'(pointer) + step;
+    if (sum >= DECODE_QUEUE_DEPTH) sum = sum - DECODE_QUEUE_DEPTH;
+    return DECODE_POINTER_WIDTH'(sum);
+  endfunction
+
+  function automatic logic [ORDER_POINTER_WIDTH-1:0] order_pointer_add(
+      input logic [ORDER_POINTER_WIDTH-1:0] pointer, input int unsigned step);
+    int unsigned sum;
+    sum = int'(pointer) + step;
+    if (sum >= ORDER_QUEUE_DEPTH) sum = sum - ORDER_QUEUE_DEPTH;
+    return ORDER_POINTER_WIDTH'(sum);
+  endfunction
+
+  function automatic logic [DELIVERY_POINTER_WIDTH-1:0] delivery_pointer_add(
+      input logic [DELIVERY_POINTER_WIDTH-1:0] pointer, input int unsigned step);
+    int unsigned sum;
+    sum = int'(pointer) + step;
+    if (sum >= DELIVERY_QUEUE_DEPTH) sum = sum - DELIVERY_QUEUE_DEPTH;
+    return DELIVERY_POINTER_WIDTH'(sum);
+  endfunction
+
+  // Out of reset
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Drop state, held from a failed check or an accepted trap until the squash
+  logic redirect_valid_q;
+  logic halted_q;
+  logic path_blocked;
+  logic input_accept;
+
+  assign path_blocked = redirect_valid_q | halted_q;
+  assign input_accept = ~ftq_squash.valid & ~path_blocked;
+
+  // Decode path queue
+  decode_uop_t [DECODE_QUEUE_DEPTH-1:0] decode_queue_q;
+  logic [DECODE_POINTER_WIDTH-1:0] decode_head_q;
+  logic [DECODE_POINTER_WIDTH-1:0] decode_tail_q;
+  logic [DECODE_COUNT_WIDTH-1:0] decode_count_q;
+  logic [DECODE_COUNT_WIDTH-1:0] decode_free;
+  logic decode_write;
+  logic [DECODE_LANE_COUNT_WIDTH-1:0] decode_write_count;
+  logic [DECODE_QUEUE_DEPTH-1:0] decode_entry_write;
+  logic [DECODE_QUEUE_DEPTH-1:0][DECODE_LANE_INDEX_WIDTH-1:0] decode_entry_lane;
+  logic [LANE_COUNT_WIDTH-1:0] decode_pop_count;
+
+  assign decode_free = DECODE_COUNT_WIDTH'(DECODE_QUEUE_DEPTH) - decode_count_q;
+  assign deliver_decode_ready = active_q & (decode_free >= DECODE_COUNT_WIDTH'(DECODE_WIDTH));
+  assign decode_write = deliver_decode_ready & decode_deliver_valid[0] & input_accept;
+
+  // Count the lanes, contiguous from lane 0
+  always_comb begin
+    decode_write_count = '0;
+    for (int lane = 0; lane < DECODE_WIDTH; lane++) begin
+      decode_write_count += DECODE_LANE_COUNT_WIDTH'(decode_deliver_valid[lane]);
+    end
+  end
+
+  // Pick the lane for each entry
+  always_comb begin
+    decode_entry_write = '0;
+    decode_entry_lane  = '0;
+    for (int lane = 0; lane < DECODE_WIDTH; lane++) begin
+      if (decode_write && decode_deliver_valid[lane]) begin
+        decode_entry_write[decode_pointer_add(decode_tail_q, lane)] = 1'b1;
+        decode_entry_lane[decode_pointer_add(decode_tail_q, lane)] = DECODE_LANE_INDEX_WIDTH'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < DECODE_QUEUE_DEPTH; entry++) begin
+      if (decode_entry_write[entry]) begin
+        decode_queue_q[entry] <= decode_deliver_uop[decode_entry_lane[entry]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_head_q  <= '0;
+      decode_tail_q  <= '0;
+      decode_count_q <= '0;
+    end else if (ftq_squash.valid) begin
+      decode_head_q  <= '0;
+      decode_tail_q  <= '0;
+      decode_count_q <= '0;
+    end else begin
+      decode_head_q <= decode_pointer_add(decode_head_q, int'(decode_pop_count));
+      if (decode_write) begin
+        decode_tail_q <= decode_pointer_add(decode_tail_q, int'(decode_write_count));
+      end
+      decode_count_q <= decode_count_q
+          + (decode_write ? DECODE_COUNT_WIDTH'(decode_write_count) : '0)
+          - DECODE_COUNT_WIDTH'(decode_pop_count);
+    end
+  end
+
+  // Segment order queue
+  segment_path_e [ORDER_QUEUE_DEPTH-1:0] order_path_q;
+  logic [ORDER_POINTER_WIDTH-1:0] order_head_q;
+  logic [ORDER_POINTER_WIDTH-1:0] order_tail_q;
+  logic [ORDER_COUNT_WIDTH-1:0] order_count_q;
+  logic order_write;
+  logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] order_pop_count;
+
+  assign deliver_fetch_token_ready = active_q &
+      (order_count_q != ORDER_COUNT_WIDTH'(ORDER_QUEUE_DEPTH));
+  assign order_write = fetch_deliver_token_valid & deliver_fetch_token_ready & input_accept;
+
+  // The merge follows the path alone, the FTQ index is for the checker
+  logic unused_token_index;
+
+  assign unused_token_index = ^fetch_deliver_token.ftq_index;
+
+  always_ff @(posedge clk) begin
+    if (order_write) begin
+      order_path_q[order_tail_q] <= fetch_deliver_token.path;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else if (ftq_squash.valid) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      order_head_q <= order_pointer_add(order_head_q, int'(order_pop_count));
+      if (order_write) begin
+        order_tail_q <= order_pointer_add(order_tail_q, 1);
+      end
+      order_count_q <= order_count_q + ORDER_COUNT_WIDTH'(order_write)
+          - ORDER_COUNT_WIDTH'(order_pop_count);
+    end
+  end
+
+  // Merge stage
+  logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_segment_limit_m;
+  decode_uop_t [RENAME_WIDTH-1:0] merge_decode_window_m;
+  logic [RENAME_WIDTH-1:0] merge_decode_present_m;
+  logic [RENAME_WIDTH-1:0] merge_take_m;
+  logic [RENAME_WIDTH-1:0] merge_keep_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_take_count_m;
+  logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_close_count_m;
+  check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
+  logic [RENAME_WIDTH-1:0] merge_valid_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_count_m;
+  logic merge_fire_m;
+  logic check_free_c;
+
+  // Count the leading decode-path tokens
+  always_comb begin
+    logic run;
+    merge_segment_limit_m = '0;
+    run = 1'b1;
+    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
+      if (run && order_count_q > ORDER_COUNT_WIDTH'(segment) && order_path_q[order_pointer_add(
+              order_head_q, segment
+          )] == PATH_DECODE) begin
+        merge_segment_limit_m = MERGE_SEGMENT_COUNT_WIDTH'(segment + 1);
+      end else begin
+        run = 1'b0;
+      end
+    end
+  end
+
+  // Read the decode path head
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      merge_decode_window_m[slot]  = decode_queue_q[decode_pointer_add(decode_head_q, slot)];
+      merge_decode_present_m[slot] = decode_count_q > DECODE_COUNT_WIDTH'(slot);
+    end
+  end
+
+  // Take entries up to the close of the last token in reach
+  always_comb begin
+    logic stop;
+    merge_take_m        = '0;
+    merge_keep_m        = '0;
+    merge_take_count_m  = '0;
+    merge_close_count_m = '0;
+    stop                = (merge_segment_limit_m == '0);
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (!stop && merge_decode_present_m[slot]) begin
+        merge_take_m[slot] = 1'b1;
+        merge_keep_m[slot] = ~merge_decode_window_m[slot].segment_end_only;
+        merge_take_count_m = merge_take_count_m + 1'b1;
+        if (merge_decode_window_m[slot].segment_end_only
+            || merge_decode_window_m[slot].segment_last) begin
+          merge_close_count_m = merge_close_count_m + 1'b1;
+          stop = (merge_close_count_m == merge_segment_limit_m);
+        end
+      end else begin
+        stop = 1'b1;
+      end
+    end
+  end
+
+  // Squeeze out the segment_end_only entries
+  always_comb begin
+    logic [LANE_COUNT_WIDTH-1:0] position;
+    merge_uop_m   = '0;
+    merge_valid_m = '0;
+    position      = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (merge_keep_m[slot]) begin
+        merge_uop_m[position[LANE_INDEX_WIDTH-1:0]] = '{
+            refetch: merge_decode_window_m[slot].refetch,
+            next_pc: merge_decode_window_m[slot].next_pc,
+            uop: merge_decode_window_m[slot].uop
+        };
+        merge_valid_m[position[LANE_INDEX_WIDTH-1:0]] = 1'b1;
+        position = position + 1'b1;
+      end
+    end
+    merge_count_m = position;
+  end
+
+  assign merge_fire_m     = check_free_c & ~path_blocked & ~ftq_squash.valid & (|merge_take_m);
+  assign decode_pop_count = merge_fire_m ? merge_take_count_m : '0;
+  assign order_pop_count  = merge_fire_m ? merge_close_count_m : '0;
+
+  // Check stage
+  check_uop_t [RENAME_WIDTH-1:0] check_uop_c;
+  logic [RENAME_WIDTH-1:0] check_valid_c;
+  logic [LANE_COUNT_WIDTH-1:0] check_count_c;
+  logic [DELIVERY_COUNT_WIDTH-1:0] delivery_count_q;
+  logic check_advance_c;
+  logic check_fire_c;
+
+  assign check_advance_c = (check_valid_c[0]) &
+      (DELIVERY_COUNT_WIDTH'(DELIVERY_QUEUE_DEPTH) - delivery_count_q
+       >= DELIVERY_COUNT_WIDTH'(check_count_c));
+  assign check_free_c = ~check_valid_c[0] | check_advance_c;
+  assign check_fire_c = check_advance_c & ~path_blocked & ~ftq_squash.valid;
+
+  always_ff @(posedge clk) begin
+    if (merge_fire_m) begin
+      check_uop_c <= merge_uop_m;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_c <= '0;
+      check_count_c <= '0;
+    end else if (ftq_squash.valid || path_blocked || merge_fire_m || check_advance_c) begin
+      check_valid_c <= merge_fire_m ? merge_valid_m : '0;
+      check_count_c <= merge_fire_m ? merge_count_m : '0;
+    end
+  end
+
+  // Compare every lane in parallel
+  logic [PC_WIDTH-1:0] resume_pc_q;
+  logic [RENAME_WIDTH-1:0][PC_WIDTH-1:0] check_expected_pc_c;
+  logic [RENAME_WIDTH-1:0] check_pc_match_c;
+
+  always_comb begin
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      check_expected_pc_c[lane] = (lane == 0) ? resume_pc_q : check_uop_c[lane-1].next_pc;
+      check_pc_match_c[lane] = check_uop_c[lane].uop.pc == check_expected_pc_c[lane];
+    end
+  end
+
+  // Find the first lane that stops the group
+  logic [RENAME_WIDTH-1:0] check_accept_c;
+  logic [LANE_COUNT_WIDTH-1:0] check_accept_count_c;
+  logic [PC_WIDTH-1:0] check_last_next_pc_c;
+  logic check_trap_c;
+  logic check_redirect_c;
+  decoder_redirect_t check_redirect_payload_c;
+
+  always_comb begin
+    logic stop;
+    stop                     = 1'b0;
+    check_accept_c           = '0;
+    check_accept_count_c     = '0;
+    check_last_next_pc_c     = resume_pc_q;
+    check_trap_c             = 1'b0;
+    check_redirect_c         = 1'b0;
+    check_redirect_payload_c = '0;
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (!stop && check_valid_c[lane]) begin
+        stop = 1'b1;
+        check_redirect_payload_c.ftq_index = check_uop_c[lane].uop.ftq_index;
+        check_redirect_payload_c.pc = check_uop_c[lane].uop.pc;
+        if (!check_pc_match_c[lane]) begin
+          check_redirect_c = 1'b1;
+          check_redirect_payload_c.target = check_expected_pc_c[lane];
+        end else if (check_uop_c[lane].refetch) begin
+          check_redirect_c = 1'b1;
+          check_redirect_payload_c.target = check_uop_c[lane].uop.pc;
+          check_redirect_payload_c.retry = 1'b1;
+        end else begin
+          check_accept_c[lane] = 1'b1;
+          check_accept_count_c = check_accept_count_c + 1'b1;
+          check_last_next_pc_c = check_uop_c[lane].next_pc;
+          check_trap_c = check_uop_c[lane].uop.trap;
+          stop = check_uop_c[lane].uop.trap;
+        end
+      end
+    end
+  end
+
+  // Decoder redirect, held until its squash
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redirect_valid_q <= 1'b0;
+    end else if (ftq_squash.valid) begin
+      redirect_valid_q <= 1'b0;
+    end else if (check_fire_c && check_redirect_c) begin
+      redirect_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_fire_c && check_redirect_c) begin
+      deliver_ftq_redirect <= check_redirect_payload_c;
+    end
+  end
+
+  assign deliver_ftq_redirect_valid = redirect_valid_q;
+
+  // Halt behind an accepted trap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_q <= 1'b0;
+    end else if (ftq_squash.valid) begin
+      halted_q <= 1'b0;
+    end else if (check_fire_c && check_trap_c) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  // Resume PC
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_pc_q <= '0;
+    end else if (ftq_squash.valid) begin
+      resume_pc_q <= ftq_squash.target;
+    end else if (!active_q) begin
+      resume_pc_q <= soc_deliver_boot_pc;
+    end else if (check_fire_c && check_accept_c[0]) begin
+      resume_pc_q <= check_last_next_pc_c;
+    end
+  end
+
+  assign deliver_resume_pc = resume_pc_q;
+
+  // Delivery queue
+  uop_t [DELIVERY_QUEUE_DEPTH-1:0] delivery_queue_q;
+  logic [DELIVERY_POINTER_WIDTH-1:0] delivery_head_q;
+  logic [DELIVERY_POINTER_WIDTH-1:0] delivery_tail_q;
+  logic [DELIVERY_QUEUE_DEPTH-1:0] delivery_entry_write;
+  logic [DELIVERY_QUEUE_DEPTH-1:0][LANE_INDEX_WIDTH-1:0] delivery_entry_lane;
+  logic [LANE_COUNT_WIDTH-1:0] delivery_write_count;
+  logic [LANE_COUNT_WIDTH-1:0] delivery_pop_count;
+
+  assign delivery_write_count = check_fire_c ? check_accept_count_c : '0;
+
+  // Pick the lane for each entry
+  always_comb begin
+    delivery_entry_write = '0;
+    delivery_entry_lane  = '0;
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (check_fire_c && check_accept_c[lane]) begin
+        delivery_entry_write[delivery_pointer_add(delivery_tail_q, lane)] = 1'b1;
+        delivery_entry_lane[delivery_pointer_add(delivery_tail_q, lane)]  = LANE_INDEX_WIDTH'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < DELIVERY_QUEUE_DEPTH; entry++) begin
+      if (delivery_entry_write[entry]) begin
+        delivery_queue_q[entry] <= check_uop_c[delivery_entry_lane[entry]].uop;
+      end
+    end
+  end
+
+  // Present the head to rename
+  always_comb begin
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      ifu_rename_valid[lane] = delivery_count_q > DELIVERY_COUNT_WIDTH'(lane);
+      ifu_rename_uop[lane]   = delivery_queue_q[delivery_pointer_add(delivery_head_q, lane)];
+    end
+  end
+
+  always_comb begin
+    delivery_pop_count = '0;
+    if (rename_ifu_ready) begin
+      delivery_pop_count = (delivery_count_q >= DELIVERY_COUNT_WIDTH'(RENAME_WIDTH)) ?
+          LANE_COUNT_WIDTH'(RENAME_WIDTH) : LANE_COUNT_WIDTH'(delivery_count_q);
+    end
+  end
+
+  // A back-end squash clears the queue after this cycle's transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivery_head_q  <= '0;
+      delivery_tail_q  <= '0;
+      delivery_count_q <= '0;
+    end else if (ftq_squash.valid && ftq_squash.from_backend) begin
+      delivery_head_q  <= '0;
+      delivery_tail_q  <= '0;
+      delivery_count_q <= '0;
+    end else begin
+      delivery_head_q <= delivery_pointer_add(delivery_head_q, int'(delivery_pop_count));
+      delivery_tail_q <= delivery_pointer_add(delivery_tail_q, int'(delivery_write_count));
+      delivery_count_q <= delivery_count_q + DELIVERY_COUNT_WIDTH'(delivery_write_count)
+          - DELIVERY_COUNT_WIDTH'(delivery_pop_count);
+    end
+  end
+
+endmodule
