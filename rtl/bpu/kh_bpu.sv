@@ -19,14 +19,14 @@ module kh_bpu
     input  logic       ftq_bpu_ready
 );
 
-  // P0 registers
+  // Hold the PC in P0
   logic                         valid_p0;
   logic          [PC_WIDTH-1:0] pc_p0;
   logic                         retry_p0;
   logic                         sequential_p0;
   target_fault_e                target_fault_p0;
 
-  // P1 to P3 registers
+  // Carry the block through P1 to P3
   logic                         valid_p1;
   logic                         valid_p2;
   logic                         valid_p3;
@@ -35,7 +35,7 @@ module kh_bpu
   ftq_block_t                   block_p3;
   logic                         sequential_p1;
 
-  // Only the P1 and P2 overrides honour the flag, so nothing reads this copy yet.
+  // Only the P1 and P2 overrides honour the flag, so nothing reads this copy yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         sequential_p2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -105,7 +105,7 @@ module kh_bpu
     end
   end
 
-  // Stage valids, cleared by a restart
+  // Clear the stage valids on a restart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1 <= 1'b0;
@@ -122,7 +122,7 @@ module kh_bpu
     end
   end
 
-  // Stage contents
+  // Move the stage contents
   always_ff @(posedge clk) begin
     if (pipeline_advance) begin
       block_p1      <= block_p0;

@@ -38,7 +38,7 @@ module kh_bpu_checker
 
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
 
-  // Reset and unknowns
+  // Check reset and unknowns
   write_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !bpu_ftq_write_valid_p3);
 
@@ -51,14 +51,14 @@ module kh_bpu_checker
   write_block_known :
   assert property (bpu_ftq_write_valid_p3 |-> !$isunknown(bpu_ftq_block_p3));
 
-  // Inputs
+  // Check the inputs
   boot_pc_aligned :
   assert property (!boot_seen |-> soc_bpu_boot_pc[0] == 1'b0);
 
   restart_pc_aligned :
   assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc[0] == 1'b0);
 
-  // Write handshake
+  // Check the write handshake
   write_held_until_ready :
   assert property (bpu_ftq_write_valid_p3 && !ftq_bpu_ready && !ftq_bpu_restart_valid |=>
                    bpu_ftq_write_valid_p3 && $stable(
@@ -74,17 +74,17 @@ module kh_bpu_checker
       valid_p2
   ));
 
-  // One block a cycle once P0 runs
+  // Expect one block a cycle once P0 runs
   full_rate :
   assert property ((valid_p0 && !ftq_bpu_restart_valid) [* 3] |=> bpu_ftq_write_valid_p3);
 
-  // Restart
+  // Check the restart
   restart_clears_pipeline :
   assert property (ftq_bpu_restart_valid |=> valid_p0 && pc_p0 == $past(
       ftq_bpu_restart.pc
   ) && !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
 
-  // Sequential blocks
+  // Check sequential blocks
   function automatic logic sequential_block_ok(input ftq_block_t block);
     logic [PC_WIDTH-1:0] length;
     length = block.end_pc - block.start_pc;
@@ -141,7 +141,7 @@ module kh_bpu_checker
   write_only_after_start :
   assert property (bpu_ftq_write_valid_p3 |-> boot_seen);
 
-  // Coverage
+  // Cover stalls and restarts
   stall_seen :
   cover property (bpu_ftq_write_valid_p3 && !ftq_bpu_ready);
 

@@ -38,7 +38,7 @@ module kh_ftq_checker
 
   localparam int unsigned PREDICTION_LIMIT = FTQ_DEPTH - 1;
 
-  // Distances from the commit pointer
+  // Measure distances from the commit pointer
   logic [  FTQ_INDEX_WIDTH:0] occupied_count;
   logic [  FTQ_INDEX_WIDTH:0] routed_count;
   logic [FTQ_INDEX_WIDTH-1:0] commit_distance;
@@ -65,7 +65,7 @@ module kh_ftq_checker
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash;
   assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash;
 
-  // Unknowns
+  // Check unknowns
   valids_known :
   assert property (!$isunknown(
       {ftq_fetch_valid, ftq_bpu_ready, ftq_bpu_restart_valid, ftq_squash.valid}
@@ -88,7 +88,7 @@ module kh_ftq_checker
   fetch_block_known :
   assert property (ftq_fetch_valid |-> !$isunknown({ftq_fetch_index, ftq_fetch_block}));
 
-  // Pointer order and capacity
+  // Check pointer order and capacity
   pointers_ordered :
   assert property (routed_count <= occupied_count);
 
@@ -101,7 +101,7 @@ module kh_ftq_checker
   no_write_when_full :
   assert property (write_fire |-> occupied_count < (FTQ_INDEX_WIDTH + 1)'(PREDICTION_LIMIT));
 
-  // Router port
+  // Check the router port
   fetch_valid_matches_pointers :
   assert property (ftq_fetch_valid == (route_ptr != enqueue_ptr));
 
@@ -115,7 +115,7 @@ module kh_ftq_checker
       ftq_fetch_block
   ));
 
-  // Squash and restart
+  // Check squash and restart
   squash_valid :
   assert property (ftq_squash.valid == squash);
 
@@ -147,7 +147,7 @@ module kh_ftq_checker
   assert property (deliver_ftq_redirect_valid && deliver_ftq_redirect.retry |->
                    deliver_ftq_redirect.target == deliver_ftq_redirect.pc);
 
-  // Redirect and commit indices name routed entries
+  // Require routed entries in redirects and commits
   commit_in_range :
   assert property (be_ftq_commit_valid && !flush |->
                    (FTQ_INDEX_WIDTH + 1)'(commit_distance) < routed_count);
@@ -164,7 +164,7 @@ module kh_ftq_checker
   decoder_redirect_in_range :
   assert property (decoder_truncate |-> (FTQ_INDEX_WIDTH + 1)'(decoder_distance) < routed_count);
 
-  // Pointer updates
+  // Check pointer updates
   pointers_step :
   assert property (!squash |=> enqueue_ptr == $past(
       enqueue_ptr
@@ -270,7 +270,7 @@ module kh_ftq_checker
   mispredict_sets_cfi :
   assert property (truncate_backend_seen |-> truncated_entry.end_cfi == expected_cfi);
 
-  // Coverage
+  // Cover full, wrap and same-cycle cases
   full_seen :
   cover property (bpu_ftq_write_valid_p3 && !ftq_bpu_ready);
 

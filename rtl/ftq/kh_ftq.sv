@@ -39,7 +39,7 @@ module kh_ftq
   // One entry stays free for the first safe-state block
   localparam logic [POINTER_WIDTH-1:0] PREDICTION_LIMIT = POINTER_WIDTH'(FTQ_DEPTH - 1);
 
-  // Outcome of a back-end mispredict, kept for training
+  // Record a back-end mispredict for training
   typedef struct packed {
     logic                            valid;
     logic [BLOCK_HALFWORD_WIDTH-1:0] offset;
@@ -69,7 +69,7 @@ module kh_ftq
   assign occupied_count = enqueue_ptr - commit_ptr;
   assign routed_count   = route_ptr - commit_ptr;
 
-  // Squash and restart, back end first
+  // Broadcast the squash and restart, back end first
   logic squash_valid;
 
   assign squash_valid = be_ftq_redirect_valid || deliver_ftq_redirect_valid;
@@ -111,7 +111,7 @@ module kh_ftq
   assign truncate_offset = truncate_index - commit_index;
   assign truncate_ptr = commit_ptr + POINTER_WIDTH'(truncate_offset) + 1'b1;
 
-  // Handshakes, dropped in a squash cycle
+  // Drop both handshakes in a squash cycle
   logic write_fire;
   logic pop_fire;
 
@@ -131,7 +131,7 @@ module kh_ftq
   assign commit_accept = be_ftq_commit_valid && POINTER_WIDTH'(commit_offset) < routed_count &&
       (!truncate || commit_offset <= truncate_offset);
 
-  // Next pointers
+  // Advance the pointers
   logic [POINTER_WIDTH-1:0] enqueue_ptr_next;
   logic [POINTER_WIDTH-1:0] route_ptr_next;
   logic [POINTER_WIDTH-1:0] commit_ptr_next;
@@ -174,7 +174,7 @@ module kh_ftq
     truncate_pc[WINDOW_OFFSET_WIDTH-1:1]
   };
 
-  // Back end ends the block after X, the decoder ends it before X
+  // End the block after X for the back end, before X for the decoder
   logic      [PC_WIDTH-1:0] truncate_end_pc;
   logic                     truncate_taken;
   cfi_kind_e                truncate_cfi;
@@ -232,7 +232,7 @@ module kh_ftq
     truncate_outcome.taken  = be_ftq_redirect.taken;
   end
 
-  // Entry writes
+  // Write or truncate the entries
   always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
       if (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry)) begin
