@@ -1,0 +1,231 @@
+Decode
+======
+
+The decode unit (``kh_decode``) turns up to four aligned instructions a cycle into micro-ops. Each
+lane has its own compressed-instruction expander (``kh_rvc_expand``) and RV64G decoder
+(``kh_decoder``), both purely combinational, and the four results are captured in one output
+register. The group of lanes moves as a whole: a group is taken from the aligner only when the
+output register is empty or is being emptied in the same cycle, and it is handed to delivery in the
+next cycle.
+
+The uop fields, the legal encodings, the RVC expansion and the trap causes are those of the
+interface specification (sections *Micro-op format* and *Trap uops*). This page describes how the
+unit applies them and what you see at its ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``ftq_squash``
+     - in
+     - ``squash_t``
+     - Only ``valid`` is used. It empties the output register at the clock edge
+   * - ``align_decode_valid``
+     - in
+     - 4
+     - Valid lanes from the aligner, contiguous from lane 0
+   * - ``align_decode_inst``
+     - in
+     - 4 x ``align_inst_t``
+     - Instruction bits, PC, fetch status and prediction of each lane
+   * - ``decode_align_ready``
+     - out
+     - 1
+     - The unit takes every valid lane in this cycle
+   * - ``decode_deliver_valid``
+     - out
+     - 4
+     - Valid lanes to delivery, the same lanes that were taken
+   * - ``decode_deliver_uop``
+     - out
+     - 4 x ``decode_uop_t``
+     - Decoded uop, ``next_pc``, ``refetch`` and the segment flags of each lane
+   * - ``deliver_decode_ready``
+     - in
+     - 1
+     - Delivery takes every valid lane in this cycle
+
+Pipeline
+--------
+
+The decode and the address adders share one stage. The output register holds the group until
+delivery takes it, so ``decode_align_ready`` is high whenever the register is empty or
+``deliver_decode_ready`` is high. With delivery always ready, the unit takes a group every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Register
+     - Reset
+     - Contents
+   * - ``group_valid_d1``
+     - 0
+     - Valid lanes of the held group, cleared by a squash
+   * - ``group_uop_d1``
+     - none
+     - The held ``decode_uop_t`` of each lane, loaded only for valid lanes
+
+A squash clears the valid lanes at the clock edge and the group presented by the aligner in that
+cycle is dropped. While ``rst_n`` is low no lane is valid.
+
+Lane processing
+---------------
+
+Each lane is handled by the first rule that applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Lane
+     - Result
+   * - ``segment_end_only``
+     - Passed through undecoded. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags are
+       copied, and every other field is zero
+   * - ``fault`` page, access or poison
+     - Trap uop with cause 12, 1 or 19 and ``tval`` = ``fault_pc``
+   * - ``fault`` uncorrectable, ``retried`` set
+     - Trap uop with cause 19 and ``tval`` = ``fault_pc``
+   * - ``fault`` uncorrectable, ``retried`` clear
+     - ``refetch`` set and no trap. Only ``pc``, ``ftq_index`` and ``last_in_block`` are filled in,
+       and delivery turns the lane into a refetch of its own PC
+   * - Reserved compressed encoding, or an encoding the decoder rejects
+     - Trap uop with cause 2. ``inst`` and ``tval`` hold the raw bits, the upper halfword zero for a
+       compressed instruction
+   * - Any other instruction
+     - The decoded uop, with ``inst`` holding the expansion of a compressed instruction
+
+The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
+``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
+every trap and refetch lane.
+
+Followed path
+-------------
+
+``next_pc`` is the address the unit follows after the uop. Delivery compares it with the next uop's
+PC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instruction
+     - ``next_pc``
+     - ``pred_taken``
+   * - JAL (also C.J)
+     - ``pc + imm``
+     - 1
+   * - Branch with the lane's ``pred_taken`` set
+     - ``pc + imm``
+     - 1
+   * - JALR with the lane's ``pred_taken`` set
+     - the lane's ``pred_target``
+     - 1
+   * - Anything else
+     - ``pc + 2`` or ``pc + 4``
+     - 0
+
+``pred_target`` equals ``next_pc`` when ``pred_taken`` is set and is zero otherwise. A JAL is marked
+taken even when its target equals its fall-through. The lane's ``pred_cfi`` is not used, because
+the decoded instruction decides the transfer kind. The jump and branch offsets are taken directly
+from the (expanded) instruction bits, so the 40-bit adder runs in parallel with the legality checks.
+
+Expander and decoder
+--------------------
+
+You can test the two combinational modules on their own.
+
+.. list-table:: ``kh_rvc_expand``
+   :header-rows: 1
+   :widths: 25 8 10 57
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``compressed_inst``
+     - in
+     - 16
+     - Compressed instruction
+   * - ``expanded_inst``
+     - out
+     - 32
+     - Its RV64 expansion, zero when the encoding is reserved
+   * - ``illegal``
+     - out
+     - 1
+     - Reserved encoding, or bits 1:0 equal to 11
+
+.. list-table:: ``kh_decoder``
+   :header-rows: 1
+   :widths: 25 8 17 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``inst``
+     - in
+     - 32
+     - 32-bit instruction (an expansion for compressed lanes)
+   * - ``illegal``
+     - out
+     - 1
+     - The encoding is not defined by the supported instruction sets
+   * - ``op``, ``fn``, ``word``, ``use_imm``
+     - out
+     - ``uop_op_e``, 5, 1, 1
+     - Class and function fields of the uop
+   * - ``rd``, ``rs1``, ``rs2``, ``rs3``
+     - out
+     - ``uop_reg_t``
+     - Register operands
+   * - ``imm``
+     - out
+     - 32
+     - Immediate
+   * - ``cfi``
+     - out
+     - ``cfi_kind_e``
+     - Control-transfer kind
+
+When ``illegal`` is set, ``op`` is ``OP_TRAP`` and every other output is zero.
+
+Checker
+-------
+
+``kh_decode_checker`` is bound to every ``kh_decode`` instance by ``kh_decode_bind``. It asserts that:
+
+- no lane is valid while ``rst_n`` is low, and valid and ready are never unknown after reset
+- the output lanes are contiguous from lane 0
+- a held group keeps its lanes and contents until delivery takes it, unless a squash drops it
+- ``decode_align_ready`` is high whenever the output register is empty or being emptied
+- a group taken from the aligner appears in the next cycle with the same lanes, PCs, FTQ indices and
+  segment flags, and nothing appears otherwise
+- a squash leaves no lane valid in the next cycle
+- a trap uop has ``op`` = ``OP_TRAP``, a nonzero cause, no prediction and a zero ``next_pc``, and an
+  ``OP_TRAP`` uop has ``trap`` set
+- an illegal-instruction trap carries its bits in ``tval``, and a fetch-fault trap has ``inst`` and
+  ``compressed`` at zero
+- refetch lanes and segment-close lanes are never traps
+- ``pred_target`` is zero unless ``pred_taken`` is set, and equals ``next_pc`` when it is
+- a valid lane carries no unknown bit
+
+Note that the reset assertion needs reset to be applied with an edge (or from an unknown value), as
+with any asynchronous reset in simulation.
