@@ -1,0 +1,255 @@
+// Instruction aligner checker
+
+module kh_align_checker
+  import kh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports, only the valid bit of a squash is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input squash_t                          ftq_squash,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                             fetch_align_valid,
+    input fetch_window_t                    fetch_align_window,
+    input logic                             align_fetch_ready,
+    input logic          [DECODE_WIDTH-1:0] align_decode_valid,
+    input align_inst_t   [DECODE_WIDTH-1:0] align_decode_inst,
+    input logic                             decode_align_ready,
+
+    // Window position and held half
+    input logic busy_a0,
+    input logic held_valid_a0,
+    input logic held_load_a0,
+    input logic held_block_last_a0
+);
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int unsigned HALFWORD_BITS = 16;
+  localparam int unsigned LAST_HALFWORD = WINDOW_HALFWORDS - 1;
+  // A block owes at most one close held back and one in the output register
+  localparam int unsigned PENDING_LIMIT = 2;
+  localparam int unsigned PENDING_WIDTH = 3;
+
+  logic squash;
+  logic transfer;
+  logic pop;
+
+  assign squash   = ftq_squash.valid;
+  assign transfer = (|align_decode_valid) && decode_align_ready;
+  assign pop      = fetch_align_valid && align_fetch_ready;
+
+  // Reset and unknowns
+  // The reset is sampled here on purpose, to see the lanes low during reset
+  // verilator lint_off SYNCASYNCNET
+  quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> align_decode_valid == '0);
+  // verilator lint_on SYNCASYNCNET
+
+  valids_known :
+  assert property (!$isunknown({align_decode_valid, align_fetch_ready}));
+
+  inputs_known :
+  assert property (!$isunknown({ftq_squash.valid, fetch_align_valid, decode_align_ready}));
+
+  window_known :
+  assert property (fetch_align_valid |-> !$isunknown(fetch_align_window));
+
+  // Fetch side
+  pop_only_with_valid :
+  assert property (align_fetch_ready |-> fetch_align_valid);
+
+  no_pop_in_squash :
+  assert property (squash |-> !align_fetch_ready);
+
+  window_held_until_pop :
+  assert property (fetch_align_valid && !align_fetch_ready && !squash |=>
+                   squash || (fetch_align_valid && $stable(
+      fetch_align_window
+  )));
+
+  window_range :
+  assert property (fetch_align_valid |->
+                   fetch_align_window.end_halfword >= HALFWORD_COUNT_WIDTH'(1) &&
+                   fetch_align_window.end_halfword <= HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS));
+
+  continuing_window_at_base :
+  assert property (fetch_align_valid && fetch_align_window.continues |->
+                   fetch_align_window.start_halfword == '0);
+
+  // Decode side
+  lanes_contiguous :
+  assert property (((align_decode_valid + 1'b1) & align_decode_valid) == '0);
+
+  nothing_in_squash :
+  assert property (squash |-> align_decode_valid == '0);
+
+  lanes_held_until_ready :
+  assert property ((|align_decode_valid) && !decode_align_ready && !squash |=> squash || ($stable(
+      align_decode_valid
+  ) && $stable(
+      align_decode_inst
+  )));
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
+    align_inst_t inst;
+    assign inst = align_decode_inst[lane];
+
+    lane_known :
+    assert property (align_decode_valid[lane] |-> !$isunknown(inst));
+
+    end_only_closes :
+    assert property (align_decode_valid[lane] && inst.segment_end_only |->
+                     inst.segment_last && !inst.last_in_block);
+
+    close_is_block_end :
+    assert property (align_decode_valid[lane] && !inst.segment_end_only |->
+                     inst.segment_last == inst.last_in_block);
+
+    fault_pc_in_instruction :
+    assert property (align_decode_valid[lane] && !inst.segment_end_only &&
+                     inst.fault != FETCH_FAULT_NONE |->
+                     inst.fault_pc == inst.pc ||
+                     (!inst.compressed && inst.fault_pc == inst.pc + PC_WIDTH'(2)));
+
+    length_matches_bits :
+    assert property (align_decode_valid[lane] && !inst.segment_end_only |->
+                     inst.compressed == (inst.bits[1:0] != 2'b11));
+  end
+
+  // Program order inside a group
+  for (genvar lane = 0; lane + 1 < DECODE_WIDTH; lane++) begin : g_step
+    pc_steps_by_length :
+    assert property (align_decode_valid[lane+1] &&
+                     !align_decode_inst[lane].segment_end_only &&
+                     !align_decode_inst[lane+1].segment_end_only &&
+                     align_decode_inst[lane].ftq_index == align_decode_inst[lane+1].ftq_index |->
+                     align_decode_inst[lane+1].pc ==
+                     align_decode_inst[lane].pc +
+                     PC_WIDTH'(align_decode_inst[lane].compressed ? 2 : 4));
+  end
+
+  // Held half
+  held_only_for_straddle :
+  assert property (held_load_a0 |->
+                   pop && fetch_align_window.end_halfword == HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS) &&
+                   fetch_align_window.data[LAST_HALFWORD*HALFWORD_BITS+:2] == 2'b11);
+
+  held_after_load :
+  assert property (held_load_a0 |=> held_valid_a0);
+
+  held_cleared_by_pop :
+  assert property (pop && !held_load_a0 |=> !held_valid_a0);
+
+  held_cleared_by_squash :
+  assert property (squash |=> !held_valid_a0 && !busy_a0);
+
+  held_stable_while_idle :
+  assert property (!fetch_align_valid && !squash |=> $stable(held_valid_a0) && $stable(busy_a0));
+
+  dropped_half_ends_block :
+  assert property (held_valid_a0 && !busy_a0 && fetch_align_valid && !fetch_align_window.continues
+                   |-> held_block_last_a0);
+
+  // Count closes owed for popped block-last windows
+  logic [PENDING_WIDTH-1:0] pending_closes;
+  logic [PENDING_WIDTH-1:0] lane_closes;
+  logic [PENDING_WIDTH-1:0] owed_closes;
+
+  always_comb begin
+    lane_closes = '0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      if (align_decode_valid[lane] && align_decode_inst[lane].segment_last) begin
+        lane_closes = lane_closes + 1'b1;
+      end
+    end
+    owed_closes = pending_closes + PENDING_WIDTH'(pop && fetch_align_window.block_last);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_closes <= '0;
+    end else if (squash) begin
+      pending_closes <= '0;
+    end else begin
+      pending_closes <= owed_closes - (transfer ? lane_closes : '0);
+    end
+  end
+
+  closes_not_ahead :
+  assert property (transfer |-> lane_closes <= pending_closes);
+
+  closes_bounded :
+  assert property (pending_closes <= PENDING_WIDTH'(PENDING_LIMIT));
+
+  closes_all_out :
+  assert property (!squash && !held_valid_a0 && align_decode_valid == '0 |-> pending_closes == '0);
+
+  // Track the open block across lanes
+  logic                       open_valid;
+  logic [FTQ_INDEX_WIDTH-1:0] open_index;
+  logic                       closed_valid;
+  logic [FTQ_INDEX_WIDTH-1:0] closed_index;
+  logic                       open_valid_next;
+  logic [FTQ_INDEX_WIDTH-1:0] open_index_next;
+  logic                       closed_valid_next;
+  logic [FTQ_INDEX_WIDTH-1:0] closed_index_next;
+  logic                       block_switched;
+  logic                       block_closed_twice;
+
+  always_comb begin
+    open_valid_next    = open_valid;
+    open_index_next    = open_index;
+    closed_valid_next  = closed_valid;
+    closed_index_next  = closed_index;
+    block_switched     = 1'b0;
+    block_closed_twice = 1'b0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      if (align_decode_valid[lane]) begin
+        if (open_valid_next && align_decode_inst[lane].ftq_index != open_index_next) begin
+          block_switched = 1'b1;
+        end
+        if (!open_valid_next && closed_valid_next &&
+            align_decode_inst[lane].ftq_index == closed_index_next) begin
+          block_closed_twice = 1'b1;
+        end
+        if (align_decode_inst[lane].segment_last) begin
+          open_valid_next   = 1'b0;
+          closed_valid_next = 1'b1;
+          closed_index_next = align_decode_inst[lane].ftq_index;
+        end else begin
+          open_valid_next = 1'b1;
+          open_index_next = align_decode_inst[lane].ftq_index;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid   <= 1'b0;
+      open_index   <= '0;
+      closed_valid <= 1'b0;
+      closed_index <= '0;
+    end else if (squash) begin
+      open_valid   <= 1'b0;
+      closed_valid <= 1'b0;
+    end else if (transfer) begin
+      open_valid   <= open_valid_next;
+      open_index   <= open_index_next;
+      closed_valid <= closed_valid_next;
+      closed_index <= closed_index_next;
+    end
+  end
+
+  block_closed_before_next :
+  assert property (transfer |-> !block_switched);
+
+  one_close_per_block :
+  assert property (transfer |-> !block_closed_twice);
+
+endmodule
