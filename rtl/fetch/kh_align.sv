@@ -110,13 +110,11 @@ module kh_align
     return counts;
   endfunction
 
-  // Thermometer count equal to a value
+  // Thermometer count equal to a value, for values up to RANK_WIDTH
   function automatic logic rank_is(input rank_t rank, input int unsigned value);
-    logic above_below;
-    logic at_or_above;
-    at_or_above = (value == 0) ? 1'b1 : rank[value-1];
-    above_below = (value < RANK_WIDTH) ? rank[value] : 1'b0;
-    return at_or_above & ~above_below;
+    logic [RANK_WIDTH+1:0] padded;
+    padded = {1'b0, rank, 1'b1};
+    return padded[value] & ~padded[value+1];
   endfunction
 
   // Fault of one halfword of the head window
@@ -144,8 +142,10 @@ module kh_align
 
   // Head window views
   logic         [            WINDOW_HALFWORDS-1:0][   HALFWORD_BITS-1:0] halfword_a0;
+  logic         [            WINDOW_HALFWORDS-1:0][   HALFWORD_BITS-1:0] following_halfword_a0;
   logic         [            WINDOW_HALFWORDS-1:0]                       long_a0;
   fetch_fault_e [            WINDOW_HALFWORDS-1:0]                       fault_a0;
+  fetch_fault_e [            WINDOW_HALFWORDS-1:0]                       following_fault_a0;
   logic         [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0]                       window_tag_a0;
 
   // Step control
@@ -196,6 +196,19 @@ module kh_align
         fetch_align_window.access_fault,
         fetch_align_window.chunk_status[h/HALFWORDS_PER_CHUNK]
       );
+    end
+  end
+
+  // Look one halfword ahead within the window
+  always_comb begin
+    for (int unsigned h = 0; h < WINDOW_HALFWORDS; h++) begin
+      if (h < LAST_HALFWORD) begin
+        following_halfword_a0[h] = halfword_a0[(h+1)%WINDOW_HALFWORDS];
+        following_fault_a0[h]    = fault_a0[(h+1)%WINDOW_HALFWORDS];
+      end else begin
+        following_halfword_a0[h] = '0;
+        following_fault_a0[h]    = FETCH_FAULT_NONE;
+      end
     end
   end
 
@@ -285,8 +298,8 @@ module kh_align
       candidate_inst_a0[h].segment_last = fetch_align_window.block_last & last_candidate_a0[h];
 
       // Take the second half from the same window
-      if (long_a0[h] && h < LAST_HALFWORD) begin
-        candidate_inst_a0[h].bits = {halfword_a0[h+1], halfword_a0[h]};
+      if (long_a0[h]) begin
+        candidate_inst_a0[h].bits = {following_halfword_a0[h], halfword_a0[h]};
       end else begin
         candidate_inst_a0[h].bits = {{(INST_WIDTH - HALFWORD_BITS) {1'b0}}, halfword_a0[h]};
       end
@@ -295,8 +308,8 @@ module kh_align
       if (fault_a0[h] != FETCH_FAULT_NONE) begin
         candidate_inst_a0[h].fault    = fault_a0[h];
         candidate_inst_a0[h].fault_pc = {window_tag_a0, HALFWORD_INDEX_WIDTH'(h), 1'b0};
-      end else if (long_a0[h] && h < LAST_HALFWORD && fault_a0[h+1] != FETCH_FAULT_NONE) begin
-        candidate_inst_a0[h].fault    = fault_a0[h+1];
+      end else if (long_a0[h] && following_fault_a0[h] != FETCH_FAULT_NONE) begin
+        candidate_inst_a0[h].fault    = following_fault_a0[h];
         candidate_inst_a0[h].fault_pc = {window_tag_a0, HALFWORD_INDEX_WIDTH'(h + 1), 1'b0};
       end
 
