@@ -1,0 +1,211 @@
+Aligner
+=======
+
+The aligner (``kh_align``) cuts the head window of the fetch buffer into instructions and hands up
+to four of them a cycle to the decoders. It finds every instruction start of the window's segment
+at once, routes the first four starts to lanes 0 to 3 in program order, and pops the window in the
+cycle in which its last instruction leaves. A window with more than four instructions takes one
+cycle for every four. The lanes go through one output register, so decode sees them one cycle
+after the window was presented.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``ftq_squash``
+     - in
+     - ``squash_t``
+     - Only ``valid`` is used. It drops the held half and the window position
+   * - ``fetch_align_valid``
+     - in
+     - 1
+     - The fetch buffer presents its head window
+   * - ``fetch_align_window``
+     - in
+     - ``fetch_window_t``
+     - Data, status, segment bounds and prediction of the head window
+   * - ``align_fetch_ready``
+     - out
+     - 1
+     - The head window is popped in this cycle
+   * - ``align_decode_valid``
+     - out
+     - 4
+     - Valid lanes, contiguous from lane 0
+   * - ``align_decode_inst``
+     - out
+     - 4 x ``align_inst_t``
+     - Instruction of each lane
+   * - ``decode_align_ready``
+     - in
+     - 1
+     - Decode takes every valid lane in this cycle
+
+The head window must stay on ``fetch_align_window`` until it is popped or squashed, because a
+window that takes several cycles is read again in each of them.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Register
+     - Reset
+     - Contents
+   * - ``busy_a0``
+     - 0
+     - The head window has been partly handed out
+   * - ``position_a0``
+     - 0
+     - Halfword at which the head window resumes
+   * - ``held_valid_a0``
+     - 0
+     - A straddling first half is held
+   * - ``held_a0``
+     - none
+     - PC, bits, fault, ``retried``, FTQ index, ``block_last`` and branch slot of the held half
+   * - ``lane_valid_a1``
+     - 0
+     - Valid lanes of the output register
+   * - ``lane_inst_a1``
+     - none
+     - ``align_inst_t`` of each lane
+
+Instruction boundaries
+----------------------
+
+A halfword whose two low bits are ``2'b11`` starts a 32-bit instruction, and any other halfword
+starts a 16-bit one. The segment of a window begins at ``start_halfword`` and takes every
+instruction whose first halfword lies below ``end_halfword``. A 32-bit instruction that starts at
+``end_halfword - 1`` still takes its second halfword from the same window.
+
+Whether halfword *h* + 1 starts an instruction depends only on whether *h* starts one and on the
+length bits of *h*, so the start flags form a chain over the 16 halfwords. The aligner solves this
+chain as a parallel prefix in four levels, ranks the starts with a prefix count, and routes them
+to the free lanes by rank. The first start that finds no free lane becomes the resume position of
+the next cycle, and the window is popped in the cycle in which no start is left over. Faults do not change the length rule, so a faulting halfword with ``2'b11`` in its low bits
+is taken as a 32-bit instruction.
+
+Lane fields
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``pc``
+     - Address of the first halfword
+   * - ``bits``, ``compressed``
+     - Both halfwords of a 32-bit instruction, or the halfword with the upper 16 bits zero
+   * - ``fault``, ``fault_pc``
+     - Status of the first faulting halfword in address order, and its address. Zero when neither
+       halfword faults
+   * - ``retried``
+     - The window has ``retry`` set and the instruction starts at ``start_halfword``
+   * - ``ftq_index``
+     - FTQ index of the window that holds the first halfword
+   * - ``last_in_block``, ``segment_last``
+     - Both set on the last instruction of a ``block_last`` window
+   * - ``pred_taken``, ``pred_cfi``, ``pred_target``
+     - See `Predictions`_
+
+A halfword takes the window's page fault first, then its access fault, then its 8-byte chunk's
+status (poison before uncorrectable). A corrected chunk counts as no fault.
+
+Predictions
+-----------
+
+In a ``block_last`` window whose ``end_kind`` is ``END_TAKEN``, the instruction that ends exactly at
+``end_halfword`` gets ``pred_taken`` set, ``pred_cfi`` = ``end_cfi`` and ``pred_target`` =
+``next_pc``. Otherwise an instruction that starts at a valid branch slot gets ``pred_cfi`` =
+``CFI_BRANCH`` and that slot's ``branch_taken``, with ``pred_target`` zero. Where both apply, the
+block end wins. Every other instruction has all three fields zero.
+
+Straddling instructions
+-----------------------
+
+A 32-bit instruction that starts at halfword 15 of a segment ending at 16 straddles into the next
+window. When its window is popped, its first half is held with the PC, status, FTQ index,
+``block_last`` flag and branch slot of that window. The next window decides what happens to it.
+
+- If the next window has ``continues`` set, the held half is joined with its halfword 0 and the
+  instruction goes out first, in lane 0. Its fault is that of the held half, or else that of
+  halfword 0 of the new window (which can lie in another page). The new window's segment then
+  starts at ``start_halfword + 1``.
+- If the next window does not continue, the held half is dropped, and lane 0 carries a
+  ``segment_end_only`` lane for the held half's block, which closes it. The continuity check in
+  delivery then refetches from the right PC.
+
+A joined instruction is last in its block when its own window was ``block_last``, or when the new
+window belongs to the same block, is ``block_last`` and has no further instruction start. In the
+second case it also takes the ``END_TAKEN`` prediction of the new window when ``end_halfword`` is 1.
+
+Segment closes
+--------------
+
+Delivery counts one close per block, so every block is closed exactly once on the lanes, by
+``segment_last`` on its last instruction or by a lane with ``segment_end_only`` set. A
+``segment_end_only`` lane carries ``segment_last`` too, along with ``pc`` and ``ftq_index``, and all
+its other fields are zero. Such a lane is emitted in two cases:
+
+- A held half is dropped (``pc`` is the held half's PC).
+- A ``block_last`` window has no instruction start in its segment and is not closed by a joined
+  instruction of its own block (``pc`` is the window's ``start_halfword`` address).
+
+A block whose last instruction straddles is closed when the held half is joined or dropped.
+
+Squash and reset
+----------------
+
+In a cycle with ``ftq_squash.valid`` the aligner pops nothing, shows no valid lane, and at the clock
+edge clears the held half, the window position and the output register. The fetch unit drops the
+head window on the same squash. While ``rst_n`` is low no lane is valid.
+
+Checker
+-------
+
+``kh_align_checker`` is bound to every instance by ``kh_align_bind``. It asserts the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Property group
+     - Checks
+   * - Reset and unknowns
+     - No valid lane during reset, no unknown value on a valid or ready, on a presented window or
+       on a valid lane
+   * - Fetch handshake
+     - A pop only with a presented window and never in a squash cycle, the window held until it
+       is popped, ``end_halfword`` in 1 to 16, a continuing window starting at halfword 0
+   * - Decode handshake
+     - Lanes contiguous from lane 0, none in a squash cycle, held until taken
+   * - Lane contents
+     - PC steps by the instruction length between lanes of one block, ``compressed`` matching the
+       length bits, ``fault_pc`` inside the instruction, ``segment_last`` equal to
+       ``last_in_block``, end-only lanes closing their segment
+   * - Held half
+     - Loaded only when a popped window ends with a 32-bit start at halfword 15, cleared by every
+       other pop and by a squash, dropped only when it was the last instruction of its block
+   * - Segment closes
+     - Every popped ``block_last`` window is closed once, no close comes ahead of its window, and
+       no block opens before the previous one is closed
