@@ -1,0 +1,354 @@
+// Fetch checker
+
+module kh_fetch_checker
+  import kh_pkg::*;
+#(
+    parameter int unsigned RESERVED_SLOTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input squash_t ftq_squash,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                       ftq_fetch_valid,
+    input logic [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
+    input logic                       fetch_ftq_ready,
+
+    input logic           fetch_deliver_token_valid,
+    input segment_token_t fetch_deliver_token,
+    input logic           deliver_fetch_token_ready,
+
+    input logic                      ifu_itlb_req_valid,
+    input logic                      itlb_ifu_req_ready,
+    input logic [      PC_WIDTH-1:0] ifu_itlb_req_vaddr,
+    input logic [FETCH_ID_WIDTH-1:0] ifu_itlb_req_id,
+    input logic                      itlb_ifu_resp_valid,
+    input logic [FETCH_ID_WIDTH-1:0] itlb_ifu_resp_id,
+    input logic [     PPN_WIDTH-1:0] itlb_ifu_resp_ppn,
+    input logic                      itlb_ifu_resp_page_fault,
+    input logic                      itlb_ifu_resp_access_fault,
+
+    input logic                      ifu_l1i_req_valid,
+    input logic                      l1i_ifu_req_ready,
+    input logic [      PA_WIDTH-1:0] ifu_l1i_req_paddr,
+    input logic [FETCH_ID_WIDTH-1:0] ifu_l1i_req_id,
+    input logic                      l1i_ifu_resp_valid,
+    input logic [FETCH_ID_WIDTH-1:0] l1i_ifu_resp_id,
+
+    input logic          fetch_align_valid,
+    input fetch_window_t fetch_align_window,
+    input logic          align_fetch_ready,
+
+    input logic [FETCH_SLOT_WIDTH:0] slot_occupancy
+);
+
+  localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned TRACK_INDEX_WIDTH = 4;
+  localparam int unsigned TRACK_COUNT_WIDTH = 5;
+  localparam int unsigned NORMAL_SLOTS = FETCH_SLOTS - RESERVED_SLOTS;
+  localparam int unsigned WINDOW_INDEX_WIDTH = PC_WIDTH - WINDOW_OFFSET_WIDTH;
+  localparam logic [HALFWORD_COUNT_WIDTH-1:0] FULL_WINDOW = HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS);
+
+  typedef logic [FETCH_SLOT_WIDTH-1:0] slot_index_t;
+  typedef logic [FETCH_EPOCH_WIDTH-1:0] epoch_t;
+
+  logic                                 squash_valid;
+  logic                                 itlb_fire;
+  logic                                 l1i_fire;
+  logic                                 align_fire;
+  slot_index_t                          itlb_request_slot;
+  slot_index_t                          itlb_response_slot;
+  slot_index_t                          l1i_request_slot;
+
+  // Outstanding requests in order
+  logic        [    FETCH_ID_WIDTH-1:0] itlb_order_q            [TRACK_DEPTH];
+  logic        [ TRACK_INDEX_WIDTH-1:0] itlb_read_q;
+  logic        [ TRACK_INDEX_WIDTH-1:0] itlb_write_q;
+  logic        [ TRACK_COUNT_WIDTH-1:0] itlb_count_q;
+  logic        [    FETCH_ID_WIDTH-1:0] l1i_order_q             [TRACK_DEPTH];
+  logic        [ TRACK_INDEX_WIDTH-1:0] l1i_read_q;
+  logic        [ TRACK_INDEX_WIDTH-1:0] l1i_write_q;
+  logic        [ TRACK_COUNT_WIDTH-1:0] l1i_count_q;
+
+  // Translation of each slot
+  logic        [       FETCH_SLOTS-1:0] translated_q;
+  logic        [          PC_WIDTH-1:0] slot_vaddr_q            [FETCH_SLOTS];
+  epoch_t                               slot_epoch_q            [FETCH_SLOTS];
+  logic        [         PPN_WIDTH-1:0] slot_ppn_q              [FETCH_SLOTS];
+
+  // Accepted blocks awaiting their token
+  logic        [   FTQ_INDEX_WIDTH-1:0] token_order_q           [TRACK_DEPTH];
+  logic        [ TRACK_INDEX_WIDTH-1:0] token_read_q;
+  logic        [ TRACK_INDEX_WIDTH-1:0] token_write_q;
+  logic        [ TRACK_COUNT_WIDTH-1:0] token_count_q;
+  logic                                 block_fire;
+  logic                                 token_fire;
+
+  // Epoch of the current path
+  epoch_t                               epoch_q;
+  logic                                 itlb_waiting_q;
+  logic                                 l1i_waiting_q;
+
+  // Last window handed to the aligner
+  logic                                 previous_window_valid_q;
+  logic        [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
+
+  assign squash_valid       = ftq_squash.valid;
+  assign itlb_fire          = ifu_itlb_req_valid && itlb_ifu_req_ready;
+  assign l1i_fire           = ifu_l1i_req_valid && l1i_ifu_req_ready;
+  assign align_fire         = fetch_align_valid && align_fetch_ready;
+  assign itlb_request_slot  = ifu_itlb_req_id[FETCH_SLOT_WIDTH-1:0];
+  assign itlb_response_slot = itlb_ifu_resp_id[FETCH_SLOT_WIDTH-1:0];
+  assign l1i_request_slot   = ifu_l1i_req_id[FETCH_SLOT_WIDTH-1:0];
+
+  // Track accepted blocks
+  assign block_fire         = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
+  assign token_fire         = fetch_deliver_token_valid && deliver_fetch_token_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_read_q  <= '0;
+      token_write_q <= '0;
+      token_count_q <= '0;
+    end else if (squash_valid) begin
+      token_read_q  <= '0;
+      token_write_q <= '0;
+      token_count_q <= '0;
+    end else begin
+      if (block_fire) begin
+        token_order_q[token_write_q] <= ftq_fetch_index;
+        token_write_q <= token_write_q + 1'b1;
+      end
+      if (token_fire) begin
+        token_read_q <= token_read_q + 1'b1;
+      end
+      token_count_q <= token_count_q + TRACK_COUNT_WIDTH'(block_fire)
+                       - TRACK_COUNT_WIDTH'(token_fire);
+    end
+  end
+
+  // Track the epoch and requests left waiting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q        <= '0;
+      itlb_waiting_q <= 1'b0;
+      l1i_waiting_q  <= 1'b0;
+    end else begin
+      epoch_q        <= epoch_q + epoch_t'(squash_valid);
+      itlb_waiting_q <= ifu_itlb_req_valid && !itlb_ifu_req_ready;
+      l1i_waiting_q  <= ifu_l1i_req_valid && !l1i_ifu_req_ready;
+    end
+  end
+
+  // Track outstanding iTLB requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itlb_read_q  <= '0;
+      itlb_write_q <= '0;
+      itlb_count_q <= '0;
+    end else begin
+      if (itlb_fire) begin
+        itlb_order_q[itlb_write_q] <= ifu_itlb_req_id;
+        itlb_write_q <= itlb_write_q + 1'b1;
+      end
+      if (itlb_ifu_resp_valid) begin
+        itlb_read_q <= itlb_read_q + 1'b1;
+      end
+      itlb_count_q <= itlb_count_q + TRACK_COUNT_WIDTH'(itlb_fire)
+                      - TRACK_COUNT_WIDTH'(itlb_ifu_resp_valid);
+    end
+  end
+
+  // Track outstanding L1I requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1i_read_q  <= '0;
+      l1i_write_q <= '0;
+      l1i_count_q <= '0;
+    end else begin
+      if (l1i_fire) begin
+        l1i_order_q[l1i_write_q] <= ifu_l1i_req_id;
+        l1i_write_q <= l1i_write_q + 1'b1;
+      end
+      if (l1i_ifu_resp_valid) begin
+        l1i_read_q <= l1i_read_q + 1'b1;
+      end
+      l1i_count_q <= l1i_count_q + TRACK_COUNT_WIDTH'(l1i_fire)
+                     - TRACK_COUNT_WIDTH'(l1i_ifu_resp_valid);
+    end
+  end
+
+  // Track translations per slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      translated_q <= '0;
+    end else begin
+      if (itlb_ifu_resp_valid && !itlb_ifu_resp_page_fault && !itlb_ifu_resp_access_fault) begin
+        translated_q[itlb_response_slot] <= 1'b1;
+        slot_ppn_q[itlb_response_slot]   <= itlb_ifu_resp_ppn;
+      end
+      if (l1i_fire) begin
+        translated_q[l1i_request_slot] <= 1'b0;
+      end
+      if (itlb_fire) begin
+        translated_q[itlb_request_slot] <= 1'b0;
+        slot_vaddr_q[itlb_request_slot] <= ifu_itlb_req_vaddr;
+        slot_epoch_q[itlb_request_slot] <= ifu_itlb_req_id[FETCH_ID_WIDTH-1:FETCH_SLOT_WIDTH];
+      end
+    end
+  end
+
+  // Track window order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_window_valid_q <= 1'b0;
+    end else if (squash_valid) begin
+      previous_window_valid_q <= 1'b0;
+    end else if (align_fire) begin
+      previous_window_valid_q <= 1'b1;
+      previous_window_q <= fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+    end
+  end
+
+  // Quiet in reset
+  // verilator lint_off SYNCASYNCNET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !(fetch_ftq_ready || fetch_deliver_token_valid
+                   || ifu_itlb_req_valid || ifu_l1i_req_valid || fetch_align_valid));
+  // verilator lint_on SYNCASYNCNET
+
+  // No unknown handshake bits
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        fetch_ftq_ready,
+        fetch_deliver_token_valid,
+        ifu_itlb_req_valid,
+        ifu_l1i_req_valid,
+        fetch_align_valid
+      }
+  ));
+
+  a_known_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        ftq_squash.valid,
+        ftq_fetch_valid,
+        deliver_fetch_token_ready,
+        itlb_ifu_req_ready,
+        itlb_ifu_resp_valid,
+        l1i_ifu_req_ready,
+        l1i_ifu_resp_valid,
+        align_fetch_ready
+      }
+  ));
+
+  // Requests stay valid and stable until taken, squash or not
+  a_itlb_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_itlb_req_valid && !itlb_ifu_req_ready |=> ifu_itlb_req_valid
+                   && $stable(
+      ifu_itlb_req_vaddr
+  ) && $stable(
+      ifu_itlb_req_id
+  ));
+
+  a_l1i_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_l1i_req_valid && !l1i_ifu_req_ready |=> ifu_l1i_req_valid
+                   && $stable(
+      ifu_l1i_req_paddr
+  ) && $stable(
+      ifu_l1i_req_id
+  ));
+
+  // A request shown for the first time belongs to the current path
+  a_itlb_request_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_itlb_req_valid && !itlb_waiting_q
+                   |-> ifu_itlb_req_id[FETCH_ID_WIDTH-1:FETCH_SLOT_WIDTH] == epoch_q);
+
+  a_l1i_request_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_l1i_req_valid && !l1i_waiting_q
+                   |-> ifu_l1i_req_id[FETCH_ID_WIDTH-1:FETCH_SLOT_WIDTH] == epoch_q);
+
+  a_itlb_vaddr_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_itlb_req_valid |-> ifu_itlb_req_vaddr[WINDOW_OFFSET_WIDTH-1:0] == '0);
+
+  // Responses return in request order
+  a_itlb_response_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   itlb_ifu_resp_valid |-> (itlb_count_q != '0)
+                   && (itlb_ifu_resp_id == itlb_order_q[itlb_read_q]));
+
+  a_l1i_response_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l1i_ifu_resp_valid |-> (l1i_count_q != '0)
+                   && (l1i_ifu_resp_id == l1i_order_q[l1i_read_q]));
+
+  // L1I requests follow their own translation
+  a_l1i_after_translation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ifu_l1i_req_valid |-> translated_q[l1i_request_slot]
+                   && (ifu_l1i_req_id[FETCH_ID_WIDTH-1:FETCH_SLOT_WIDTH]
+                       == slot_epoch_q[l1i_request_slot])
+                   && (ifu_l1i_req_paddr == {slot_ppn_q[l1i_request_slot],
+                       slot_vaddr_q[l1i_request_slot][PAGE_OFFSET_WIDTH-1:0]}));
+
+  // Every outstanding request has a slot, and the reserved slot stays free
+  a_outstanding_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   TRACK_COUNT_WIDTH'(itlb_count_q + l1i_count_q)
+                   <= TRACK_COUNT_WIDTH'(slot_occupancy));
+
+  a_reserved_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_occupancy <= (FETCH_SLOT_WIDTH + 1)'(NORMAL_SLOTS));
+
+  // Aligner handshake
+  a_align_window_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_align_valid && !align_fetch_ready && !squash_valid |=> fetch_align_valid
+                   && $stable(
+      fetch_align_window
+  ));
+
+  a_align_window_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_align_valid |-> (fetch_align_window.base_pc[WINDOW_OFFSET_WIDTH-1:0] == '0)
+                   && (fetch_align_window.end_halfword <= FULL_WINDOW)
+                   && (HALFWORD_COUNT_WIDTH'(fetch_align_window.start_halfword)
+                       < fetch_align_window.end_halfword)
+                   && (!fetch_align_window.continues || (fetch_align_window.start_halfword == '0))
+                   && (fetch_align_window.block_last
+                       || (fetch_align_window.end_halfword == FULL_WINDOW)));
+
+  a_align_continues_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_align_valid && fetch_align_window.continues |-> previous_window_valid_q
+                   && (fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH]
+                       == previous_window_q + 1'b1));
+
+  // Token handshake
+  a_token_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_deliver_token_valid && !deliver_fetch_token_ready && !squash_valid
+                   |=> fetch_deliver_token_valid && $stable(
+      fetch_deliver_token
+  ));
+
+  a_token_decode_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_deliver_token_valid |-> fetch_deliver_token.path == PATH_DECODE);
+
+  // Tokens leave in FTQ order
+  a_token_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_deliver_token_valid |-> (token_count_q != '0)
+                   && (fetch_deliver_token.ftq_index == token_order_q[token_read_q]));
+
+endmodule
