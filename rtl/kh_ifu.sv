@@ -10,219 +10,219 @@ module kh_ifu
     input logic [PC_WIDTH-1:0] soc_ifu_boot_pc,
 
     // iTLB
-    output logic                          ifu_itlb_req_valid,
-    input  logic                          itlb_ifu_req_ready,
-    output logic [        PC_WIDTH-1:0]   ifu_itlb_req_vaddr,
-    output logic [  FETCH_ID_WIDTH-1:0]   ifu_itlb_req_id,
-    input  logic                          itlb_ifu_resp_valid,
-    input  logic [  FETCH_ID_WIDTH-1:0]   itlb_ifu_resp_id,
-    input  logic [       PPN_WIDTH-1:0]   itlb_ifu_resp_ppn,
-    input  logic                          itlb_ifu_resp_page_fault,
-    input  logic                          itlb_ifu_resp_access_fault,
+    output logic                      ifu_itlb_req_valid,
+    input  logic                      itlb_ifu_req_ready,
+    output logic [      PC_WIDTH-1:0] ifu_itlb_req_vaddr,
+    output logic [FETCH_ID_WIDTH-1:0] ifu_itlb_req_id,
+    input  logic                      itlb_ifu_resp_valid,
+    input  logic [FETCH_ID_WIDTH-1:0] itlb_ifu_resp_id,
+    input  logic [     PPN_WIDTH-1:0] itlb_ifu_resp_ppn,
+    input  logic                      itlb_ifu_resp_page_fault,
+    input  logic                      itlb_ifu_resp_access_fault,
 
     // L1I
-    output logic                          ifu_l1i_req_valid,
-    input  logic                          l1i_ifu_req_ready,
-    output logic [        PA_WIDTH-1:0]   ifu_l1i_req_paddr,
-    output logic [  FETCH_ID_WIDTH-1:0]   ifu_l1i_req_id,
-    input  logic                          l1i_ifu_resp_valid,
-    input  logic [  FETCH_ID_WIDTH-1:0]   l1i_ifu_resp_id,
-    input  logic [     WINDOW_BITS-1:0]   l1i_ifu_resp_data,
-    input  l1i_status_e [CHUNK_COUNT-1:0] l1i_ifu_resp_status,
-    input  logic                          l1i_ifu_resp_access_fault,
-    input  logic                          l1i_ifu_evict_valid,
-    output logic                          ifu_l1i_evict_ready,
-    input  logic [        PA_WIDTH-1:0]   l1i_ifu_evict_paddr,
+    output logic                             ifu_l1i_req_valid,
+    input  logic                             l1i_ifu_req_ready,
+    output logic        [      PA_WIDTH-1:0] ifu_l1i_req_paddr,
+    output logic        [FETCH_ID_WIDTH-1:0] ifu_l1i_req_id,
+    input  logic                             l1i_ifu_resp_valid,
+    input  logic        [FETCH_ID_WIDTH-1:0] l1i_ifu_resp_id,
+    input  logic        [   WINDOW_BITS-1:0] l1i_ifu_resp_data,
+    input  l1i_status_e [   CHUNK_COUNT-1:0] l1i_ifu_resp_status,
+    input  logic                             l1i_ifu_resp_access_fault,
+    input  logic                             l1i_ifu_evict_valid,
+    output logic                             ifu_l1i_evict_ready,
+    input  logic        [      PA_WIDTH-1:0] l1i_ifu_evict_paddr,
 
     // Rename
-    output logic [RENAME_WIDTH-1:0]       ifu_rename_valid,
-    output uop_t [RENAME_WIDTH-1:0]       ifu_rename_uop,
-    input  logic                          rename_ifu_ready,
+    output logic [RENAME_WIDTH-1:0] ifu_rename_valid,
+    output uop_t [RENAME_WIDTH-1:0] ifu_rename_uop,
+    input  logic                    rename_ifu_ready,
 
     // Back end
-    input logic                           be_ifu_redirect_valid,
-    input backend_redirect_t              be_ifu_redirect,
-    input logic                           be_ifu_commit_valid,
-    input logic [FTQ_INDEX_WIDTH-1:0]     be_ifu_commit_ftq_index,
+    input logic                                    be_ifu_redirect_valid,
+    input backend_redirect_t                       be_ifu_redirect,
+    input logic                                    be_ifu_commit_valid,
+    input logic              [FTQ_INDEX_WIDTH-1:0] be_ifu_commit_ftq_index,
 
     // APB
-    input  logic                          apb_ifu_psel,
-    input  logic                          apb_ifu_penable,
-    input  logic                          apb_ifu_pwrite,
-    input  logic [  APB_ADDR_WIDTH-1:0]   apb_ifu_paddr,
-    input  logic [  APB_DATA_WIDTH-1:0]   apb_ifu_pwdata,
-    input  logic [APB_DATA_WIDTH/8-1:0]   apb_ifu_pstrb,
-    input  logic [                 2:0]   apb_ifu_pprot,
-    output logic [  APB_DATA_WIDTH-1:0]   ifu_apb_prdata,
-    output logic                          ifu_apb_pready,
-    output logic                          ifu_apb_pslverr,
+    input  logic                        apb_ifu_psel,
+    input  logic                        apb_ifu_penable,
+    input  logic                        apb_ifu_pwrite,
+    input  logic [  APB_ADDR_WIDTH-1:0] apb_ifu_paddr,
+    input  logic [  APB_DATA_WIDTH-1:0] apb_ifu_pwdata,
+    input  logic [APB_DATA_WIDTH/8-1:0] apb_ifu_pstrb,
+    input  logic [                 2:0] apb_ifu_pprot,
+    output logic [  APB_DATA_WIDTH-1:0] ifu_apb_prdata,
+    output logic                        ifu_apb_pready,
+    output logic                        ifu_apb_pslverr,
 
     // Safety manager
-    input  logic                          sm_ifu_safe_request_async,
-    output logic                          ifu_sm_fault_valid,
-    input  logic                          sm_ifu_fault_ready,
-    output fault_event_t                  ifu_sm_fault,
-    output logic                          ifu_sm_fault_pending,
-    output logic                          ifu_sm_safe_state
+    input  logic         sm_ifu_safe_request_async,
+    output logic         ifu_sm_fault_valid,
+    input  logic         sm_ifu_fault_ready,
+    output fault_event_t ifu_sm_fault,
+    output logic         ifu_sm_fault_pending,
+    output logic         ifu_sm_safe_state
 );
 
   // Prediction to FTQ
-  logic                       bpu_ftq_write_valid_p3;
-  ftq_block_t                 bpu_ftq_block_p3;
-  logic                       ftq_bpu_ready;
-  logic                       ftq_bpu_restart_valid;
-  bpu_restart_t               ftq_bpu_restart;
+  logic                                    bpu_ftq_write_valid_p3;
+  ftq_block_t                              bpu_ftq_block_p3;
+  logic                                    ftq_bpu_ready;
+  logic                                    ftq_bpu_restart_valid;
+  bpu_restart_t                            ftq_bpu_restart;
 
   // FTQ to router
-  logic                       ftq_fetch_valid;
-  ftq_block_t                 ftq_fetch_block;
-  logic [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
-  logic                       fetch_ftq_ready;
+  logic                                    ftq_fetch_valid;
+  ftq_block_t                              ftq_fetch_block;
+  logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
+  logic                                    fetch_ftq_ready;
 
   // Squash broadcast
-  squash_t                    ftq_squash;
+  squash_t                                 ftq_squash;
 
   // Router to delivery order queue
-  logic                       fetch_deliver_token_valid;
-  segment_token_t             fetch_deliver_token;
-  logic                       deliver_fetch_token_ready;
+  logic                                    fetch_deliver_token_valid;
+  segment_token_t                          fetch_deliver_token;
+  logic                                    deliver_fetch_token_ready;
 
   // Fetch buffer to aligner
-  logic                       fetch_align_valid;
-  fetch_window_t              fetch_align_window;
-  logic                       align_fetch_ready;
+  logic                                    fetch_align_valid;
+  fetch_window_t                           fetch_align_window;
+  logic                                    align_fetch_ready;
 
   // Aligner to decoders
-  logic [DECODE_WIDTH-1:0]    align_decode_valid;
-  align_inst_t [DECODE_WIDTH-1:0] align_decode_inst;
-  logic                       decode_align_ready;
+  logic              [   DECODE_WIDTH-1:0] align_decode_valid;
+  align_inst_t       [   DECODE_WIDTH-1:0] align_decode_inst;
+  logic                                    decode_align_ready;
 
   // Decoders to delivery
-  logic [DECODE_WIDTH-1:0]    decode_deliver_valid;
-  decode_uop_t [DECODE_WIDTH-1:0] decode_deliver_uop;
-  logic                       deliver_decode_ready;
+  logic              [   DECODE_WIDTH-1:0] decode_deliver_valid;
+  decode_uop_t       [   DECODE_WIDTH-1:0] decode_deliver_uop;
+  logic                                    deliver_decode_ready;
 
   // Decoder redirect
-  logic                       deliver_ftq_redirect_valid;
-  decoder_redirect_t          deliver_ftq_redirect;
-  logic [PC_WIDTH-1:0]        deliver_resume_pc;
+  logic                                    deliver_ftq_redirect_valid;
+  decoder_redirect_t                       deliver_ftq_redirect;
+  logic              [       PC_WIDTH-1:0] deliver_resume_pc;
 
   // Safe-state request pin
-  logic                       safe_request_sync;
+  logic                                    safe_request_sync;
 
   // Prediction pipeline
   kh_bpu u_bpu (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .soc_bpu_boot_pc        (soc_ifu_boot_pc),
-      .ftq_bpu_restart_valid  (ftq_bpu_restart_valid),
-      .ftq_bpu_restart        (ftq_bpu_restart),
-      .bpu_ftq_write_valid_p3 (bpu_ftq_write_valid_p3),
-      .bpu_ftq_block_p3       (bpu_ftq_block_p3),
-      .ftq_bpu_ready          (ftq_bpu_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .soc_bpu_boot_pc       (soc_ifu_boot_pc),
+      .ftq_bpu_restart_valid (ftq_bpu_restart_valid),
+      .ftq_bpu_restart       (ftq_bpu_restart),
+      .bpu_ftq_write_valid_p3(bpu_ftq_write_valid_p3),
+      .bpu_ftq_block_p3      (bpu_ftq_block_p3),
+      .ftq_bpu_ready         (ftq_bpu_ready)
   );
 
   // Fetch target queue
   kh_ftq u_ftq (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .be_ftq_redirect_valid      (be_ifu_redirect_valid),
-      .be_ftq_redirect            (be_ifu_redirect),
-      .be_ftq_commit_valid        (be_ifu_commit_valid),
-      .be_ftq_commit_index        (be_ifu_commit_ftq_index),
-      .deliver_ftq_redirect_valid (deliver_ftq_redirect_valid),
-      .deliver_ftq_redirect       (deliver_ftq_redirect),
-      .bpu_ftq_write_valid_p3     (bpu_ftq_write_valid_p3),
-      .bpu_ftq_block_p3           (bpu_ftq_block_p3),
-      .ftq_bpu_ready              (ftq_bpu_ready),
-      .ftq_bpu_restart_valid      (ftq_bpu_restart_valid),
-      .ftq_bpu_restart            (ftq_bpu_restart),
-      .ftq_fetch_valid            (ftq_fetch_valid),
-      .ftq_fetch_block            (ftq_fetch_block),
-      .ftq_fetch_index            (ftq_fetch_index),
-      .fetch_ftq_ready            (fetch_ftq_ready),
-      .ftq_squash                 (ftq_squash)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .be_ftq_redirect_valid     (be_ifu_redirect_valid),
+      .be_ftq_redirect           (be_ifu_redirect),
+      .be_ftq_commit_valid       (be_ifu_commit_valid),
+      .be_ftq_commit_index       (be_ifu_commit_ftq_index),
+      .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
+      .deliver_ftq_redirect      (deliver_ftq_redirect),
+      .bpu_ftq_write_valid_p3    (bpu_ftq_write_valid_p3),
+      .bpu_ftq_block_p3          (bpu_ftq_block_p3),
+      .ftq_bpu_ready             (ftq_bpu_ready),
+      .ftq_bpu_restart_valid     (ftq_bpu_restart_valid),
+      .ftq_bpu_restart           (ftq_bpu_restart),
+      .ftq_fetch_valid           (ftq_fetch_valid),
+      .ftq_fetch_block           (ftq_fetch_block),
+      .ftq_fetch_index           (ftq_fetch_index),
+      .fetch_ftq_ready           (fetch_ftq_ready),
+      .ftq_squash                (ftq_squash)
   );
 
   // Router, iTLB and L1I requests, fetch buffer
   kh_fetch u_fetch (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .ftq_squash                 (ftq_squash),
-      .ftq_fetch_valid            (ftq_fetch_valid),
-      .ftq_fetch_block            (ftq_fetch_block),
-      .ftq_fetch_index            (ftq_fetch_index),
-      .fetch_ftq_ready            (fetch_ftq_ready),
-      .fetch_deliver_token_valid  (fetch_deliver_token_valid),
-      .fetch_deliver_token        (fetch_deliver_token),
-      .deliver_fetch_token_ready  (deliver_fetch_token_ready),
-      .ifu_itlb_req_valid         (ifu_itlb_req_valid),
-      .itlb_ifu_req_ready         (itlb_ifu_req_ready),
-      .ifu_itlb_req_vaddr         (ifu_itlb_req_vaddr),
-      .ifu_itlb_req_id            (ifu_itlb_req_id),
-      .itlb_ifu_resp_valid        (itlb_ifu_resp_valid),
-      .itlb_ifu_resp_id           (itlb_ifu_resp_id),
-      .itlb_ifu_resp_ppn          (itlb_ifu_resp_ppn),
-      .itlb_ifu_resp_page_fault   (itlb_ifu_resp_page_fault),
-      .itlb_ifu_resp_access_fault (itlb_ifu_resp_access_fault),
-      .ifu_l1i_req_valid          (ifu_l1i_req_valid),
-      .l1i_ifu_req_ready          (l1i_ifu_req_ready),
-      .ifu_l1i_req_paddr          (ifu_l1i_req_paddr),
-      .ifu_l1i_req_id             (ifu_l1i_req_id),
-      .l1i_ifu_resp_valid         (l1i_ifu_resp_valid),
-      .l1i_ifu_resp_id            (l1i_ifu_resp_id),
-      .l1i_ifu_resp_data          (l1i_ifu_resp_data),
-      .l1i_ifu_resp_status        (l1i_ifu_resp_status),
-      .l1i_ifu_resp_access_fault  (l1i_ifu_resp_access_fault),
-      .fetch_align_valid          (fetch_align_valid),
-      .fetch_align_window         (fetch_align_window),
-      .align_fetch_ready          (align_fetch_ready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ftq_squash                (ftq_squash),
+      .ftq_fetch_valid           (ftq_fetch_valid),
+      .ftq_fetch_block           (ftq_fetch_block),
+      .ftq_fetch_index           (ftq_fetch_index),
+      .fetch_ftq_ready           (fetch_ftq_ready),
+      .fetch_deliver_token_valid (fetch_deliver_token_valid),
+      .fetch_deliver_token       (fetch_deliver_token),
+      .deliver_fetch_token_ready (deliver_fetch_token_ready),
+      .ifu_itlb_req_valid        (ifu_itlb_req_valid),
+      .itlb_ifu_req_ready        (itlb_ifu_req_ready),
+      .ifu_itlb_req_vaddr        (ifu_itlb_req_vaddr),
+      .ifu_itlb_req_id           (ifu_itlb_req_id),
+      .itlb_ifu_resp_valid       (itlb_ifu_resp_valid),
+      .itlb_ifu_resp_id          (itlb_ifu_resp_id),
+      .itlb_ifu_resp_ppn         (itlb_ifu_resp_ppn),
+      .itlb_ifu_resp_page_fault  (itlb_ifu_resp_page_fault),
+      .itlb_ifu_resp_access_fault(itlb_ifu_resp_access_fault),
+      .ifu_l1i_req_valid         (ifu_l1i_req_valid),
+      .l1i_ifu_req_ready         (l1i_ifu_req_ready),
+      .ifu_l1i_req_paddr         (ifu_l1i_req_paddr),
+      .ifu_l1i_req_id            (ifu_l1i_req_id),
+      .l1i_ifu_resp_valid        (l1i_ifu_resp_valid),
+      .l1i_ifu_resp_id           (l1i_ifu_resp_id),
+      .l1i_ifu_resp_data         (l1i_ifu_resp_data),
+      .l1i_ifu_resp_status       (l1i_ifu_resp_status),
+      .l1i_ifu_resp_access_fault (l1i_ifu_resp_access_fault),
+      .fetch_align_valid         (fetch_align_valid),
+      .fetch_align_window        (fetch_align_window),
+      .align_fetch_ready         (align_fetch_ready)
   );
 
   // Instruction extraction
   kh_align u_align (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ftq_squash         (ftq_squash),
-      .fetch_align_valid  (fetch_align_valid),
-      .fetch_align_window (fetch_align_window),
-      .align_fetch_ready  (align_fetch_ready),
-      .align_decode_valid (align_decode_valid),
-      .align_decode_inst  (align_decode_inst),
-      .decode_align_ready (decode_align_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ftq_squash        (ftq_squash),
+      .fetch_align_valid (fetch_align_valid),
+      .fetch_align_window(fetch_align_window),
+      .align_fetch_ready (align_fetch_ready),
+      .align_decode_valid(align_decode_valid),
+      .align_decode_inst (align_decode_inst),
+      .decode_align_ready(decode_align_ready)
   );
 
   // Four decoder lanes
   kh_decode u_decode (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ftq_squash           (ftq_squash),
-      .align_decode_valid   (align_decode_valid),
-      .align_decode_inst    (align_decode_inst),
-      .decode_align_ready   (decode_align_ready),
-      .decode_deliver_valid (decode_deliver_valid),
-      .decode_deliver_uop   (decode_deliver_uop),
-      .deliver_decode_ready (deliver_decode_ready)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ftq_squash          (ftq_squash),
+      .align_decode_valid  (align_decode_valid),
+      .align_decode_inst   (align_decode_inst),
+      .decode_align_ready  (decode_align_ready),
+      .decode_deliver_valid(decode_deliver_valid),
+      .decode_deliver_uop  (decode_deliver_uop),
+      .deliver_decode_ready(deliver_decode_ready)
   );
 
   // Path merge, continuity check and delivery queue
   kh_deliver u_deliver (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .soc_deliver_boot_pc        (soc_ifu_boot_pc),
-      .ftq_squash                 (ftq_squash),
-      .fetch_deliver_token_valid  (fetch_deliver_token_valid),
-      .fetch_deliver_token        (fetch_deliver_token),
-      .deliver_fetch_token_ready  (deliver_fetch_token_ready),
-      .decode_deliver_valid       (decode_deliver_valid),
-      .decode_deliver_uop         (decode_deliver_uop),
-      .deliver_decode_ready       (deliver_decode_ready),
-      .deliver_ftq_redirect_valid (deliver_ftq_redirect_valid),
-      .deliver_ftq_redirect       (deliver_ftq_redirect),
-      .deliver_resume_pc          (deliver_resume_pc),
-      .ifu_rename_valid           (ifu_rename_valid),
-      .ifu_rename_uop             (ifu_rename_uop),
-      .rename_ifu_ready           (rename_ifu_ready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .soc_deliver_boot_pc       (soc_ifu_boot_pc),
+      .ftq_squash                (ftq_squash),
+      .fetch_deliver_token_valid (fetch_deliver_token_valid),
+      .fetch_deliver_token       (fetch_deliver_token),
+      .deliver_fetch_token_ready (deliver_fetch_token_ready),
+      .decode_deliver_valid      (decode_deliver_valid),
+      .decode_deliver_uop        (decode_deliver_uop),
+      .deliver_decode_ready      (deliver_decode_ready),
+      .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
+      .deliver_ftq_redirect      (deliver_ftq_redirect),
+      .deliver_resume_pc         (deliver_resume_pc),
+      .ifu_rename_valid          (ifu_rename_valid),
+      .ifu_rename_uop            (ifu_rename_uop),
+      .rename_ifu_ready          (rename_ifu_ready)
   );
 
   // Synchronize the safe-state pin
@@ -232,8 +232,8 @@ module kh_ifu
   ) u_safe_request_sync (
       .clk     (clk),
       .rst_n   (rst_n),
-      .data_in (sm_ifu_safe_request_async),
-      .data_out(safe_request_sync)
+      .async_in(sm_ifu_safe_request_async),
+      .sync_out(safe_request_sync)
   );
 
   // Answer APB with an error until the register block is in place
@@ -247,17 +247,24 @@ module kh_ifu
     end
   end
 
-  assign ifu_apb_pready  = apb_out_of_reset & apb_ifu_psel & apb_ifu_penable;
+  assign ifu_apb_pready = apb_out_of_reset & apb_ifu_psel & apb_ifu_penable;
   assign ifu_apb_pslverr = ifu_apb_pready;
-  assign ifu_apb_prdata  = '0;
+  assign ifu_apb_prdata = '0;
 
   // Accept eviction notices, nothing is cached yet
   assign ifu_l1i_evict_ready = apb_out_of_reset;
 
+  // Collect inputs that no unit reads yet
+  logic unused_inputs;
+
+  assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
+                           l1i_ifu_evict_valid, l1i_ifu_evict_paddr, sm_ifu_fault_ready,
+                           safe_request_sync, deliver_resume_pc};
+
   // No fault source is connected yet
-  assign ifu_sm_fault_valid   = 1'b0;
-  assign ifu_sm_fault         = '0;
+  assign ifu_sm_fault_valid = 1'b0;
+  assign ifu_sm_fault = '0;
   assign ifu_sm_fault_pending = 1'b0;
-  assign ifu_sm_safe_state    = 1'b0;
+  assign ifu_sm_safe_state = 1'b0;
 
 endmodule

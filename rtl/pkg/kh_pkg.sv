@@ -296,7 +296,7 @@ package kh_pkg;
 
   // Window base of an address
   function automatic logic [PC_WIDTH-1:0] window_base(input logic [PC_WIDTH-1:0] pc);
-    return {pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH], {WINDOW_OFFSET_WIDTH{1'b0}}};
+    return pc & ~PC_WIDTH'(WINDOW_BYTES - 1);
   endfunction
 
 endpackage
