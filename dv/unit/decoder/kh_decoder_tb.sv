@@ -114,7 +114,7 @@ module tb;
     if (!failures_by_name.exists(name)) failures_by_name[name] = 0;
     failures_by_name[name]++;
     if (failures_by_name[name] <= CASES_PER_NAME) begin
-      $display("MISMATCH %s bits=%h", name, compressed ? bits[15:0] : bits);
+      $display("MISMATCH %s bits=%s", name, compressed ? $sformatf("%h", bits[15:0]) : $sformatf("%h", bits));
       $display("  expected %s", uop_text(expected_illegal, expected));
       $display("  seen     %s", (seen_illegal !== 1'b0) ? $sformatf("illegal=%b", seen_illegal) :
                                 uop_text(0, seen));
@@ -201,7 +201,7 @@ module tb;
     for (int unsigned i = 0; i < flipped_words; i++) begin
       word = random_valid_word();
       word[$urandom_range(31, 2)] ^= 1'b1;
-      if ($urandom_range(1)) word[$urandom_range(31, 2)] ^= 1'b1;
+      if ($urandom_range(1) != 0) word[$urandom_range(31, 2)] ^= 1'b1;
       check(word);
     end
     $display("flipped words: %0d, %0d mismatches", flipped_words, failures - start);
