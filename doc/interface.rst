@@ -483,7 +483,8 @@ Legal encodings
 An encoding that the listed instruction sets do not define is illegal and becomes a trap uop. In
 particular:
 
-- Bits 1:0 equal to 11 with bits 4:2 equal to 111 (instructions longer than 32 bits) are illegal.
+- Bits 1:0 equal to 11 with bits 4:2 equal to 111 (instructions longer than 32 bits) are illegal. The
+  unit takes such an encoding as 32 bits long, so tval holds 32 bits.
 - Every field that an instruction's encoding fixes must hold its fixed value, for example funct7 of OP
   and OP-32, bits 31:26 of SLLI, SRLI and SRAI, bits 31:25 of SLLIW, SRLIW and SRAIW, funct3 of JALR,
   rs2 of LR, the whole encodings of ECALL, EBREAK, MRET, SRET and WFI, and rd and funct3 of
