@@ -1,0 +1,114 @@
+// APB master bus-functional model
+
+module kh_apb_bfm
+  import kh_pkg::*;
+  import kh_tb_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    output logic                        psel,
+    output logic                        penable,
+    output logic                        pwrite,
+    output logic [  APB_ADDR_WIDTH-1:0] paddr,
+    output logic [  APB_DATA_WIDTH-1:0] pwdata,
+    output logic [APB_DATA_WIDTH/8-1:0] pstrb,
+    output logic [                 2:0] pprot,
+    input  logic [  APB_DATA_WIDTH-1:0] prdata,
+    input  logic                        pready,
+    input  logic                        pslverr
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned MAX_WAIT = 16;
+
+  bit busy;
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+  end
+
+  task automatic idle();
+    psel <= 1'b0;
+    penable <= 1'b0;
+    pwrite <= 1'($urandom);
+    paddr <= APB_ADDR_WIDTH'($urandom);
+    pwdata <= $urandom;
+    pstrb <= 4'($urandom);
+    pprot <= 3'($urandom);
+  endtask
+
+  // One access; with now set, the setup phase starts in the current cycle
+  task automatic access(input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
+                        input logic [APB_DATA_WIDTH-1:0] data, input bit now,
+                        output logic [APB_DATA_WIDTH-1:0] read_data, output logic error);
+    int waits = 0;
+    busy = 1;
+    if (!now) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= write ? 4'($urandom) : 4'b0;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) break;
+      if (pready) begin
+        read_data = prdata;
+        error = pslverr;
+        break;
+      end
+      waits++;
+      if (waits == MAX_WAIT) begin
+        fail($sformatf("APB access to %h not answered within %0d wait states", address, MAX_WAIT));
+        break;
+      end
+    end
+    idle();
+    if (rst_n && waits < MAX_WAIT) begin
+      apb_accesses++;
+      if (error !== 1'b1)
+        fail($sformatf("APB %s at %h answered with PSLVERR %b, the unbuilt register file must answer 1",
+                       write ? "write" : "read", address, error));
+      if (!write && read_data !== '0)
+        fail($sformatf("APB read at %h returned %h, expected zero", address, read_data));
+    end
+    busy = 0;
+  endtask
+
+  task automatic read(input logic [APB_ADDR_WIDTH-1:0] address, input bit now = 0);
+    logic [APB_DATA_WIDTH-1:0] data;
+    logic error;
+    access(0, address, '0, now, data, error);
+  endtask
+
+  task automatic write(input logic [APB_ADDR_WIDTH-1:0] address, input logic [APB_DATA_WIDTH-1:0] data,
+                       input bit now = 0);
+    logic [APB_DATA_WIDTH-1:0] unused;
+    logic error;
+    access(1, address, data, now, unused, error);
+  endtask
+
+  // Background traffic
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && !busy && $urandom_range(999, 0) < apb_permille) begin
+        if ($urandom_range(1, 0)) read(APB_ADDR_WIDTH'($urandom) & 12'hffc);
+        else write(APB_ADDR_WIDTH'($urandom) & 12'hffc, $urandom);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+// Port protocol monitor
+
+module kh_port_monitor
+  import kh_pkg::*;
+  import kh_tb_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          itlb_req_valid,
+    input logic                          itlb_req_ready,
+    input logic [      PC_WIDTH-1:0]     itlb_req_vaddr,
+    input logic [FETCH_ID_WIDTH-1:0]     itlb_req_id,
+    input logic                          l1i_req_valid,
+    input logic                          l1i_req_ready,
+    input logic [      PA_WIDTH-1:0]     l1i_req_paddr,
+    input logic [FETCH_ID_WIDTH-1:0]     l1i_req_id,
+    input logic                          evict_ready,
+    input logic [  RENAME_WIDTH-1:0]     rename_valid,
+    input logic                          apb_pready,
+    input logic                          sm_fault_valid,
+    input logic                          sm_fault_ready,
+    input fault_event_t                  sm_fault
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  // Handshake state of the previous cycle
+  bit itlb_waiting;
+  logic [PC_WIDTH-1:0] itlb_vaddr_held;
+  logic [FETCH_ID_WIDTH-1:0] itlb_id_held;
+  bit l1i_waiting;
+  logic [PA_WIDTH-1:0] l1i_paddr_held;
+  logic [FETCH_ID_WIDTH-1:0] l1i_id_held;
+  bit sm_waiting;
+  fault_event_t sm_fault_held;
+
+  function automatic void check_quiet(string when);
+    if (itlb_req_valid !== 1'b0) fail($sformatf("%s: ifu_itlb_req_valid is %b", when, itlb_req_valid));
+    if (l1i_req_valid !== 1'b0) fail($sformatf("%s: ifu_l1i_req_valid is %b", when, l1i_req_valid));
+    if (evict_ready !== 1'b0) fail($sformatf("%s: ifu_l1i_evict_ready is %b", when, evict_ready));
+    if (rename_valid !== '0) fail($sformatf("%s: ifu_rename_valid is %b", when, rename_valid));
+    if (apb_pready !== 1'b0) fail($sformatf("%s: ifu_apb_pready is %b", when, apb_pready));
+    if (sm_fault_valid !== 1'b0) fail($sformatf("%s: ifu_sm_fault_valid is %b", when, sm_fault_valid));
+  endfunction
+
+  // Outputs fall with the asynchronous reset
+  always @(negedge rst_n) begin
+    #0.1;
+    if (!rst_n) check_quiet("just after reset assertion");
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_quiet("in reset");
+      itlb_waiting = 0;
+      l1i_waiting = 0;
+      sm_waiting = 0;
+    end else begin
+      if ($isunknown({itlb_req_valid, l1i_req_valid, evict_ready, rename_valid, apb_pready, sm_fault_valid}))
+        fail("valid or ready output unknown out of reset");
+
+      // Requests hold valid and payload until ready
+      if (itlb_waiting && (itlb_req_valid !== 1'b1 || itlb_req_vaddr !== itlb_vaddr_held || itlb_req_id !== itlb_id_held))
+        fail($sformatf("iTLB request %h id %0d changed or dropped before ready", itlb_vaddr_held, itlb_id_held));
+      if (l1i_waiting && (l1i_req_valid !== 1'b1 || l1i_req_paddr !== l1i_paddr_held || l1i_req_id !== l1i_id_held))
+        fail($sformatf("L1I request %h id %0d changed or dropped before ready", l1i_paddr_held, l1i_id_held));
+      if (sm_waiting && (sm_fault_valid !== 1'b1 || sm_fault !== sm_fault_held))
+        fail("safety-manager fault event changed or dropped before ready");
+      itlb_waiting = itlb_req_valid && !itlb_req_ready;
+      itlb_vaddr_held = itlb_req_vaddr;
+      itlb_id_held = itlb_req_id;
+      l1i_waiting = l1i_req_valid && !l1i_req_ready;
+      l1i_paddr_held = l1i_req_paddr;
+      l1i_id_held = l1i_req_id;
+      sm_waiting = sm_fault_valid && !sm_fault_ready;
+      sm_fault_held = sm_fault;
+
+      // Request payloads
+      if (itlb_req_valid && $isunknown({itlb_req_vaddr, itlb_req_id})) fail("iTLB request payload unknown");
+      if (l1i_req_valid && $isunknown({l1i_req_paddr, l1i_req_id})) fail("L1I request payload unknown");
+
+      // Rename lanes fill from lane 0
+      if (((rename_valid + 1'b1) & rename_valid) != '0)
+        fail($sformatf("rename lanes not contiguous from lane 0: %b", rename_valid));
+    end
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+dv/model/kh_ref_pkg.sv
+dv/tb/kh_tb_pkg.sv
+dv/tb/kh_prog_pkg.sv
+dv/tb/kh_l1i_bfm.sv
+dv/tb/kh_itlb_bfm.sv
+dv/tb/kh_backend_bfm.sv
+dv/tb/kh_apb_bfm.sv
+dv/tb/kh_sm_stub.sv
+dv/tb/kh_port_monitor.sv
+dv/tb/tb.sv
