@@ -12,7 +12,7 @@ module tb;
   localparam logic [PC_WIDTH-1:0] JUNK_BOOT_PC = 40'h00_1234_5670;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
   logic [PC_WIDTH-1:0] boot_pc = '0;
 
   // iTLB
@@ -344,22 +344,29 @@ module tb;
     string image, trace_file, boot_file;
     int handle;
     logic [PC_WIDTH-1:0] entry;
-    if (!$value$plusargs("image=%s", image) || !$value$plusargs("trace=%s", trace_file)) begin
-      fail("kernel test needs +image=FILE and +trace=FILE");
+    string kernel_name;
+    string kernel_dir = "build/kernels";
+    void'($value$plusargs("kernel_dir=%s", kernel_dir));
+    if ($value$plusargs("kernel=%s", kernel_name)) begin
+      image = {kernel_dir, "/", kernel_name, ".hex"};
+      trace_file = {kernel_dir, "/", kernel_name, ".trace"};
+      boot_file = {kernel_dir, "/", kernel_name, ".boot"};
+    end else if (!$value$plusargs("image=%s", image) || !$value$plusargs("trace=%s", trace_file)
+                 || !$value$plusargs("boot=%s", boot_file)) begin
+      fail("kernel test needs +kernel=NAME or +image, +trace and +boot");
       return;
     end
+    $display("kernel image %s, trace %s", image, trace_file);
     if (!kh_ref_pkg::load_image(image)) fail($sformatf("cannot load image %s", image));
     if (!kh_ref_pkg::load_trace(trace_file)) fail($sformatf("cannot load trace %s", trace_file));
     trace.delete();
     for (int i = 0; i < kh_ref_pkg::trace_size(); i++) trace.push_back(kh_ref_pkg::trace_pc(i));
     if (trace.size() == 0) fail($sformatf("kernel trace %s is empty or missing", trace_file));
-    if ($value$plusargs("boot=%s", boot_file)) begin
-      handle = $fopen(boot_file, "r");
-      if (handle == 0 || $fscanf(handle, "%h", entry) != 1) fail($sformatf("cannot read entry PC from %s", boot_file));
-      else if (trace.size() > 0 && entry != trace[0])
-        fail($sformatf("entry PC %h differs from the first trace PC %h", entry, trace[0]));
-      if (handle != 0) $fclose(handle);
-    end
+    handle = $fopen(boot_file, "r");
+    if (handle == 0 || $fscanf(handle, "%h", entry) != 1) fail($sformatf("cannot read entry PC from %s", boot_file));
+    else if (trace.size() > 0 && entry != trace[0])
+      fail($sformatf("entry PC %h differs from the first trace PC %h", entry, trace[0]));
+    if (handle != 0) $fclose(handle);
   endfunction
 
   // Test set-up: knobs first, then plusargs, then the program
@@ -520,6 +527,12 @@ module tb;
     limit = 200 * longint'(trace.size()) + 20000;
     for (int i = 0; i < mid_resets; i++) reset_points.push_back((i + 1) * trace.size() / (mid_resets + 2));
     next_progress = progress_step;
+
+    // The random start state must reach the block's registers before the first reset
+    #0.25;
+    if ($test$plusargs("random_start")
+        && $isunknown({ifu_itlb_req_valid, ifu_l1i_req_valid, ifu_rename_valid, ifu_rename_uop[0].pc}))
+      fail("random start state requested but the block's outputs are unknown before reset");
 
     if (error_count == 0 && trace.size() > 0) begin
       apply_reset(5);

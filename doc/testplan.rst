@@ -1,0 +1,276 @@
+Top-level testbench and test plan
+=================================
+
+The top-level testbench, module ``tb`` in ``dv/tb/tb.sv``, places ``kh_ifu`` among models of the
+blocks around it and checks every uop that the unit delivers on the committed path against the
+reference model (``kh_ref_pkg``, described in the verification guide). It is written in plain
+SystemVerilog modules with tasks, without a class library, and draws its random choices from the
+simulator seed, so a test and a seed reproduce a run exactly.
+
+Testbench
+---------
+
+The testbench drives a 400 MHz clock and holds ``rst_n`` low for a few cycles at the start. Reset is
+asserted at an arbitrary time and released on a falling clock edge. The boot strap is the first PC of
+the committed path, except in the test that sends a redirect in the first cycle after reset.
+
+A test builds a world in ``kh_ref_pkg`` before the first reset: the code in memory, the page map and
+the injected faults, together with the committed-PC trace that the back-end model follows. The
+models read the world at the time they answer, so a trap handler that repairs memory is seen by every
+later fetch.
+
+.. list-table:: Files
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``dv/tb/tb.sv``
+     - Top level, test set-up, end-of-test requirements and reports
+   * - ``dv/tb/kh_tb_pkg.sv``
+     - Knobs, the committed-PC trace, statistics and the failure counter
+   * - ``dv/tb/kh_prog_pkg.sv``
+     - Instruction encoders and the program generator
+   * - ``dv/tb/kh_l1i_bfm.sv``, ``kh_itlb_bfm.sv``
+     - L1I and iTLB models
+   * - ``dv/tb/kh_backend_bfm.sv``
+     - Back-end model and scoreboard
+   * - ``dv/tb/kh_apb_bfm.sv``, ``kh_sm_stub.sv``
+     - APB master and safety-manager stub
+   * - ``dv/tb/kh_port_monitor.sv``
+     - Port protocol monitor
+   * - ``dv/tb/kh_tb.f``
+     - File list of the testbench, after ``rtl/kh_ifu.f`` and ``rtl/kh_ifu_checkers.f``
+
+To run a test, compile ``rtl/kh_ifu.f``, ``rtl/kh_ifu_checkers.f`` and ``dv/tb/kh_tb.f`` (paths from
+the repository root) with top ``tb``, and pass the test's plusargs and seed from the test list. Every
+test prints its knobs, its program size, a progress line every 2000 committed uops, a throughput line
+(committed uops over cycles since reset) and an event count, and ends with ``TEST PASSED`` or
+``TEST FAILED``. Every failure is also raised with ``$error``, so the simulator's exit status is
+non-zero. A test stops at its first failure unless ``+max_errors=N`` allows more. ``+verbose`` lists
+every trap uop and redirect.
+
+Bus-functional models
+---------------------
+
+L1I and iTLB
+~~~~~~~~~~~~
+
+Both models take requests with a random ``ready``, queue them and answer in request order, one answer
+per cycle, each after a random latency of 1 to N cycles counted from the cycle the request was taken.
+The L1I answers with ``kh_ref_pkg::l1i_read()`` at the answer time, which uses up transient faults,
+and the iTLB with ``kh_ref_pkg::translate()``. While a response is not valid its payload is random, so
+a design that samples it outside ``valid`` fails. The L1I model also sends eviction notices for random
+64-byte lines, holds each until ``ifu_l1i_evict_ready`` takes it, and fails a notice that is not taken
+within 200 cycles. Both models count the windows read and the faults returned, for the end-of-test
+requirements.
+
+Back end and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The back-end model walks the committed-PC trace. It takes the rename lanes in order, drops every lane
+taken in the same cycle as one of its redirects, and sorts each uop into one of these cases:
+
+- On the committed path the uop must be at the next trace PC. Its expected value is
+  ``kh_ref_pkg::expected_uop()``, with ``pred_taken`` and ``pred_target`` filled in by the scoreboard:
+  set and the PC plus the immediate for a JAL, the unit's own choice for a branch (whose target must
+  then be the PC plus the immediate) and for a JALR, and clear for everything else.
+  ``kh_ref_pkg::compare_uop()`` compares the two.
+- A uop at another PC is reported as duplicated (same PC as the previous uop), lost (a later trace PC),
+  old-path or stray (the first uop after a redirect is not at its target), or stray.
+- When the path that the unit follows after a correct uop differs from the trace, the model sends a
+  mispredict 1 to ``+mispredict_max_delay`` cycles (20 by default) after that uop. The uops in between
+  are on the wrong path and are checked only for continuity.
+- After a trap uop nothing may be delivered until the model redirects.
+
+Uops commit in order a fixed ``+commit_latency`` cycles after delivery, and a mispredicted transfer
+commits only after its redirect. The commit index follows the rule of the interface specification: the
+entry of a uop with ``last_in_block``, or the entry before a uop whose entry differs from that of the
+previous committed uop. The scoreboard also fails a uop that shares the FTQ entry of a previous uop
+with ``last_in_block`` set.
+
+A trap uop acts as the trap handler when it commits. For a fetch fault the model repairs the world
+(``clear_faults()`` on both halfwords and a remap of a faulting page) and flushes to the same PC, with
+``cache_flush`` set. For an illegal instruction it flushes to the next trace PC. Random flushes follow
+a commit: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
+decides the restart PC, or a flush with a target fault to a random PC (non-canonical for a page fault),
+after which exactly one trap uop at that PC is expected before the handler flushes back to the trace.
+
+``rename_ifu_ready`` is low in a given percentage of cycles, optionally in bursts of 5 to 40 cycles. A
+cycle watchdog fails a test in which nothing commits for ``+watchdog_cycles`` cycles (20000 by default),
+and a cycle limit of 200 cycles per trace instruction fails a test that runs too long.
+
+APB master and safety manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB master runs APB4 reads and writes with tasks and in the background. It expects the answer the
+interface specification gives for the registers that are not built yet: ``PREADY`` high within 16 wait
+states, ``PSLVERR`` high and read data zero. The safety-manager stub drives a random
+``sm_ifu_fault_ready``, toggles ``sm_ifu_safe_request_async`` between clock edges, and fails whenever
+``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` or ``ifu_sm_safe_state`` is not low.
+
+Port protocol monitor
+~~~~~~~~~~~~~~~~~~~~~
+
+The monitor checks that every valid and ready output is low just after reset is asserted and at every
+clock edge in reset, that no valid or ready output is unknown out of reset, that the iTLB, L1I and
+fault-event requests keep valid and payload stable until ready, that request payloads are known, and
+that the rename lanes are contiguous from lane 0. The models check that request addresses are window
+aligned.
+
+Knobs
+~~~~~
+
+Every test sets its own knobs, and a plusarg of the same name overrides them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+l1i_max_latency``, ``+itlb_max_latency``
+     - 6, 4
+     - Longest response latency in cycles
+   * - ``+l1i_ready_percent``, ``+itlb_ready_percent``
+     - 80, 80
+     - Cycles with request ``ready`` high
+   * - ``+evict_percent``
+     - 0
+     - Chance of a new eviction notice per cycle
+   * - ``+rename_stall_percent``, ``+rename_burst_percent``
+     - 0, 0
+     - Cycles with rename not ready, and the share of stalls that start a burst
+   * - ``+commit_latency``
+     - 6
+     - Cycles from delivery to commit
+   * - ``+mispredict_max_delay``
+     - 20
+     - Longest delay of a mispredict after the wrong successor
+   * - ``+flush_permille``, ``+flush_pair_permille``, ``+target_fault_permille``
+     - 0, 0, 0
+     - Chance per commit cycle of a flush, a flush pair or a target-fault flush
+   * - ``+apb_permille``, ``+safe_pin_permille``
+     - 0, 0
+     - Chance per cycle of an APB access and of a safe-state pin toggle
+   * - ``+length``
+     - 4000
+     - Committed instructions in a generated trace
+   * - ``+watchdog_cycles``, ``+max_errors``
+     - 20000, 1
+     - Watchdog limit and failures before the test stops
+
+Program generator
+-----------------
+
+``kh_prog_pkg`` writes code into the reference memory through its own copy of the page map and records
+every instruction slot. Random code mixes every uncompressed class and every legal compressed form of
+the three quadrants, with a chosen share of compressed instructions, control transfers and illegal
+encodings. Direct transfers are then pointed at instruction starts within their reach, and every region
+ends with a jump back to its start.
+
+The committed path is a walk of the code with the reference decoder: a branch is taken at a declared
+rate when its target lies in the region, a JAL always goes to its target, a call pushes its return
+address, a return pops it (nine times in ten), and other indirect jumps and the handler after an
+illegal instruction go to a random instruction start. Because the unit does not compute outcomes, any
+declared outcome is a valid trace.
+
+The kernel tests take the image, trace and entry PC that the kernel flow writes
+(``+kernel=NAME`` reads ``NAME.hex``, ``NAME.trace`` and ``NAME.boot`` from ``+kernel_dir``, by default
+``build/kernels``).
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Feature
+     - Test
+     - What it checks
+   * - Real code
+     - ``kernel_*``
+     - The four kernels (int8 convolution, FIR, quicksort, Kalman filter) run to their exit call with
+       moderate latencies and every uop matches the reference
+   * - Loops and throughput
+     - ``loops``
+     - A long random program with branches taken 85 % of the time
+   * - Every class and quadrant
+     - ``isa``
+     - Every uop class from ``OP_ALU`` to ``OP_FP_OP``, the four quadrants and the six transfer kinds
+       are delivered and match the reference
+   * - Illegal and reserved encodings
+     - ``illegal``
+     - A quarter of the code is illegal: each becomes a trap uop with the raw bits, at least 50 traps
+   * - Garbage bytes
+     - ``garbage_*``
+     - Random bytes decode as the reference decodes them, including jumps out of the region
+   * - Straddles
+     - ``straddle``
+     - A 32-bit instruction at every window end of six pages under translation with scattered
+       physical pages. A transient uncorrectable status on a second half gives the normal uop after the
+       window was read again, at a window end and at a page end. Persistent uncorrectable status,
+       poison and an L1I access fault on the second half, and a page fault and an iTLB access fault on
+       the second page, give a trap whose tval is the second half's address
+   * - Poison
+     - ``poison``
+     - Persistent poison on 4 % of the chunks, repaired by the handler
+   * - Access faults
+     - ``access_fault``
+     - L1I window access faults and iTLB access faults on pages, both returned and trapped
+   * - Redirects at every offset
+     - ``redirect_offsets``
+     - Compressed and full-size branches, jumps, calls and indirect jumps at every halfword offset of a
+       window, with landings at every offset; a mispredict at every offset and a flush target at every
+       offset are required
+   * - Rename backpressure
+     - ``rename_backpressure``
+     - Rename not ready half of the time, partly in bursts
+   * - Reset
+     - ``reset_mid``
+     - Three resets at random times while requests and uops are in flight, then a full run
+   * - First cycle after reset
+     - ``reset_first_cycle``
+     - A flush, ready on the iTLB and L1I, an eviction notice and an APB read in the first cycle
+       after reset, with a boot PC that is never followed
+   * - Target faults
+     - ``target_fault``
+     - Flushes with ``TARGET_FAULT_ACCESS`` and ``TARGET_FAULT_PAGE`` give one trap uop at the
+       target with tval equal to the target, both kinds required
+   * - APB and safety manager
+     - ``apb_safety``
+     - Frequent APB accesses and safe-state pin toggles during a run, answered as specified
+   * - Random start state
+     - ``random_start_*``
+     - A random program and knobs from a random start state of ``kh_ifu``; the test fails if the
+       block's outputs are unknown before the first reset, that is when the start state was not applied
+   * - Everything mixed
+     - ``random_*``
+     - Random latencies, backpressure, commit latency, flushes, flush pairs, target faults, evictions,
+       APB traffic and pin toggles, bare or paged code of 8 to 32 KiB, and every repairable fault kind
+
+Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
+watchdog.
+
+Test list
+~~~~~~~~~
+
+``dv/tests/top_tests.txt`` holds one test a line: its name, its plusargs and its seed as the last
+field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tells the runner to start
+``kh_ifu`` from a random two-state register state seeded from the test's seed.
+
+What the testbench does not check
+---------------------------------
+
+- The rename port has no stability check. The specification lets a redirect replace the presented
+  lanes, and it does not say whether presented lanes must stay unchanged while ``rename_ifu_ready`` is
+  low.
+- Transient poison and transient window access faults are not injected, because the reference model
+  cannot tell which fetch uses them up.
+- Wrong-path uops are checked for continuity only, not against the reference decode.
+- The throughput line is reported, not compared with a target. The tests run with random latencies
+  and stalls, so their figures are not the unit's throughput.
+- Safety-manager events, the safe-state entry and the APB registers are checked only for the values
+  the specification gives until those units exist.
