@@ -52,6 +52,7 @@ module kh_backend_bfm
   int mispredict_position;
 
   // Target fault in flight
+  bit target_fault_active;
   logic [PC_WIDTH-1:0] fault_target;
   trap_cause_e fault_cause;
 
@@ -93,6 +94,7 @@ module kh_backend_bfm
 
   function automatic void choose_flush(logic [PC_WIDTH-1:0] target, bit cache_flush,
                                        target_fault_e target_fault = TARGET_FAULT_NONE);
+    target_fault_active = target_fault != TARGET_FAULT_NONE;
     redirect_next = 1;
     redirect_payload = '0;
     redirect_payload.kind = REDIRECT_FLUSH;
@@ -403,6 +405,8 @@ module kh_backend_bfm
     redirect = payload;
     redirect_valid = 1'b1;
     rename_ready = 1'b1;
+    commit_valid = 1'b1;
+    commit_ftq_index = FTQ_INDEX_WIDTH'($urandom);
     restart_at(0);
     flush_count++;
   endtask
@@ -420,6 +424,7 @@ module kh_backend_bfm
       done = 0;
       restart_at(0);
       after_redirect = 0;
+      target_fault_active = 0;
       rename_ready <= 1'b0;
       redirect_valid <= 1'b0;
       redirect <= '0;

@@ -210,6 +210,16 @@ module tb;
       .sm_fault      (ifu_sm_fault)
   );
 
+  // No fetch for a redirect target with a target fault
+  always @(posedge clk) begin
+    if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
+        && ifu_itlb_req_vaddr == window_base(backend.fault_target))
+      fail($sformatf("iTLB request for %h, the target of a target-fault redirect", ifu_itlb_req_vaddr));
+    if (rst_n && backend.target_fault_active && ifu_l1i_req_valid
+        && ifu_l1i_req_paddr == window_base(backend.fault_target))
+      fail($sformatf("L1I request for %h, the target of a target-fault redirect", ifu_l1i_req_paddr));
+  end
+
   string test_name;
   int trace_length = 4000;
   int progress_step = 2000;
