@@ -70,8 +70,14 @@ module kh_backend_bfm
 
   int stall_left;
   bit verbose;
+  bit commit_skip_repeat;
+  bit have_sent_index;
+  logic [FTQ_INDEX_WIDTH-1:0] last_sent_index;
 
-  initial verbose = $test$plusargs("verbose");
+  initial begin
+    verbose = $test$plusargs("verbose");
+    commit_skip_repeat = $test$plusargs("commit_skip_repeat");
+  end
 
   // Redirect chosen in this cycle
   bit redirect_next;
@@ -265,6 +271,7 @@ module kh_backend_bfm
   endfunction
 
   function automatic void handle_uop(uop_t got, int lane);
+    if (verbose) $display("cycle %0d: lane %0d %s", cycle, lane, describe(got));
     if ($isunknown(got)) begin
       fail($sformatf("cycle %0d lane %0d: valid uop has unknown bits: %p", cycle, lane, got));
       return;
@@ -418,6 +425,7 @@ module kh_backend_bfm
       last_progress = 0;
       committed_position = 0;
       have_previous = 0;
+      have_sent_index = 0;
       have_last = 0;
       second_flush_pending = 0;
       stall_left = 0;
@@ -475,6 +483,13 @@ module kh_backend_bfm
       redirect_valid <= redirect_next;
       if (redirect_next) redirect <= redirect_payload;
       else redirect <= backend_redirect_t'({$urandom, $urandom, $urandom, $urandom});
+      // A repeated index is legal; the knob leaves it out for diagnosis only
+      if (index_valid && commit_skip_repeat && have_sent_index && index == last_sent_index) index_valid = 0;
+      if (index_valid) begin
+        have_sent_index = 1;
+        last_sent_index = index;
+      end
+      if (verbose && index_valid) $display("cycle %0d: commit index %0d", cycle, index);
       commit_valid <= index_valid;
       commit_ftq_index <= index_valid ? index : FTQ_INDEX_WIDTH'($urandom);
       if (stall_left > 0) begin
