@@ -29,9 +29,9 @@ module kh_fakeram_model #(
   // Read data after a write is not given for the macro, so it turns to random bits here
   always @(posedge clk) begin
     if (ce_in === 1'b1 && we_in === 1'b0 && !$isunknown(addr_in)) begin
-      rd_out <= storage.memory[addr_in];
+      rd_out <= storage.peek(32'(addr_in));
     end else if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
-      storage.write_row(addr_in, wd_in);
+      storage.write_row(32'(addr_in), wd_in);
       rd_out <= random_word();
     end else if (ce_in !== 1'b0) begin
       $warning("%m: access with unknown enable, write enable or address");

@@ -1,0 +1,169 @@
+# Khulna-IFU build and test
+#
+# Every tool runs from the repository root. File lists (*.f) name files relative to the root and are
+# read with -f, and a list may include another with a "-f LIST" line. The command lines of the
+# simulator and of synthesis are in tools/flow.mk.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+include tools/flow.mk
+
+BUILD         := build
+TOP           := kh_ifu
+RTL_LIST      := rtl/kh_ifu.f
+CHECKER_LIST  := rtl/kh_ifu_checkers.f
+MODEL_LIST    := dv/ram/ram_models.f
+TB_LIST       := dv/tb/kh_tb.f
+MACRO_PORTS   := syn/fakeram_ports.sv
+LINT_WAIVERS  := rtl/lint_waivers.vlt
+TEST_LIST     := dv/tests/top_tests.txt
+KNOWN_ISSUES  := dv/tests/known_issues.txt
+KERNEL_DIR    := $(BUILD)/kernels
+TEST_DIR      := $(BUILD)/test
+TEST_TIMEOUT  ?= 1800
+UNIT_SEED     ?= 1
+
+# Unit tests: dv/unit/NAME/NAME.f with top module tb
+UNIT_TESTS    := $(sort $(notdir $(wildcard dv/unit/*)))
+UNIT_RESULTS  := $(UNIT_TESTS:%=$(TEST_DIR)/unit_%.result) $(TEST_DIR)/unit_ref_model.result
+
+# Top-level tests: one line each in the test list, name first and seed last
+TOP_TESTS     := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(TEST_LIST) 2>/dev/null)
+TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
+
+.PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
+        kernels check-lists check-test-list mutants mutants-ci mutants-draw clean FORCE \
+        $(UNIT_TESTS:%=test-%) test-ref-model
+
+help:
+	@echo "make lint           Verilator and slang on the design, alone and with its checkers"
+	@echo "make elab           synthesis elaboration check of $(TOP)"
+	@echo "make test           every unit test and every line of $(TEST_LIST)"
+	@echo "make test-NAME      one unit test: $(UNIT_TESTS:%=test-%) test-ref-model"
+	@echo "make run-test TEST=NAME   one test by its name in the summary"
+	@echo "make mutants        every row of the mutant table; make mutants-ci: joined units only"
+	@echo "make mutants-draw UNITS='...'   add rows for units to the mutant table"
+	@echo "make clean          remove what these targets built"
+
+# Every file that a shipped list names must exist
+check-lists:
+	@status=0; \
+	for list in $(RTL_LIST) $(CHECKER_LIST) $(MODEL_LIST); do \
+	  for file in $$(grep -v '^[[:space:]]*\(#\|//\|-f\|$$\)' $$list); do \
+	    if [ ! -f "$$file" ]; then echo "$$list names $$file, which is missing"; status=1; fi; \
+	  done; \
+	done; \
+	exit $$status
+
+# Lint: Verilator and slang, each on the design alone and on the design with its bound checkers
+VERILATOR_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS)
+SLANG_LINT     := slang -q -Werror --error-limit 0
+
+lint: lint-verilator lint-slang
+
+lint-verilator: check-lists
+	@echo "lint: Verilator on $(TOP)"
+	$(VERILATOR_LINT) -f $(MODEL_LIST) -f $(RTL_LIST) --top-module $(TOP)
+	@echo "lint: Verilator on $(TOP) with checkers"
+	$(VERILATOR_LINT) -f $(MODEL_LIST) -f $(RTL_LIST) -f $(CHECKER_LIST) --top-module $(TOP)
+
+lint-slang: check-lists
+	@echo "lint: slang on $(TOP)"
+	$(SLANG_LINT) -f $(MODEL_LIST) -f $(RTL_LIST) --top $(TOP)
+	@echo "lint: slang on $(TOP) with checkers"
+	$(SLANG_LINT) -f $(MODEL_LIST) -f $(RTL_LIST) -f $(CHECKER_LIST) --top $(TOP)
+
+# Elaboration as synthesis reads it, with the macros as black boxes
+elab: check-lists
+	@echo "elab: $(TOP)"
+	$(call synth_check,$(TOP),$(MACRO_PORTS),$(RTL_LIST))
+
+# Kernel images and committed-PC traces for the kernel tests
+$(KERNEL_DIR)/.built: scripts/kernel_trace.py $(wildcard dv/tests/cases/kernels/*)
+	python3 scripts/kernel_trace.py $(KERNEL_DIR)
+	touch $@
+
+kernels: $(KERNEL_DIR)/.built
+
+# Test runs: a recipe records PASS or FAIL and never stops make, so every test runs and the
+# summary decides. A test named in the known-issue list is run and reported but does not fail.
+$(TEST_DIR)/top.f: FORCE
+	@mkdir -p $(@D)
+	@printf -- '-f %s\n' $(MODEL_LIST) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST) > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(TEST_DIR)/unit_%.result: FORCE
+	@scripts/run_test.sh unit_$* $(TEST_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,dv/unit/$*/$*.f,tb,$(UNIT_SEED),$(UNIT_ARGS_$*))
+
+$(TEST_DIR)/unit_ref_model.result: FORCE | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh unit_ref_model $(TEST_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,dv/model/ref_selftest.f,tb,$(UNIT_SEED),+kernel_dir=$(KERNEL_DIR))
+
+# A line's fields after the name and before the seed are plusargs; +random_start also asks the
+# simulator for a random start state of every register in the design
+$(TEST_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@line=$$(awk -v name='$*' '!/^[[:space:]]*#/ && $$1 == name' $(TEST_LIST)); \
+	seed=$$(echo "$$line" | awk '{print $$NF}'); \
+	plusargs=$$(echo "$$line" | awk '{for (i = 2; i < NF; i++) printf "%s ", $$i}'); \
+	extra=""; \
+	case " $$plusargs " in *" +random_start "*) extra="$(call sim_random_start,$$seed,$(TOP))";; esac; \
+	scripts/run_test.sh $* $(TEST_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,$$seed,$$extra +kernel_dir=$(KERNEL_DIR) $$plusargs)
+
+# Each line: name, optional plusargs, a decimal seed; names are unique
+check-test-list:
+	@awk '!/^[[:space:]]*(#|$$)/ { \
+	  if (NF < 2 || $$NF !~ /^[0-9]+$$/) { print FILENAME ":" NR ": needs a name, plusargs and a seed"; bad = 1 } \
+	  if ($$1 in seen) { print FILENAME ":" NR ": " $$1 " is listed twice"; bad = 1 } \
+	  seen[$$1] = 1 } END { exit bad }' $(TEST_LIST)
+	@test -f $(KNOWN_ISSUES) || { echo "$(KNOWN_ISSUES) is missing"; exit 1; }
+
+unit-tests: $(UNIT_RESULTS)
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $^
+
+top-tests: check-test-list $(TOP_RESULTS)
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(TOP_RESULTS)
+
+test: check-test-list check-lists $(UNIT_RESULTS) $(TOP_RESULTS)
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(UNIT_RESULTS) $(TOP_RESULTS)
+
+$(UNIT_TESTS:%=test-%): test-%: $(TEST_DIR)/unit_%.result
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+
+test-ref-model: $(TEST_DIR)/unit_ref_model.result
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+
+# One test by its summary name (unit_NAME or a top-level test name)
+run-test: $(TEST_DIR)/$(TEST).result
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+
+# Compile only the build that TEST runs
+compile-test: $(TEST_DIR)/top.f
+	@case "$(TEST)" in \
+	  unit_ref_model) $(call sim_compile,dv/model/ref_selftest.f,tb) ;; \
+	  unit_*) $(call sim_compile,dv/unit/$(TEST:unit_%=%)/$(TEST:unit_%=%).f,tb) ;; \
+	  *) $(call sim_compile,$(TEST_DIR)/top.f,tb) ;; \
+	esac
+
+# Mutants: deliberate test bugs applied to copies of rtl/ in build/mutants
+MUTANT_TABLE := dv/mutants/table.csv
+MUTANT_UNITS := dv/mutants/units.txt
+
+mutants:
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --all
+
+mutants-ci:
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --joined
+
+mutants-draw:
+	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='fetch align'"; exit 1; }
+	python3 scripts/mutants.py draw --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) $(UNITS)
+
+clean:
+	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants
+
+FORCE:

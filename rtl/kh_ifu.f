@@ -1,0 +1,14 @@
+rtl/pkg/kh_pkg.sv
+rtl/pkg/kh_ecc_pkg.sv
+rtl/shared/kh_ram_1rw.sv
+rtl/shared/kh_sync.sv
+rtl/bpu/kh_bpu.sv
+rtl/ftq/kh_ftq.sv
+rtl/fetch/kh_fetch_buffer.sv
+rtl/fetch/kh_fetch.sv
+rtl/fetch/kh_align.sv
+rtl/decode/kh_rvc_expand.sv
+rtl/decode/kh_decoder.sv
+rtl/decode/kh_decode.sv
+rtl/deliver/kh_deliver.sv
+rtl/kh_ifu.sv

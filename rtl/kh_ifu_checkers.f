@@ -1,0 +1,14 @@
+rtl/checkers/kh_bpu_checker.sv
+rtl/checkers/kh_ftq_checker.sv
+rtl/checkers/kh_fetch_checker.sv
+rtl/checkers/kh_align_checker.sv
+rtl/checkers/kh_decode_checker.sv
+rtl/checkers/kh_deliver_checker.sv
+rtl/checkers/kh_ifu_checker.sv
+rtl/checkers/kh_bpu_bind.sv
+rtl/checkers/kh_ftq_bind.sv
+rtl/checkers/kh_fetch_bind.sv
+rtl/checkers/kh_align_bind.sv
+rtl/checkers/kh_decode_bind.sv
+rtl/checkers/kh_deliver_bind.sv
+rtl/checkers/kh_ifu_bind.sv
