@@ -1,0 +1,455 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the table and run them against their tests.
+
+draw: for each named unit, shuffle its candidate lines with shuf and a fixed random source, take
+half the unit's share from control lines and half from data lines, pick one operator for each line,
+and append the rows to the table. Rows are only ever added.
+
+run: apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run the
+row's test there and report whether the test killed the mutant. A time-out or a build error is no
+kill. A row whose line is gone or that does not build is reported, and --prune takes it out of the
+table.
+
+A line counts as control when it holds a condition, a case, a ternary, a logic operator or a name
+that reads as handshake or state (valid, ready, enable, state, stall, flush and the like); every
+other assignment counts as data.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "mutants"
+SEED = 7151
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "operator", "test"]
+HEADER = "# Deliberate test bugs, one line each. make mutants applies them to copies in build/mutants only."
+SHARED = ["dv", "tools", "scripts", "syn", "Makefile"]
+RUN_SECONDS = 3600
+
+CONTROL_WORDS = re.compile(
+    r"\b\w*(valid|ready|enable|_en|state|stall|flush|redirect|squash|kill|full|empty|hit|miss|"
+    r"done|start|request|grant|busy|pending|retry|select)\w*\b"
+)
+SKIP = re.compile(
+    r"^\s*(//|`|\*|/\*|module\b|endmodule|input\b|output\b|inout\b|logic\b|wire\b|reg\b|localparam\b|"
+    r"parameter\b|typedef\b|import\b|package\b|endpackage|function\b|endfunction|task\b|endtask|"
+    r"end\b|begin\b|else\s*$|else\s+begin\s*$|default:\s*begin\s*$|endcase|always|initial|generate|"
+    r"endgenerate|genvar\b|for\s*\(|\$|assert|assume|cover|\)|\);|[a-z_]\w*\s+u_\w+)"
+)
+
+
+# Operators: each takes the code part of a line and gives the mutated text, or None
+def matching_close(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def negate_condition(code):
+    match = re.search(r"\b(if)\s*\(", code)
+    if not match:
+        return None
+    open_index = match.end() - 1
+    close_index = matching_close(code, open_index)
+    if close_index is None:
+        return None
+    condition = code[open_index + 1:close_index]
+    return f"{code[:open_index]}(!({condition})){code[close_index + 1:]}"
+
+
+def stuck_enable(code):
+    match = re.search(r"\b(if)\s*\(", code)
+    if not match:
+        return None
+    open_index = match.end() - 1
+    close_index = matching_close(code, open_index)
+    if close_index is None or not CONTROL_WORDS.search(code[open_index:close_index]):
+        return None
+    return f"{code[:open_index]}(1'b1){code[close_index + 1:]}"
+
+
+def swap_and_or(code):
+    if "&&" in code:
+        return code.replace("&&", "||", 1)
+    if "||" in code:
+        return code.replace("||", "&&", 1)
+    return None
+
+
+def swap_equality(code):
+    match = re.search(r"(?<![=!<>])(==|!=)(?!=)", code)
+    if not match:
+        return None
+    new = "!=" if match.group(1) == "==" else "=="
+    return code[:match.start()] + new + code[match.end():]
+
+
+def paren_depth(code, position):
+    return code[:position].count("(") - code[:position].count(")")
+
+
+def shift_relation(code):
+    for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", code):
+        if paren_depth(code, match.start()) <= 0:
+            continue
+        new = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+        return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def plus_minus_one(code):
+    match = re.search(r"([+-])\s*1(?!['\w.])", code)
+    if not match:
+        match = re.search(r"([+-])\s*1'(b1|d1)", code)
+    if not match:
+        return None
+    new = "-" if match.group(1) == "+" else "+"
+    return code[:match.start()] + new + code[match.start() + 1:]
+
+
+def invert_bit(code):
+    match = re.search(r"1'b([01])", code)
+    if not match:
+        return None
+    return code[:match.start()] + "1'b" + ("0" if match.group(1) == "1" else "1") + code[match.end():]
+
+
+def swap_mux(code):
+    question = code.find("?")
+    if question < 0:
+        return None
+    depth = 0
+    for index in range(question + 1, len(code)):
+        character = code[index]
+        if character in "([{":
+            depth += 1
+        elif character in ")]}":
+            depth -= 1
+            if depth < 0:
+                end = index
+                break
+        elif character == ":" and depth == 0:
+            colon = index
+            for stop in range(colon + 1, len(code) + 1):
+                if stop == len(code) or (code[stop] in ";,)" and
+                                         code[colon + 1:stop].count("(") == code[colon + 1:stop].count(")")):
+                    end = stop
+                    break
+            true_arm = code[question + 1:colon].strip()
+            false_arm = code[colon + 1:end].strip()
+            if not true_arm or not false_arm or "?" in false_arm:
+                return None
+            return f"{code[:question + 1]} {false_arm} : {true_arm}{code[end:]}"
+    return None
+
+
+OPERATORS = {
+    "negate condition": negate_condition,
+    "stuck enable": stuck_enable,
+    "swap && and ||": swap_and_or,
+    "swap == and !=": swap_equality,
+    "shift < and <=": shift_relation,
+    "swap +1 and -1": plus_minus_one,
+    "invert a bit": invert_bit,
+    "swap mux arms": swap_mux,
+}
+
+
+def split_comment(line):
+    index = line.find("//")
+    return (line, "") if index < 0 else (line[:index], line[index:])
+
+
+def mutations(line):
+    if SKIP.match(line) or not line.strip():
+        return {}
+    code, comment = split_comment(line)
+    found = {}
+    for name, operator in OPERATORS.items():
+        new = operator(code)
+        if new is not None and new != code:
+            found[name] = new + comment
+    return found
+
+
+def rtl_lines(path):
+    """Numbered lines outside simulation-only blocks (`ifndef SYNTHESIS)."""
+    stack = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        directive = re.match(r"\s*`(ifdef|ifndef|else|endif)\b\s*(\w*)", line)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifdef", "ifndef"):
+                stack.append([name == "SYNTHESIS", word == "ifndef" and name == "SYNTHESIS"])
+            elif word == "else" and stack and stack[-1][0]:
+                stack[-1][1] = not stack[-1][1]
+            elif word == "endif" and stack:
+                stack.pop()
+            continue
+        if not any(simulation_only for _, simulation_only in stack):
+            yield number, line
+
+
+def kind_of(line):
+    code, _ = split_comment(line)
+    if re.search(r"\b(if|case)\b|\?|&&|\|\||==|!=", code) or CONTROL_WORDS.search(code):
+        return "control"
+    return "data"
+
+
+# Table and unit list
+def read_units(path):
+    units = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split()
+        if len(fields) != 5 or fields[2] not in ("yes", "no") or not fields[1].isdigit():
+            sys.exit(f"{path}:{number}: expected: unit share joined(yes|no) test files")
+        units[fields[0]] = {"share": int(fields[1]), "joined": fields[2] == "yes", "test": fields[3],
+                            "files": fields[4].split(",")}
+    return units
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    rows = list(csv.DictReader(lines))
+    for row in rows:
+        if list(row.keys()) != COLUMNS or None in row.values():
+            sys.exit(f"{path}: a row does not have the columns {','.join(COLUMNS)}")
+    return rows
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        handle.write(HEADER + "\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def random_source():
+    path = BUILD / "random_source"
+    BUILD.mkdir(parents=True, exist_ok=True)
+    path.write_bytes(random.Random(SEED).randbytes(1 << 20))
+    return path
+
+
+def shuffle_pick(candidates, count, source):
+    if count <= 0 or not candidates:
+        return []
+    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as handle:
+        handle.write("\n".join(candidates) + "\n")
+        name = handle.name
+    try:
+        output = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}", name],
+                                check=True, capture_output=True, text=True).stdout
+    finally:
+        os.unlink(name)
+    return output.split()
+
+
+def draw(args):
+    units = read_units(args.units)
+    rows = read_table(args.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    source = random_source()
+
+    for unit in args.names:
+        if unit not in units:
+            sys.exit(f"{unit} is not in {args.units}")
+        config = units[unit]
+        need = config["share"] - sum(1 for row in rows if row["unit"] == unit)
+        if need <= 0:
+            print(f"draw: {unit} already has its share of {config['share']} rows")
+            continue
+
+        # List the lines that an operator can change, by kind
+        candidates = {"control": [], "data": []}
+        texts = {}
+        for file in config["files"]:
+            path = ROOT / file
+            if not path.exists():
+                sys.exit(f"draw: {file} of unit {unit} is missing")
+            for number, line in rtl_lines(path):
+                if (file, str(number)) in taken or not mutations(line):
+                    continue
+                key = f"{file}:{number}"
+                texts[key] = line
+                candidates[kind_of(line)].append(key)
+
+        control = (need + 1) // 2
+        picked = shuffle_pick(candidates["control"], control, source)
+        picked += shuffle_pick(candidates["data"], need - len(picked), source)
+        if len(picked) < need:
+            rest = [key for key in candidates["control"] if key not in picked]
+            picked += shuffle_pick(rest, need - len(picked), source)
+        print(f"draw: {unit}: {len(candidates['control'])} control and {len(candidates['data'])} data lines, "
+              f"{len(picked)} drawn of {need}")
+
+        for key in picked:
+            file, number = key.rsplit(":", 1)
+            line = texts[key]
+            options = mutations(line)
+            operator = sorted(options)[random.Random(f"{SEED}:{key}").randrange(len(options))]
+            rows.append({"id": str(next_id), "file": file, "line": number, "old": line,
+                         "new": options[operator], "unit": unit, "kind": kind_of(line),
+                         "operator": operator, "test": config["test"]})
+            print(f"draw: m{next_id} {key} {operator}")
+            next_id += 1
+    write_table(args.table, rows)
+
+
+def prepare_copy(row):
+    copy = BUILD / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    for name in SHARED:
+        (copy / name).symlink_to(ROOT / name)
+    (copy / "build").mkdir()
+    (copy / "build" / "kernels").symlink_to(ROOT / "build" / "kernels")
+
+    # Apply the row, following its text if the line moved
+    path = copy / row["file"]
+    if not path.exists():
+        return None, "line gone (file missing)"
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and lines[index] == row["old"]):
+        matches = [number for number, line in enumerate(lines) if line == row["old"]]
+        if len(matches) != 1:
+            return None, "line gone"
+        index = matches[0]
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    return copy, None
+
+
+def run_row(row):
+    copy, problem = prepare_copy(row)
+    if problem:
+        return row, "gone", problem
+    make = ["make", "-s", "-C", str(copy)]
+    build = subprocess.run(make + ["compile-test", f"TEST={row['test']}"], capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "no build", "does not build"
+    try:
+        subprocess.run(make + ["run-test", f"TEST={row['test']}"], capture_output=True, text=True,
+                       timeout=RUN_SECONDS)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "wall-clock time-out"
+    result = copy / "build" / "test" / f"{row['test']}.result"
+    verdict = result.read_text().strip() if result.exists() else "FAIL no result"
+    if verdict == "PASS":
+        return row, "survived", "test passed"
+    if verdict.startswith("FAIL time limit"):
+        return row, "timeout", verdict[5:]
+    return row, "killed", verdict[5:]
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text = line.strip()
+            if text and not text.startswith("#"):
+                fields = text.split(None, 1)
+                if len(fields) < 2:
+                    sys.exit(f"{path}: a waiver needs a row id and a reason")
+                waivers[fields[0]] = fields[1]
+    return waivers
+
+
+def run(args):
+    units = read_units(args.units)
+    rows = read_table(args.table)
+    if args.joined:
+        joined = [name for name, config in units.items() if config["joined"]]
+        if not joined:
+            print(f"mutants: no unit has joined CI in {args.units.relative_to(ROOT)}, so no mutant was run")
+            return 0
+        rows = [row for row in rows if row["unit"] in joined]
+        missing = [name for name in joined if not any(row["unit"] == name for row in rows)]
+        if missing:
+            print(f"mutants: joined units without rows in the table: {' '.join(missing)}")
+            return 1
+    if not rows:
+        print("mutants: the table has no rows, so no mutant was run")
+        return 0
+
+    waivers = read_waivers(args.waivers)
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers in {args.waivers}, at most two are allowed")
+        return 1
+
+    print(f"mutants: running {len(rows)} rows, {args.jobs} at a time")
+    counts = {}
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, detail in pool.map(run_row, rows):
+            counts[outcome] = counts.get(outcome, 0) + 1
+            outcomes[row["id"]] = outcome
+            waiver = f" (waived: {waivers[row['id']]})" if outcome == "survived" and row["id"] in waivers else ""
+            print(f"m{row['id']:<4} {row['unit']:<8} {row['kind']:<7} {row['file']}:{row['line']} "
+                  f"{row['operator']}: {outcome}, {detail}, test {row['test']}{waiver}")
+
+    if args.prune:
+        keep = [row for row in read_table(args.table) if outcomes.get(row["id"]) not in ("gone", "no build")]
+        write_table(args.table, keep)
+        print(f"mutants: pruned rows that do not build or whose line is gone from {args.table.relative_to(ROOT)}")
+
+    survivors = [row_id for row_id, outcome in outcomes.items() if outcome == "survived" and row_id not in waivers]
+    print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived "
+          f"({len(survivors)} not waived), {counts.get('timeout', 0)} timed out, "
+          f"{counts.get('no build', 0)} do not build, {counts.get('gone', 0)} lines gone")
+    return 1 if survivors or counts.get("timeout", 0) else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    for name in ("draw", "run"):
+        command = commands.add_parser(name)
+        command.add_argument("--table", type=Path, required=True)
+        command.add_argument("--units", type=Path, required=True)
+    commands.choices["draw"].add_argument("names", nargs="+", help="units to draw for")
+    selection = commands.choices["run"].add_mutually_exclusive_group(required=True)
+    selection.add_argument("--all", action="store_true", help="every row")
+    selection.add_argument("--joined", action="store_true", help="rows of units that joined CI")
+    commands.choices["run"].add_argument("--waivers", type=Path, default=ROOT / "dv" / "mutants" / "waivers.txt")
+    commands.choices["run"].add_argument("--prune", action="store_true",
+                                         help="drop rows that do not build or whose line is gone")
+    commands.choices["run"].add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+    args.table = args.table.resolve()
+    args.units = args.units.resolve()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
