@@ -128,7 +128,8 @@ unit-tests: $(UNIT_RESULTS)
 top-tests: check-test-list $(TOP_RESULTS)
 	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(TOP_RESULTS)
 
-test: check-test-list check-lists $(UNIT_RESULTS) $(TOP_RESULTS)
+# The summary comes last, after any lint or elab named with it, so its line ends the output
+test: check-test-list check-lists $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
 	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 $(UNIT_TESTS:%=test-%): test-%: $(TEST_DIR)/unit_%.result
