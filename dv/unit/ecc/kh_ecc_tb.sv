@@ -324,6 +324,11 @@ module tb;
     build_interleave_matrix(width);
     $display("interleave: width %0d, code %0d bits, %0d rows a group, %0d lines", width,
              code_width, group_rows + 1, line_count);
+    $display("interleave: every 1-bit error on every line, every 2-bit error %s, %0d sampled 3-bit",
+             all_pairs ? "on the last line" : "on no line", triples);
+    $display(
+        "interleave: every burst of 1 to 24 bits at every position, solid and %0d random fills",
+        burst_patterns);
     for (int unsigned line = 0; line < line_count; line++) begin
       data = line == 0 ? '0 : random_line();
       code = design_encode(data);
