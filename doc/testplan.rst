@@ -47,8 +47,14 @@ the repository root) with top ``tb``, and pass the test's plusargs and seed from
 test prints its knobs, its program size, a progress line every 2000 committed uops, a throughput line
 (committed uops over cycles since reset) and an event count, and ends with ``TEST PASSED`` or
 ``TEST FAILED``. Every failure is also raised with ``$error``, so the simulator's exit status is
-non-zero. A test stops at its first failure unless ``+max_errors=N`` allows more. ``+verbose`` lists
-every trap uop and redirect.
+non-zero. A test passes only when the simulator exits with status zero and the log ends with
+``TEST PASSED``, because the assertions of the design's bound checkers fail the run without passing
+through the testbench. A test stops at its first testbench failure unless ``+max_errors=N`` allows
+more. ``+verbose`` lists every uop taken, commit index, trap uop and redirect.
+
+``+commit_skip_repeat`` leaves out a commit index equal to the previous one. The specification allows
+the repeat, so the test list never sets it; it only helps to separate other failures from a design
+that rejects repeated indices.
 
 Bus-functional models
 ---------------------
@@ -92,7 +98,7 @@ with ``last_in_block`` set.
 A trap uop acts as the trap handler when it commits. For a fetch fault the model repairs the world
 (``clear_faults()`` on both halfwords and a remap of a faulting page) and flushes to the same PC, with
 ``cache_flush`` set. For an illegal instruction it flushes to the next trace PC. Random flushes follow
-a commit: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
+any committed uop, so their targets fall at every offset: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
 decides the restart PC, or a flush with a target fault to a random PC (non-canonical for a page fault),
 after which exactly one trap uop at that PC is expected before the handler flushes back to the trace.
 
@@ -150,7 +156,7 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
      - Longest delay of a mispredict after the wrong successor
    * - ``+flush_permille``, ``+flush_pair_permille``, ``+target_fault_permille``
      - 0, 0, 0
-     - Chance per commit cycle of a flush, a flush pair or a target-fault flush
+     - Chance per committed uop of a flush, a flush pair or a target-fault flush
    * - ``+apb_permille``, ``+safe_pin_permille``
      - 0, 0
      - Chance per cycle of an APB access and of a safe-state pin toggle
@@ -167,8 +173,9 @@ Program generator
 ``kh_prog_pkg`` writes code into the reference memory through its own copy of the page map and records
 every instruction slot. Random code mixes every uncompressed class and every legal compressed form of
 the three quadrants, with a chosen share of compressed instructions, control transfers and illegal
-encodings. Direct transfers are then pointed at instruction starts within their reach, and every region
-ends with a jump back to its start.
+encodings. Direct transfers are then pointed at instruction starts within their reach, unconditional jumps
+forward only so that jumps alone never form a loop, and every region ends with a jump back to its
+start.
 
 The committed path is a walk of the code with the reference decoder: a branch is taken at a declared
 rate when its target lies in the region, a JAL always goes to its target, a call pushes its return

@@ -324,8 +324,6 @@ module kh_backend_bfm
 
   // Commit due uops in order and pick the flushes that follow a commit
   function automatic void commit_step(output bit index_valid, output logic [FTQ_INDEX_WIDTH-1:0] index);
-    bit committed_any = 0;
-    inflight_t youngest;
     index_valid = 0;
     index = '0;
     while (commit_queue.size() > 0 && commit_queue[0].due <= cycle && !commit_queue[0].wait_redirect) begin
@@ -360,25 +358,30 @@ module kh_backend_bfm
       previous_ftq_index = entry.uop.ftq_index;
       committed_position = entry.position + 1;
       committed_uops++;
-      committed_any = 1;
-      youngest = entry;
+      if (random_redirect_after(entry)) return;
     end
-    if (!committed_any || !(mode inside {MODE_NORMAL, MODE_DONE})) return;
-    if (youngest.position + 1 >= trace.size()) return;
+  endfunction
 
-    // Random flush, flush pair or target fault after the youngest commit
+  // Random flush, flush pair or target fault right after one committed uop
+  function automatic bit random_redirect_after(inflight_t youngest);
+    if (!(mode inside {MODE_NORMAL, MODE_DONE})) return 0;
+    if (youngest.position + 1 >= trace.size()) return 0;
     if ($urandom_range(999, 0) < flush_permille) begin
       commit_queue.delete();
       restart_at(youngest.position + 1);
       choose_flush(trace[position], 1'($urandom));
-    end else if ($urandom_range(999, 0) < flush_pair_permille) begin
+      return 1;
+    end
+    if ($urandom_range(999, 0) < flush_pair_permille) begin
       commit_queue.delete();
       mode = MODE_SETTLING;
       mispredict_pending = 0;
       second_flush_pending = 1;
       second_flush_position = youngest.position + 1;
       choose_flush(trace[$urandom_range(trace.size() - 1, 0)], 1'b0);
-    end else if ($urandom_range(999, 0) < target_fault_permille) begin
+      return 1;
+    end
+    if ($urandom_range(999, 0) < target_fault_permille) begin
       commit_queue.delete();
       resume_position = youngest.position + 1;
       fault_cause = $urandom_range(1, 0) ? CAUSE_FETCH_PAGE : CAUSE_FETCH_ACCESS;
@@ -388,10 +391,11 @@ module kh_backend_bfm
       after_redirect = 1;
       choose_flush(fault_target, 1'b0,
                    fault_cause == CAUSE_FETCH_PAGE ? TARGET_FAULT_PAGE : TARGET_FAULT_ACCESS);
+      return 1;
     end
+    return 0;
   endfunction
 
-  // Non-canonical Sv39 address for a page fault, any address for an access fault
   function automatic logic [PC_WIDTH-1:0] random_fault_target(bit non_canonical);
     logic [63:0] value = {$urandom, $urandom};
     logic [PC_WIDTH-1:0] target = {value[PC_WIDTH-1:1], 1'b0};

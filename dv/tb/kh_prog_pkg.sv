@@ -437,6 +437,8 @@ package kh_prog_pkg;
         longint distance;
         candidate = pick(0, code.size() - 1);
         distance = longint'(code[candidate].pc) - longint'(code[i].pc);
+        // Unconditional jumps go forward only, so jumps alone never form a loop
+        if (code[i].kind inside {SLOT_JAL, SLOT_CJ} && distance <= 0) continue;
         if (distance >= -reach(code[i].kind) && distance <= reach(code[i].kind)) begin
           offset = distance;
           break;
