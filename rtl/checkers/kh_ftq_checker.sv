@@ -147,17 +147,14 @@ module kh_ftq_checker
   assert property (deliver_ftq_redirect_valid && deliver_ftq_redirect.retry |->
                    deliver_ftq_redirect.target == deliver_ftq_redirect.pc);
 
-  // Require routed entries in redirects and commits
-  commit_in_range :
-  assert property (be_ftq_commit_valid && !flush |->
-                   (FTQ_INDEX_WIDTH + 1)'(commit_distance) < routed_count);
+  // Commits outside the routed entries are ignored
+  logic commit_in_range;
 
-  commit_not_past_mispredict :
-  assert property (be_ftq_commit_valid && backend_truncate |-> commit_distance <= backend_distance);
+  assign commit_in_range = (FTQ_INDEX_WIDTH + 1)'(commit_distance) < routed_count &&
+      (!backend_truncate || commit_distance <= backend_distance) &&
+      (!decoder_truncate || commit_distance <= decoder_distance);
 
-  commit_not_past_decoder_redirect :
-  assert property (be_ftq_commit_valid && decoder_truncate |-> commit_distance <= decoder_distance);
-
+  // Require routed entries in redirects
   mispredict_in_range :
   assert property (backend_truncate |-> (FTQ_INDEX_WIDTH + 1)'(backend_distance) < routed_count);
 
@@ -194,12 +191,16 @@ module kh_ftq_checker
   ) + 1'b1);
 
   commit_moves_pointer :
-  assert property (be_ftq_commit_valid && !flush |=> commit_ptr[FTQ_INDEX_WIDTH-1:0] == $past(
+  assert property (be_ftq_commit_valid && commit_in_range && !flush |=>
+                   commit_ptr[FTQ_INDEX_WIDTH-1:0] == $past(
       be_ftq_commit_index
   ) + 1'b1);
 
   commit_held :
-  assert property (!be_ftq_commit_valid && !flush |=> $stable(commit_ptr));
+  assert property (!(be_ftq_commit_valid && commit_in_range) && !flush |=> $stable(commit_ptr));
+
+  commit_out_of_range_seen :
+  cover property (be_ftq_commit_valid && !commit_in_range && !flush);
 
   // Capture each entry update to compare it one cycle later
   logic                             write_seen;
