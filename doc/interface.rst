@@ -201,11 +201,10 @@ Every request port uses valid and ready. Once the block asserts a request valid,
 the payload stable until ready is sampled high. The iTLB and L1I responses have no ready: the block
 never holds more requests outstanding than it has room for, so it always takes a response.
 
-The APB port, the safety-manager port and the eviction notices are served by units that are not built
-yet. Until then the APB port answers every access with ``PREADY`` high and ``PSLVERR`` high and reads
-zero, eviction notices are taken and ignored (nothing is cached), ``ifu_sm_fault_valid``,
-``ifu_sm_fault_pending`` and ``ifu_sm_safe_state`` are low, and the safe-state pin is synchronized
-but has no effect. The README lists these as known issues.
+The APB port and the safety-manager port are served by units that are not built yet. Until then the
+APB port answers every access with ``PREADY`` high and ``PSLVERR`` high and reads zero,
+``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` and ``ifu_sm_safe_state`` are low, and the
+safe-state pin is synchronized but has no effect. The README lists these as known issues.
 
 iTLB
 ----
@@ -243,6 +242,16 @@ its own, so the second page's fault applies only to the halfwords in that page.
    * - 3
      - ``L1I_POISON``
      - Hardware-error trap uop at once
+
+Eviction notices
+~~~~~~~~~~~~~~~~
+
+The L1I sends an eviction notice for every 64-byte line it evicts or invalidates. The block keeps
+the micro-op cache inclusive of the L1I: once it takes a notice, no uop decoded from that line before
+the notice is delivered from the micro-op cache, until the line has been fetched through the L1I
+again. The block takes at most one notice a cycle and keeps ``ifu_l1i_evict_ready`` low while
+``rst_n`` is low. A notice has no other visible effect: uops from the decode path are never held
+back by it.
 
 Micro-op format
 ---------------
@@ -612,6 +621,9 @@ sends a flush for exceptions, interrupts, xRET, FENCE.I, SFENCE.VMA and satp wri
 SFENCE.VMA, satp writes, and every redirect that changes the privilege mode or the translation mode
 that fetch uses (trap entry, xRET). This keeps a line cached under one mode from hitting under another.
 
+``cache_flush`` empties the micro-op cache in the cycle of the redirect, so every uop delivered after
+the redirect is decoded from bytes that the L1I returned after it.
+
 When ``target_fault`` is not ``TARGET_FAULT_NONE``, the unit makes no iTLB or L1I request for the target
 and delivers one trap uop at the target (cause 1 or 12, tval = the target PC).
 
@@ -660,6 +672,16 @@ duplicated. A uop that is not a control transfer is followed by the uop of the n
 instruction. A control transfer is followed by the uop at ``pred_target`` when ``pred_taken`` is set,
 and by the uop at its fall-through otherwise. When that successor is wrong, the back end redirects with
 a mispredict naming the transfer. A trap uop is followed by nothing until the back end redirects.
+
+Performance counters
+--------------------
+
+Two 32-bit counters, reset to zero and wrapping, count the uops that enter the delivery queue from
+each path: the top-level nets ``deliver_regs_decode_count`` (decode path) and
+``deliver_regs_cache_count`` (micro-op cache). A uop counted there is delivered unless a back-end
+redirect discards it from the delivery queue. The share of uops from the micro-op cache is
+``deliver_regs_cache_count`` over the sum of both. The register block will make them readable over
+APB. The cache's count of detected errors is the net ``u_uop_cache.detected_error_count``.
 
 Safety manager
 --------------

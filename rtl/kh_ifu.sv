@@ -67,48 +67,72 @@ module kh_ifu
 );
 
   // Prediction to FTQ
-  logic                                    bpu_ftq_write_valid_p3;
-  ftq_block_t                              bpu_ftq_block_p3;
-  logic                                    ftq_bpu_ready;
-  logic                                    ftq_bpu_restart_valid;
-  bpu_restart_t                            ftq_bpu_restart;
+  logic                                         bpu_ftq_write_valid_p3;
+  ftq_block_t                                   bpu_ftq_block_p3;
+  logic                                         ftq_bpu_ready;
+  logic                                         ftq_bpu_restart_valid;
+  bpu_restart_t                                 ftq_bpu_restart;
 
   // FTQ to router
-  logic                                    ftq_fetch_valid;
-  ftq_block_t                              ftq_fetch_block;
-  logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
-  logic                                    fetch_ftq_ready;
+  logic                                         ftq_fetch_valid;
+  ftq_block_t                                   ftq_fetch_block;
+  logic              [     FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
+  logic                                         fetch_ftq_ready;
 
   // Squash broadcast
-  squash_t                                 ftq_squash;
+  squash_t                                      ftq_squash;
 
   // Router to delivery order queue
-  logic                                    fetch_deliver_token_valid;
-  segment_token_t                          fetch_deliver_token;
-  logic                                    deliver_fetch_token_ready;
+  logic                                         fetch_deliver_token_valid;
+  segment_token_t                               fetch_deliver_token;
+  logic                                         deliver_fetch_token_ready;
 
   // Fetch buffer to aligner
-  logic                                    fetch_align_valid;
-  fetch_window_t                           fetch_align_window;
-  logic                                    align_fetch_ready;
+  logic                                         fetch_align_valid;
+  fetch_window_t                                fetch_align_window;
+  logic                                         align_fetch_ready;
 
   // Aligner to decoders
-  logic              [   DECODE_WIDTH-1:0] align_decode_valid;
-  align_inst_t       [   DECODE_WIDTH-1:0] align_decode_inst;
-  logic                                    decode_align_ready;
+  logic              [        DECODE_WIDTH-1:0] align_decode_valid;
+  align_inst_t       [        DECODE_WIDTH-1:0] align_decode_inst;
+  logic                                         decode_align_ready;
 
   // Decoders to delivery
-  logic              [   DECODE_WIDTH-1:0] decode_deliver_valid;
-  decode_uop_t       [   DECODE_WIDTH-1:0] decode_deliver_uop;
-  logic                                    deliver_decode_ready;
+  logic              [        DECODE_WIDTH-1:0] decode_deliver_valid;
+  decode_uop_t       [        DECODE_WIDTH-1:0] decode_deliver_uop;
+  logic                                         deliver_decode_ready;
 
   // Decoder redirect
-  logic                                    deliver_ftq_redirect_valid;
-  decoder_redirect_t                       deliver_ftq_redirect;
-  logic              [       PC_WIDTH-1:0] deliver_resume_pc;
+  logic                                         deliver_ftq_redirect_valid;
+  decoder_redirect_t                            deliver_ftq_redirect;
+  logic              [            PC_WIDTH-1:0] deliver_resume_pc;
+
+  // Router and micro-op cache
+  logic                                         fetch_ucache_lookup_valid;
+  uop_cache_lookup_t                            fetch_ucache_lookup;
+  logic                                         ucache_fetch_lookup_ready;
+  logic                                         ucache_fetch_result_valid;
+  uop_cache_result_t                            ucache_fetch_result;
+  logic                                         fetch_ucache_result_ready;
+  logic                                         fetch_ucache_result_accept;
+
+  // Micro-op cache path to delivery
+  logic              [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid;
+  decode_uop_t       [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop;
+  logic                                         deliver_ucache_ready;
+
+  // Fill from the decode path and flush from the back end
+  logic              [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
+  logic                                         be_ucache_flush_valid;
+  logic                                         regs_ucache_enable;
+  logic                                         ucache_safety_error_valid;
+
+  // Delivered uops by path
+  logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
+  logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count;
 
   // Safe-state request pin
-  logic                                    safe_request_sync;
+  logic                                         safe_request_sync;
 
   // Prediction pipeline
   kh_bpu u_bpu (
@@ -176,7 +200,43 @@ module kh_ifu
       .l1i_ifu_resp_access_fault (l1i_ifu_resp_access_fault),
       .fetch_align_valid         (fetch_align_valid),
       .fetch_align_window        (fetch_align_window),
-      .align_fetch_ready         (align_fetch_ready)
+      .align_fetch_ready         (align_fetch_ready),
+      .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
+      .fetch_ucache_lookup       (fetch_ucache_lookup),
+      .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
+      .ucache_fetch_result_valid (ucache_fetch_result_valid),
+      .ucache_fetch_result       (ucache_fetch_result),
+      .fetch_ucache_result_ready (fetch_ucache_result_ready),
+      .fetch_ucache_result_accept(fetch_ucache_result_accept)
+  );
+
+  // Micro-op cache
+  assign be_ucache_flush_valid    = be_ifu_redirect_valid & be_ifu_redirect.cache_flush;
+  assign decode_ucache_fill_valid = decode_deliver_valid & {DECODE_WIDTH{deliver_decode_ready}};
+  assign regs_ucache_enable       = 1'b1;
+
+  kh_uop_cache u_uop_cache (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ftq_squash                (ftq_squash),
+      .be_ucache_flush_valid     (be_ucache_flush_valid),
+      .regs_ucache_enable        (regs_ucache_enable),
+      .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
+      .fetch_ucache_lookup       (fetch_ucache_lookup),
+      .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
+      .ucache_fetch_result_valid (ucache_fetch_result_valid),
+      .ucache_fetch_result       (ucache_fetch_result),
+      .fetch_ucache_result_ready (fetch_ucache_result_ready),
+      .fetch_ucache_result_accept(fetch_ucache_result_accept),
+      .ucache_deliver_valid      (ucache_deliver_valid),
+      .ucache_deliver_uop        (ucache_deliver_uop),
+      .deliver_ucache_ready      (deliver_ucache_ready),
+      .decode_ucache_fill_valid  (decode_ucache_fill_valid),
+      .decode_ucache_fill_uop    (decode_deliver_uop),
+      .l1i_ucache_evict_valid    (l1i_ifu_evict_valid),
+      .ucache_l1i_evict_ready    (ifu_l1i_evict_ready),
+      .l1i_ucache_evict_paddr    (l1i_ifu_evict_paddr),
+      .ucache_safety_error_valid (ucache_safety_error_valid)
   );
 
   // Instruction extraction
@@ -217,6 +277,11 @@ module kh_ifu
       .decode_deliver_valid      (decode_deliver_valid),
       .decode_deliver_uop        (decode_deliver_uop),
       .deliver_decode_ready      (deliver_decode_ready),
+      .ucache_deliver_valid      (ucache_deliver_valid),
+      .ucache_deliver_uop        (ucache_deliver_uop),
+      .deliver_ucache_ready      (deliver_ucache_ready),
+      .deliver_regs_decode_count (deliver_regs_decode_count),
+      .deliver_regs_cache_count  (deliver_regs_cache_count),
       .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
       .deliver_ftq_redirect      (deliver_ftq_redirect),
       .deliver_resume_pc         (deliver_resume_pc),
@@ -247,19 +312,17 @@ module kh_ifu
     end
   end
 
-  assign ifu_apb_pready = apb_out_of_reset & apb_ifu_psel & apb_ifu_penable;
+  assign ifu_apb_pready  = apb_out_of_reset & apb_ifu_psel & apb_ifu_penable;
   assign ifu_apb_pslverr = ifu_apb_pready;
-  assign ifu_apb_prdata = '0;
-
-  // Accept eviction notices, nothing is cached yet
-  assign ifu_l1i_evict_ready = apb_out_of_reset;
+  assign ifu_apb_prdata  = '0;
 
   // Collect inputs that no unit reads yet
   logic unused_inputs;
 
   assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
-                           l1i_ifu_evict_valid, l1i_ifu_evict_paddr, sm_ifu_fault_ready,
-                           safe_request_sync, deliver_resume_pc};
+                           sm_ifu_fault_ready, safe_request_sync, deliver_resume_pc,
+                           ucache_safety_error_valid, deliver_regs_decode_count,
+                           deliver_regs_cache_count};
 
   // No fault source is connected yet
   assign ifu_sm_fault_valid = 1'b0;

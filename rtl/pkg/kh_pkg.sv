@@ -288,6 +288,30 @@ package kh_pkg;
     uop_t                uop;
   } decode_uop_t;
 
+  // Micro-op cache geometry
+  localparam int unsigned UOP_CACHE_SETS = 32;
+  localparam int unsigned UOP_CACHE_SET_WIDTH = 5;
+  localparam int unsigned UOP_CACHE_WAYS = 8;
+  localparam int unsigned UOP_CACHE_WAY_WIDTH = 3;
+  localparam int unsigned UOP_CACHE_LINE_UOPS = 6;
+  localparam int unsigned UOP_CACHE_PATH_WIDTH = 2 * UOP_CACHE_LINE_UOPS;
+  localparam int unsigned PERF_COUNTER_WIDTH = 32;
+
+  // Lookup handed from the router to the micro-op cache
+  typedef struct packed {
+    logic [PC_WIDTH-1:0]        pc;
+    logic [FTQ_INDEX_WIDTH-1:0] ftq_index;
+    ftq_block_t                 block;
+  } uop_cache_lookup_t;
+
+  // Lookup outcome returned to the router
+  typedef struct packed {
+    logic                hit;
+    logic [PC_WIDTH-1:0] lookup_pc;
+    logic [PC_WIDTH-1:0] end_pc;
+    logic                block_done;
+  } uop_cache_result_t;
+
   // Safety-manager fault event
   typedef struct packed {
     logic [FAULT_SOURCE_WIDTH-1:0] source;
