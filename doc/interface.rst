@@ -197,6 +197,10 @@ Ports
      - 1
      - The block is in safe-state fetch
 
+While ``rename_ifu_ready`` is low, every valid rename lane stays valid with its uop unchanged, and
+more lanes can become valid behind the last one. A back-end redirect removes the lanes from the next
+cycle on.
+
 Every request port uses valid and ready. Once the block asserts a request valid, it keeps the valid and
 the payload stable until ready is sampled high. The iTLB and L1I responses have no ready: the block
 never holds more requests outstanding than it has room for, so it always takes a response.
