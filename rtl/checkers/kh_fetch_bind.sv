@@ -7,6 +7,7 @@ bind kh_fetch kh_fetch_checker #(
     .rst_n                     (rst_n),
     .ftq_squash                (ftq_squash),
     .ftq_fetch_valid           (ftq_fetch_valid),
+    .ftq_fetch_block           (ftq_fetch_block),
     .ftq_fetch_index           (ftq_fetch_index),
     .fetch_ftq_ready           (fetch_ftq_ready),
     .fetch_deliver_token_valid (fetch_deliver_token_valid),
@@ -30,5 +31,12 @@ bind kh_fetch kh_fetch_checker #(
     .fetch_align_valid         (fetch_align_valid),
     .fetch_align_window        (fetch_align_window),
     .align_fetch_ready         (align_fetch_ready),
+    .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
+    .fetch_ucache_lookup       (fetch_ucache_lookup),
+    .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
+    .ucache_fetch_result_valid (ucache_fetch_result_valid),
+    .ucache_fetch_result       (ucache_fetch_result),
+    .fetch_ucache_result_ready (fetch_ucache_result_ready),
+    .fetch_ucache_result_accept(fetch_ucache_result_accept),
     .slot_occupancy            (u_buffer.slot_occupancy)
 );

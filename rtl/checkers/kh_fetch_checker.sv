@@ -12,9 +12,10 @@ module kh_fetch_checker
     input squash_t ftq_squash,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                       ftq_fetch_valid,
-    input logic [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
-    input logic                       fetch_ftq_ready,
+    input logic                             ftq_fetch_valid,
+    input ftq_block_t                       ftq_fetch_block,
+    input logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
+    input logic                             fetch_ftq_ready,
 
     input logic           fetch_deliver_token_valid,
     input segment_token_t fetch_deliver_token,
@@ -41,6 +42,14 @@ module kh_fetch_checker
     input fetch_window_t fetch_align_window,
     input logic          align_fetch_ready,
 
+    input logic              fetch_ucache_lookup_valid,
+    input uop_cache_lookup_t fetch_ucache_lookup,
+    input logic              ucache_fetch_lookup_ready,
+    input logic              ucache_fetch_result_valid,
+    input uop_cache_result_t ucache_fetch_result,
+    input logic              fetch_ucache_result_ready,
+    input logic              fetch_ucache_result_accept,
+
     input logic [FETCH_SLOT_WIDTH:0] slot_occupancy
 );
 
@@ -54,58 +63,135 @@ module kh_fetch_checker
   typedef logic [FETCH_SLOT_WIDTH-1:0] slot_index_t;
   typedef logic [FETCH_EPOCH_WIDTH-1:0] epoch_t;
 
-  logic                                 squash_valid;
-  logic                                 itlb_fire;
-  logic                                 l1i_fire;
-  logic                                 align_fire;
-  slot_index_t                          itlb_request_slot;
-  slot_index_t                          itlb_response_slot;
-  slot_index_t                          l1i_request_slot;
+  logic                                    squash_valid;
+  logic                                    itlb_fire;
+  logic                                    l1i_fire;
+  logic                                    align_fire;
+  slot_index_t                             itlb_request_slot;
+  slot_index_t                             itlb_response_slot;
+  slot_index_t                             l1i_request_slot;
 
   // Outstanding requests in order
-  logic        [    FETCH_ID_WIDTH-1:0] itlb_order_q            [TRACK_DEPTH];
-  logic        [ TRACK_INDEX_WIDTH-1:0] itlb_read_q;
-  logic        [ TRACK_INDEX_WIDTH-1:0] itlb_write_q;
-  logic        [ TRACK_COUNT_WIDTH-1:0] itlb_count_q;
-  logic        [    FETCH_ID_WIDTH-1:0] l1i_order_q             [TRACK_DEPTH];
-  logic        [ TRACK_INDEX_WIDTH-1:0] l1i_read_q;
-  logic        [ TRACK_INDEX_WIDTH-1:0] l1i_write_q;
-  logic        [ TRACK_COUNT_WIDTH-1:0] l1i_count_q;
+  logic           [    FETCH_ID_WIDTH-1:0] itlb_order_q            [TRACK_DEPTH];
+  logic           [ TRACK_INDEX_WIDTH-1:0] itlb_read_q;
+  logic           [ TRACK_INDEX_WIDTH-1:0] itlb_write_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] itlb_count_q;
+  logic           [    FETCH_ID_WIDTH-1:0] l1i_order_q             [TRACK_DEPTH];
+  logic           [ TRACK_INDEX_WIDTH-1:0] l1i_read_q;
+  logic           [ TRACK_INDEX_WIDTH-1:0] l1i_write_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] l1i_count_q;
 
   // Translation of each slot
-  logic        [       FETCH_SLOTS-1:0] translated_q;
-  logic        [          PC_WIDTH-1:0] slot_vaddr_q            [FETCH_SLOTS];
-  epoch_t                               slot_epoch_q            [FETCH_SLOTS];
-  logic        [         PPN_WIDTH-1:0] slot_ppn_q              [FETCH_SLOTS];
+  logic           [       FETCH_SLOTS-1:0] translated_q;
+  logic           [          PC_WIDTH-1:0] slot_vaddr_q            [FETCH_SLOTS];
+  epoch_t                                  slot_epoch_q            [FETCH_SLOTS];
+  logic           [         PPN_WIDTH-1:0] slot_ppn_q              [FETCH_SLOTS];
 
-  // Accepted blocks awaiting their token
-  logic        [   FTQ_INDEX_WIDTH-1:0] token_order_q           [TRACK_DEPTH];
-  logic        [ TRACK_INDEX_WIDTH-1:0] token_read_q;
-  logic        [ TRACK_INDEX_WIDTH-1:0] token_write_q;
-  logic        [ TRACK_COUNT_WIDTH-1:0] token_count_q;
-  logic                                 block_fire;
-  logic                                 token_fire;
+  // Accepted blocks, their lookups and their results in order
+  logic           [   FTQ_INDEX_WIDTH-1:0] block_index_q           [TRACK_DEPTH];
+  logic           [          PC_WIDTH-1:0] block_start_q           [TRACK_DEPTH];
+  logic           [          PC_WIDTH-1:0] block_end_q             [TRACK_DEPTH];
+  target_fault_e                           block_fault_q           [TRACK_DEPTH];
+  logic           [ TRACK_COUNT_WIDTH-1:0] block_write_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] lookup_read_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] result_read_q;
+  logic           [ TRACK_INDEX_WIDTH-1:0] lookup_slot;
+  logic           [ TRACK_INDEX_WIDTH-1:0] result_slot;
+  logic                                    block_fire;
+  logic                                    lookup_fire;
+  logic                                    result_fire;
+  logic                                    lookup_pending;
+  logic                                    result_pending;
+  logic           [          PC_WIDTH-1:0] result_start;
+  logic           [          PC_WIDTH-1:0] result_end;
+  logic                                    result_remainder;
+  logic                                    result_decode;
+
+  // Tokens expected from routed results
+  segment_token_t                          token_expected_q        [TRACK_DEPTH];
+  logic           [ TRACK_INDEX_WIDTH-1:0] token_read_q;
+  logic           [ TRACK_INDEX_WIDTH-1:0] token_write_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] token_count_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] token_push_count;
+  segment_token_t                          token_first;
+  logic                                    token_fire;
+
+  // Decode segments expected from routed results
+  logic           [   FTQ_INDEX_WIDTH-1:0] segment_index_q         [TRACK_DEPTH];
+  logic                                    segment_remainder_q     [TRACK_DEPTH];
+  logic           [          PC_WIDTH-1:0] segment_start_q         [TRACK_DEPTH];
+  logic           [          PC_WIDTH-1:0] segment_end_q           [TRACK_DEPTH];
+  logic           [ TRACK_INDEX_WIDTH-1:0] segment_read_q;
+  logic           [ TRACK_INDEX_WIDTH-1:0] segment_write_q;
+  logic           [ TRACK_COUNT_WIDTH-1:0] segment_count_q;
+  logic                                    segment_first_q;
+  logic                                    segment_begins;
+  logic           [   FTQ_INDEX_WIDTH-1:0] window_index_q;
+  logic           [          PC_WIDTH-1:0] window_start_pc;
 
   // Epoch of the current path
-  epoch_t                               epoch_q;
-  logic                                 itlb_waiting_q;
-  logic                                 l1i_waiting_q;
+  epoch_t                                  epoch_q;
+  logic                                    itlb_waiting_q;
+  logic                                    l1i_waiting_q;
 
   // Last window handed to the aligner
-  logic                                 previous_window_valid_q;
-  logic        [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
+  logic                                    previous_window_valid_q;
+  logic           [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
 
-  assign squash_valid       = ftq_squash.valid;
-  assign itlb_fire          = ifu_itlb_req_valid && itlb_ifu_req_ready;
-  assign l1i_fire           = ifu_l1i_req_valid && l1i_ifu_req_ready;
-  assign align_fire         = fetch_align_valid && align_fetch_ready;
-  assign itlb_request_slot  = ifu_itlb_req_id[FETCH_SLOT_WIDTH-1:0];
+  assign squash_valid = ftq_squash.valid;
+  assign itlb_fire = ifu_itlb_req_valid && itlb_ifu_req_ready;
+  assign l1i_fire = ifu_l1i_req_valid && l1i_ifu_req_ready;
+  assign align_fire = fetch_align_valid && align_fetch_ready;
+  assign itlb_request_slot = ifu_itlb_req_id[FETCH_SLOT_WIDTH-1:0];
   assign itlb_response_slot = itlb_ifu_resp_id[FETCH_SLOT_WIDTH-1:0];
-  assign l1i_request_slot   = ifu_l1i_req_id[FETCH_SLOT_WIDTH-1:0];
+  assign l1i_request_slot = ifu_l1i_req_id[FETCH_SLOT_WIDTH-1:0];
 
-  // Track accepted blocks
-  assign block_fire         = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
-  assign token_fire         = fetch_deliver_token_valid && deliver_fetch_token_ready;
+  // Track accepted blocks, lookups and results
+  assign block_fire = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
+  assign lookup_fire = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !squash_valid;
+  assign result_fire = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid;
+  assign lookup_slot = lookup_read_q[TRACK_INDEX_WIDTH-1:0];
+  assign result_slot = result_read_q[TRACK_INDEX_WIDTH-1:0];
+  assign lookup_pending = block_write_q != lookup_read_q;
+  assign result_pending = lookup_read_q != result_read_q;
+  assign result_start = block_start_q[result_slot];
+  assign result_end = block_end_q[result_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_write_q <= '0;
+      lookup_read_q <= '0;
+      result_read_q <= '0;
+    end else if (squash_valid) begin
+      block_write_q <= '0;
+      lookup_read_q <= '0;
+      result_read_q <= '0;
+    end else begin
+      block_write_q <= block_write_q + TRACK_COUNT_WIDTH'(block_fire);
+      lookup_read_q <= lookup_read_q + TRACK_COUNT_WIDTH'(lookup_fire);
+      result_read_q <= result_read_q + TRACK_COUNT_WIDTH'(result_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_fire) begin
+      block_index_q[block_write_q[TRACK_INDEX_WIDTH-1:0]] <= ftq_fetch_index;
+      block_start_q[block_write_q[TRACK_INDEX_WIDTH-1:0]] <= ftq_fetch_block.start_pc;
+    end
+    if (lookup_fire) begin
+      block_end_q[lookup_slot]   <= fetch_ucache_lookup.block.end_pc;
+      block_fault_q[lookup_slot] <= fetch_ucache_lookup.block.target_fault;
+    end
+  end
+
+  // Expect one token per segment, the cache segment first
+  assign result_remainder = fetch_ucache_result_accept && !ucache_fetch_result.block_done;
+  assign result_decode = !fetch_ucache_result_accept || !ucache_fetch_result.block_done;
+  assign token_fire = fetch_deliver_token_valid && deliver_fetch_token_ready;
+  assign token_push_count = result_fire ? (TRACK_COUNT_WIDTH'(fetch_ucache_result_accept)
+                                           + TRACK_COUNT_WIDTH'(result_decode)) : '0;
+  assign token_first.path = fetch_ucache_result_accept ? PATH_UOP_CACHE : PATH_DECODE;
+  assign token_first.ftq_index = block_index_q[result_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,15 +203,62 @@ module kh_fetch_checker
       token_write_q <= '0;
       token_count_q <= '0;
     end else begin
-      if (block_fire) begin
-        token_order_q[token_write_q] <= ftq_fetch_index;
-        token_write_q <= token_write_q + 1'b1;
+      token_write_q <= token_write_q + TRACK_INDEX_WIDTH'(token_push_count);
+      token_read_q  <= token_read_q + TRACK_INDEX_WIDTH'(token_fire);
+      token_count_q <= token_count_q + token_push_count - TRACK_COUNT_WIDTH'(token_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_fire) begin
+      token_expected_q[token_write_q] <= token_first;
+    end
+    if (result_fire && result_remainder) begin
+      token_expected_q[token_write_q+1'b1].path      <= PATH_DECODE;
+      token_expected_q[token_write_q+1'b1].ftq_index <= block_index_q[result_slot];
+    end
+  end
+
+  // Expect the decode segments in order
+  assign segment_begins = align_fire && !squash_valid && segment_first_q;
+  assign window_start_pc = fetch_align_window.base_pc
+                           | PC_WIDTH'({fetch_align_window.start_halfword, 1'b0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_read_q  <= '0;
+      segment_write_q <= '0;
+      segment_count_q <= '0;
+      segment_first_q <= 1'b1;
+    end else if (squash_valid) begin
+      segment_read_q  <= '0;
+      segment_write_q <= '0;
+      segment_count_q <= '0;
+      segment_first_q <= 1'b1;
+    end else begin
+      if (result_fire && result_decode) begin
+        segment_write_q <= segment_write_q + 1'b1;
       end
-      if (token_fire) begin
-        token_read_q <= token_read_q + 1'b1;
+      if (segment_begins) begin
+        segment_read_q <= segment_read_q + 1'b1;
       end
-      token_count_q <= token_count_q + TRACK_COUNT_WIDTH'(block_fire)
-                       - TRACK_COUNT_WIDTH'(token_fire);
+      segment_count_q <= segment_count_q + TRACK_COUNT_WIDTH'(result_fire && result_decode)
+                         - TRACK_COUNT_WIDTH'(segment_begins);
+      if (align_fire) begin
+        segment_first_q <= fetch_align_window.block_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_fire && result_decode) begin
+      segment_index_q[segment_write_q]     <= block_index_q[result_slot];
+      segment_remainder_q[segment_write_q] <= result_remainder;
+      segment_start_q[segment_write_q]     <= result_start;
+      segment_end_q[segment_write_q]       <= ucache_fetch_result.end_pc;
+    end
+    if (align_fire) begin
+      window_index_q <= fetch_align_window.ftq_index;
     end
   end
 
@@ -216,7 +349,9 @@ module kh_fetch_checker
   // verilator lint_off SYNCASYNCNET
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !(fetch_ftq_ready || fetch_deliver_token_valid
-                   || ifu_itlb_req_valid || ifu_l1i_req_valid || fetch_align_valid));
+                   || ifu_itlb_req_valid || ifu_l1i_req_valid || fetch_align_valid
+                   || fetch_ucache_lookup_valid || fetch_ucache_result_ready
+                   || fetch_ucache_result_accept));
   // verilator lint_on SYNCASYNCNET
 
   // No unknown handshake bits
@@ -227,7 +362,10 @@ module kh_fetch_checker
         fetch_deliver_token_valid,
         ifu_itlb_req_valid,
         ifu_l1i_req_valid,
-        fetch_align_valid
+        fetch_align_valid,
+        fetch_ucache_lookup_valid,
+        fetch_ucache_result_ready,
+        fetch_ucache_result_accept
       }
   ));
 
@@ -241,7 +379,9 @@ module kh_fetch_checker
         itlb_ifu_resp_valid,
         l1i_ifu_req_ready,
         l1i_ifu_resp_valid,
-        align_fetch_ready
+        align_fetch_ready,
+        ucache_fetch_lookup_ready,
+        ucache_fetch_result_valid
       }
   ));
 
@@ -333,6 +473,65 @@ module kh_fetch_checker
                    && (fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH]
                        == previous_window_q + 1'b1));
 
+  // Lookups: every accepted block in order, held until taken unless squashed
+  a_lookup_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_lookup_valid |-> lookup_pending
+                   && (fetch_ucache_lookup.ftq_index == block_index_q[lookup_slot])
+                   && (fetch_ucache_lookup.pc == block_start_q[lookup_slot])
+                   && (fetch_ucache_lookup.block.start_pc == fetch_ucache_lookup.pc));
+
+  a_lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_lookup_valid && !ucache_fetch_lookup_ready && !squash_valid
+                   |=> squash_valid || (fetch_ucache_lookup_valid && $stable(
+      fetch_ucache_lookup
+  )));
+
+  a_lookup_block_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_lookup_valid |-> (fetch_ucache_lookup.block.end_pc
+                                                  > fetch_ucache_lookup.pc)
+                   && (fetch_ucache_lookup.block.end_pc
+                       <= fetch_ucache_lookup.pc + PC_WIDTH'(WINDOW_BYTES)));
+
+  a_lookup_quiet_in_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   squash_valid |-> !fetch_ucache_lookup_valid && !fetch_ucache_result_accept);
+
+  // Results: only for outstanding lookups, held until taken unless squashed
+  a_result_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ucache_fetch_result_valid && !squash_valid |-> result_pending);
+
+  a_result_ready_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_result_ready |-> result_pending);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ucache_fetch_result_valid && !fetch_ucache_result_ready && !squash_valid
+                   |=> squash_valid || (ucache_fetch_result_valid && $stable(
+      ucache_fetch_result
+  )));
+
+  a_result_hit_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ucache_fetch_result_valid && ucache_fetch_result.hit && !squash_valid
+                   |-> ((ucache_fetch_result.lookup_pc == result_start)
+                        || (ucache_fetch_result.lookup_pc == window_base(
+      result_start
+  ) + PC_WIDTH'(2))) && (ucache_fetch_result.end_pc > ucache_fetch_result.lookup_pc) &&
+      (ucache_fetch_result.end_pc <= result_end + PC_WIDTH'(2)) &&
+      (ucache_fetch_result.block_done == (ucache_fetch_result.end_pc >= result_end)));
+
+  // Accept only a hit that the router takes, never for a target-fault block
+  a_accept_on_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_result_accept |-> ucache_fetch_result_valid
+                   && fetch_ucache_result_ready && ucache_fetch_result.hit
+                   && (block_fault_q[result_slot] == TARGET_FAULT_NONE));
+
   // Token handshake
   a_token_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,14 +540,34 @@ module kh_fetch_checker
       fetch_deliver_token
   ));
 
-  a_token_decode_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fetch_deliver_token_valid |-> fetch_deliver_token.path == PATH_DECODE);
-
-  // Tokens leave in FTQ order
+  // One token per segment, in the order the results were routed
   a_token_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    fetch_deliver_token_valid |-> (token_count_q != '0)
-                   && (fetch_deliver_token.ftq_index == token_order_q[token_read_q]));
+                   && (fetch_deliver_token == token_expected_q[token_read_q]));
+
+  // Decode segments reach the aligner in order, a remainder from the cache's end
+  a_segment_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   segment_begins |-> (segment_count_q != '0)
+                   && (fetch_align_window.ftq_index == segment_index_q[segment_read_q]));
+
+  a_segment_windows_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   align_fire && !squash_valid && !segment_first_q
+                   |-> fetch_align_window.continues && (fetch_align_window.ftq_index == window_index_q));
+
+  a_remainder_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   segment_begins && segment_remainder_q[segment_read_q]
+                   |-> (window_start_pc == segment_end_q[segment_read_q])
+                   && !fetch_align_window.continues && !fetch_align_window.retry);
+
+  a_decode_segment_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   segment_begins && !segment_remainder_q[segment_read_q]
+                   |-> (window_start_pc == segment_start_q[segment_read_q])
+                   || ((window_start_pc == segment_start_q[segment_read_q] + PC_WIDTH'(2))
+                       && !fetch_align_window.continues));
 
 endmodule

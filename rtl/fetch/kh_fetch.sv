@@ -49,18 +49,45 @@ module kh_fetch
     // Aligner
     output logic          fetch_align_valid,
     output fetch_window_t fetch_align_window,
-    input  logic          align_fetch_ready
+    input  logic          align_fetch_ready,
+
+    // Micro-op cache
+    output logic              fetch_ucache_lookup_valid,
+    output uop_cache_lookup_t fetch_ucache_lookup,
+    input  logic              ucache_fetch_lookup_ready,
+    input  logic              ucache_fetch_result_valid,
+    input  uop_cache_result_t ucache_fetch_result,
+    output logic              fetch_ucache_result_ready,
+    output logic              fetch_ucache_result_accept
 );
 
   localparam int unsigned WINDOW_INDEX_WIDTH = PC_WIDTH - WINDOW_OFFSET_WIDTH;
-  localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned QUEUE_INDEX_WIDTH = 1;
-  localparam int unsigned QUEUE_COUNT_WIDTH = 2;
+  localparam int unsigned FLIGHT_DEPTH = 8;
+  localparam int unsigned FLIGHT_INDEX_WIDTH = 3;
+  localparam int unsigned FLIGHT_POINTER_WIDTH = FLIGHT_INDEX_WIDTH + 1;
+  localparam int unsigned SEGMENT_DEPTH = 2;
+  localparam int unsigned SEGMENT_INDEX_WIDTH = 1;
+  localparam int unsigned SEGMENT_COUNT_WIDTH = 2;
+  localparam int unsigned TOKEN_DEPTH = 4;
+  localparam int unsigned TOKEN_INDEX_WIDTH = 2;
+  localparam int unsigned TOKEN_COUNT_WIDTH = 3;
 
-  // Block as the router keeps it, already split into windows
+  // Block waiting for its lookup result, end already checked
+  typedef struct packed {
+    ftq_block_t                      block;
+    logic [FTQ_INDEX_WIDTH-1:0]      ftq_index;
+    logic                            two_windows;
+    logic [HALFWORD_COUNT_WIDTH-1:0] first_end_halfword;
+    logic [HALFWORD_COUNT_WIDTH-1:0] second_end_halfword;
+    logic                            ends_aligned;
+    logic                            sequential;
+  } flight_block_t;
+
+  // Decode segment, split into windows
   typedef struct packed {
     logic [WINDOW_INDEX_WIDTH-1:0]        first_window;
     logic [WINDOW_INDEX_WIDTH-1:0]        second_window;
+    logic                                 starts_in_second;
     logic                                 two_windows;
     logic [HALFWORD_INDEX_WIDTH-1:0]      start_halfword;
     logic [HALFWORD_COUNT_WIDTH-1:0]      first_end_halfword;
@@ -75,65 +102,94 @@ module kh_fetch
     logic [1:0][BLOCK_HALFWORD_WIDTH-1:0] branch_offset;
     logic [1:0]                           branch_taken;
     logic [FTQ_INDEX_WIDTH-1:0]           ftq_index;
-  } route_block_t;
+  } segment_t;
 
-  logic                                      squash_valid;
-  logic                                      out_of_reset_q;
+  typedef logic [FLIGHT_POINTER_WIDTH-1:0] flight_pointer_t;
+
+  logic                                       squash_valid;
+  logic                                       out_of_reset_q;
 
   // Split of the incoming block
-  logic           [  WINDOW_INDEX_WIDTH-1:0] start_window;
-  logic           [  WINDOW_INDEX_WIDTH-1:0] following_window;
-  logic           [  WINDOW_INDEX_WIDTH-1:0] end_window;
-  logic           [HALFWORD_INDEX_WIDTH-1:0] start_halfword;
-  logic           [HALFWORD_INDEX_WIDTH-1:0] end_halfword;
-  logic                                      ends_in_first;
-  logic                                      ends_at_window_end;
-  logic                                      ends_in_second;
-  logic                                      end_in_range;
-  logic                                      block_ends_aligned;
-  route_block_t                              incoming_block;
+  logic            [  WINDOW_INDEX_WIDTH-1:0] start_window;
+  logic            [  WINDOW_INDEX_WIDTH-1:0] following_window;
+  logic            [  WINDOW_INDEX_WIDTH-1:0] end_window;
+  logic            [HALFWORD_INDEX_WIDTH-1:0] start_halfword;
+  logic            [HALFWORD_INDEX_WIDTH-1:0] end_halfword;
+  logic                                       ends_in_first;
+  logic                                       ends_at_window_end;
+  logic                                       ends_in_second;
+  logic                                       end_in_range;
+  flight_block_t                              incoming_block;
 
-  // Continuation tracking
-  logic                                      previous_end_valid_q;
-  logic                                      previous_end_aligned_q;
-  logic           [  WINDOW_INDEX_WIDTH-1:0] previous_end_window_q;
+  // End of the last accepted block
+  logic                                       previous_end_valid_q;
+  logic            [            PC_WIDTH-1:0] previous_end_q;
 
-  // Block queue
-  route_block_t                              block_queue_q                [QUEUE_DEPTH];
-  logic           [   QUEUE_INDEX_WIDTH-1:0] block_read_q;
-  logic           [   QUEUE_INDEX_WIDTH-1:0] block_write_q;
-  logic           [   QUEUE_COUNT_WIDTH-1:0] block_count_q;
-  logic                                      block_push;
-  logic                                      block_pop;
-  route_block_t                              head_block;
-  logic                                      head_valid;
-  logic                                      second_window_q;
+  // Blocks in flight: accepted, looked up, routed
+  flight_block_t                              flight_q                     [ FLIGHT_DEPTH];
+  flight_pointer_t                            flight_write_q;
+  flight_pointer_t                            flight_issue_q;
+  flight_pointer_t                            flight_route_q;
+  logic                                       flight_push;
+  logic                                       lookup_fire;
+  ftq_block_t                                 issue_block;
+  logic            [     FTQ_INDEX_WIDTH-1:0] issue_index;
+  flight_block_t                              route_block;
+
+  // Routing state of the previous segment
+  logic                                       previous_decode_aligned_q;
+  logic                                       previous_cache_q;
+  logic            [            PC_WIDTH-1:0] previous_cache_end_q;
+
+  // Routing decision
+  logic                                       route_fire;
+  logic                                       route_continues;
+  logic                                       previous_end_inside;
+  logic            [            PC_WIDTH-1:0] required_start;
+  logic                                       take_cache;
+  logic                                       take_decode;
+  logic            [            PC_WIDTH-1:0] segment_start;
+  segment_t                                   routed_segment;
+
+  // Decode segment queue
+  segment_t                                   segment_queue_q              [SEGMENT_DEPTH];
+  logic            [ SEGMENT_INDEX_WIDTH-1:0] segment_read_q;
+  logic            [ SEGMENT_INDEX_WIDTH-1:0] segment_write_q;
+  logic            [ SEGMENT_COUNT_WIDTH-1:0] segment_count_q;
+  logic                                       segment_push;
+  logic                                       segment_pop;
+  segment_t                                   head_segment;
+  logic                                       head_valid;
+  logic                                       second_window_q;
 
   // Token queue
-  segment_token_t                            token_queue_q                [QUEUE_DEPTH];
-  logic           [   QUEUE_INDEX_WIDTH-1:0] token_read_q;
-  logic           [   QUEUE_INDEX_WIDTH-1:0] token_write_q;
-  logic           [   QUEUE_COUNT_WIDTH-1:0] token_count_q;
-  logic                                      token_pop;
+  segment_token_t                             token_queue_q                [  TOKEN_DEPTH];
+  logic            [   TOKEN_INDEX_WIDTH-1:0] token_read_q;
+  logic            [   TOKEN_INDEX_WIDTH-1:0] token_write_q;
+  logic            [   TOKEN_COUNT_WIDTH-1:0] token_count_q;
+  logic            [   TOKEN_COUNT_WIDTH-1:0] token_push_count;
+  segment_token_t                             first_token;
+  logic                                       token_pop;
 
   // Head window
-  fetch_window_t                             head_window;
-  logic                                      head_last;
-  logic                                      head_translate;
+  fetch_window_t                              head_window;
+  logic                                       head_last;
+  logic                                       head_in_second;
+  logic                                       head_translate;
 
   // Slot allocation
-  logic                                      route_buffer_alloc_valid;
-  logic                                      route_buffer_alloc_translate;
-  fetch_window_t                             route_buffer_alloc_window;
-  logic                                      buffer_route_credit;
-  logic           [      FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
-  logic                                      window_advance;
+  logic                                       route_buffer_alloc_valid;
+  logic                                       route_buffer_alloc_translate;
+  fetch_window_t                              route_buffer_alloc_window;
+  logic                                       buffer_route_credit;
+  logic            [      FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
+  logic                                       window_advance;
 
   // iTLB request
-  logic                                      itlb_fresh_valid;
-  logic                                      itlb_hold_q;
-  logic           [            PC_WIDTH-1:0] itlb_hold_vaddr_q;
-  logic           [      FETCH_ID_WIDTH-1:0] itlb_hold_id_q;
+  logic                                       itlb_fresh_valid;
+  logic                                       itlb_hold_q;
+  logic            [            PC_WIDTH-1:0] itlb_hold_vaddr_q;
+  logic            [      FETCH_ID_WIDTH-1:0] itlb_hold_id_q;
 
   assign squash_valid = ftq_squash.valid;
 
@@ -159,25 +215,19 @@ module kh_fetch
     ends_in_second     = (end_window == following_window) && (end_halfword != '0)
                          && (end_halfword <= start_halfword);
     end_in_range = ends_in_first || ends_at_window_end || ends_in_second;
-    block_ends_aligned = ends_at_window_end || !end_in_range;
   end
 
-  // Split the block into windows
+  // Check the incoming block
   // A block end outside the 32 bytes after its start is a bad prediction. It is
-  // fetched as a plain window-end block and the continuity check repairs the path.
+  // fetched and looked up as a plain window-end block, and the continuity check
+  // repairs the path.
   always_comb begin
     incoming_block                     = '0;
-    incoming_block.first_window        = start_window;
-    incoming_block.second_window       = following_window;
-    incoming_block.two_windows         = ends_in_second;
-    incoming_block.start_halfword      = start_halfword;
-    incoming_block.second_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
-    incoming_block.retry               = ftq_fetch_block.retry;
-    incoming_block.target_fault        = ftq_fetch_block.target_fault;
-    incoming_block.branch_valid        = ftq_fetch_block.branch_valid;
-    incoming_block.branch_offset       = ftq_fetch_block.branch_offset;
-    incoming_block.branch_taken        = ftq_fetch_block.branch_taken;
+    incoming_block.block               = ftq_fetch_block;
     incoming_block.ftq_index           = ftq_fetch_index;
+    incoming_block.two_windows         = ends_in_second;
+    incoming_block.second_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
+    incoming_block.ends_aligned        = ends_at_window_end || !end_in_range;
 
     if (ends_in_first) begin
       incoming_block.first_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
@@ -185,81 +235,186 @@ module kh_fetch
       incoming_block.first_end_halfword = HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS);
     end
 
-    if (end_in_range) begin
-      incoming_block.end_kind = ftq_fetch_block.end_kind;
-      incoming_block.end_cfi  = ftq_fetch_block.end_cfi;
-      incoming_block.next_pc  = ftq_fetch_block.next_pc;
-    end else begin
-      incoming_block.end_kind = END_WINDOW;
-      incoming_block.end_cfi  = CFI_NONE;
-      incoming_block.next_pc  = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+    if (!end_in_range) begin
+      incoming_block.block.end_pc   = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      incoming_block.block.end_kind = END_WINDOW;
+      incoming_block.block.end_cfi  = CFI_NONE;
+      incoming_block.block.next_pc  = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
     end
 
-    incoming_block.continues = previous_end_valid_q && previous_end_aligned_q
-                               && (ftq_fetch_block.start_pc[WINDOW_OFFSET_WIDTH-1:0] == '0)
-                               && (start_window == previous_end_window_q);
+    incoming_block.sequential = previous_end_valid_q
+                                && (ftq_fetch_block.start_pc == previous_end_q);
   end
 
-  // Accept a block when both queues have room
-  assign fetch_ftq_ready = out_of_reset_q && (block_count_q < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH))
-                           && (token_count_q < QUEUE_COUNT_WIDTH'(QUEUE_DEPTH));
-  assign block_push = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
+  // Accept a block while the flight queue has room
+  assign fetch_ftq_ready = out_of_reset_q
+                           && (flight_write_q - flight_route_q < FLIGHT_POINTER_WIDTH'(FLIGHT_DEPTH));
+  assign flight_push = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
 
   // Remember where the previous block ended
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      previous_end_valid_q   <= 1'b0;
-      previous_end_aligned_q <= 1'b0;
+      previous_end_valid_q <= 1'b0;
     end else if (squash_valid) begin
-      previous_end_valid_q   <= 1'b0;
-      previous_end_aligned_q <= 1'b0;
-    end else if (block_push) begin
-      previous_end_valid_q   <= 1'b1;
-      previous_end_aligned_q <= block_ends_aligned;
+      previous_end_valid_q <= 1'b0;
+    end else if (flight_push) begin
+      previous_end_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (block_push) begin
-      previous_end_window_q <= following_window;
+    if (flight_push) begin
+      previous_end_q <= incoming_block.block.end_pc;
     end
   end
 
-  // Block queue pointers
+  // Flight queue pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_read_q    <= '0;
-      block_write_q   <= '0;
-      block_count_q   <= '0;
+      flight_write_q <= '0;
+      flight_issue_q <= '0;
+      flight_route_q <= '0;
+    end else if (squash_valid) begin
+      flight_write_q <= '0;
+      flight_issue_q <= '0;
+      flight_route_q <= '0;
+    end else begin
+      flight_write_q <= flight_write_q + FLIGHT_POINTER_WIDTH'(flight_push);
+      flight_issue_q <= flight_issue_q + FLIGHT_POINTER_WIDTH'(lookup_fire);
+      flight_route_q <= flight_route_q + FLIGHT_POINTER_WIDTH'(route_fire);
+    end
+  end
+
+  // Flight queue storage
+  always_ff @(posedge clk) begin
+    if (flight_push) begin
+      flight_q[flight_write_q[FLIGHT_INDEX_WIDTH-1:0]] <= incoming_block;
+    end
+  end
+
+  // Offer every block as a lookup in order
+  // A lookup is withdrawn in the squash cycle, so no lookup of the old path
+  // can enter the cache after the squash.
+  assign issue_block = flight_q[flight_issue_q[FLIGHT_INDEX_WIDTH-1:0]].block;
+  assign issue_index = flight_q[flight_issue_q[FLIGHT_INDEX_WIDTH-1:0]].ftq_index;
+  assign fetch_ucache_lookup_valid = (flight_issue_q != flight_write_q) && !squash_valid;
+  assign fetch_ucache_lookup.pc = issue_block.start_pc;
+  assign fetch_ucache_lookup.ftq_index = issue_index;
+  assign fetch_ucache_lookup.block = issue_block;
+  assign lookup_fire = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready;
+
+  // Take a result when both segments of the block fit
+  // Ready looks only at registers: an outstanding lookup, two free token
+  // entries and one free segment entry.
+  assign fetch_ucache_result_ready = out_of_reset_q && (flight_route_q != flight_issue_q)
+      && (token_count_q <= TOKEN_COUNT_WIDTH'(TOKEN_DEPTH - 2))
+      && (segment_count_q < SEGMENT_COUNT_WIDTH'(SEGMENT_DEPTH));
+  assign route_fire = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid;
+  assign route_block = flight_q[flight_route_q[FLIGHT_INDEX_WIDTH-1:0]];
+
+  // Route the head block
+  always_comb begin
+    route_continues = previous_decode_aligned_q && route_block.sequential;
+
+    // Start after the previous cache segment when it ends inside this block
+    previous_end_inside = previous_cache_q && route_block.sequential
+                          && (previous_cache_end_q < route_block.block.end_pc);
+    required_start = previous_end_inside ? previous_cache_end_q : route_block.block.start_pc;
+
+    take_cache = ucache_fetch_result.hit && (ucache_fetch_result.lookup_pc == required_start)
+                 && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE);
+    take_decode = !take_cache || !ucache_fetch_result.block_done;
+    segment_start = take_cache ? ucache_fetch_result.end_pc : required_start;
+  end
+
+  assign fetch_ucache_result_accept = route_fire && take_cache;
+
+  // Build the decode segment
+  // A segment start lies in the block's first or second window, so bit 5 tells
+  // which one.
+  always_comb begin
+    routed_segment = '0;
+    routed_segment.first_window = route_block.block.start_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+    routed_segment.second_window = routed_segment.first_window + 1'b1;
+    routed_segment.starts_in_second    = segment_start[WINDOW_OFFSET_WIDTH]
+                                         != route_block.block.start_pc[WINDOW_OFFSET_WIDTH];
+    routed_segment.two_windows = route_block.two_windows && !routed_segment.starts_in_second;
+    routed_segment.start_halfword = segment_start[WINDOW_OFFSET_WIDTH-1:1];
+    routed_segment.first_end_halfword = route_block.first_end_halfword;
+    routed_segment.second_end_halfword = route_block.second_end_halfword;
+    routed_segment.continues = route_continues;
+    routed_segment.retry = route_block.block.retry && !take_cache;
+    routed_segment.target_fault = route_block.block.target_fault;
+    routed_segment.end_kind = route_block.block.end_kind;
+    routed_segment.end_cfi = route_block.block.end_cfi;
+    routed_segment.next_pc = route_block.block.next_pc;
+    routed_segment.branch_valid = route_block.block.branch_valid;
+    routed_segment.branch_offset = route_block.block.branch_offset;
+    routed_segment.branch_taken = route_block.block.branch_taken;
+    routed_segment.ftq_index = route_block.ftq_index;
+  end
+
+  // Remember how the previous segment ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_decode_aligned_q <= 1'b0;
+      previous_cache_q          <= 1'b0;
+    end else if (squash_valid) begin
+      previous_decode_aligned_q <= 1'b0;
+      previous_cache_q          <= 1'b0;
+    end else if (route_fire) begin
+      previous_decode_aligned_q <= take_decode && route_block.ends_aligned;
+      previous_cache_q          <= !take_decode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (route_fire && !take_decode) begin
+      previous_cache_end_q <= ucache_fetch_result.end_pc;
+    end
+  end
+
+  // Segment queue pointers
+  assign segment_push = route_fire && take_decode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_read_q  <= '0;
+      segment_write_q <= '0;
+      segment_count_q <= '0;
       second_window_q <= 1'b0;
     end else if (squash_valid) begin
-      block_read_q    <= '0;
-      block_write_q   <= '0;
-      block_count_q   <= '0;
+      segment_read_q  <= '0;
+      segment_write_q <= '0;
+      segment_count_q <= '0;
       second_window_q <= 1'b0;
     end else begin
-      if (block_push) begin
-        block_write_q <= block_write_q + 1'b1;
+      if (segment_push) begin
+        segment_write_q <= segment_write_q + 1'b1;
       end
-      if (block_pop) begin
-        block_read_q <= block_read_q + 1'b1;
+      if (segment_pop) begin
+        segment_read_q <= segment_read_q + 1'b1;
       end
-      block_count_q <= block_count_q + QUEUE_COUNT_WIDTH'(block_push)
-                       - QUEUE_COUNT_WIDTH'(block_pop);
+      segment_count_q <= segment_count_q + SEGMENT_COUNT_WIDTH'(segment_push)
+                         - SEGMENT_COUNT_WIDTH'(segment_pop);
       if (window_advance) begin
         second_window_q <= !head_last;
       end
     end
   end
 
-  // Block queue storage
+  // Segment queue storage
   always_ff @(posedge clk) begin
-    if (block_push) begin
-      block_queue_q[block_write_q] <= incoming_block;
+    if (segment_push) begin
+      segment_queue_q[segment_write_q] <= routed_segment;
     end
   end
 
   // Token queue pointers
+  // A cache hit that leaves a remainder writes two tokens in one cycle, the
+  // cache token first.
+  assign token_push_count = route_fire ? (TOKEN_COUNT_WIDTH'(take_cache)
+                                          + TOKEN_COUNT_WIDTH'(take_decode)) : '0;
   assign token_pop = fetch_deliver_token_valid && deliver_fetch_token_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,22 +427,23 @@ module kh_fetch
       token_write_q <= '0;
       token_count_q <= '0;
     end else begin
-      if (block_push) begin
-        token_write_q <= token_write_q + 1'b1;
-      end
-      if (token_pop) begin
-        token_read_q <= token_read_q + 1'b1;
-      end
-      token_count_q <= token_count_q + QUEUE_COUNT_WIDTH'(block_push)
-                       - QUEUE_COUNT_WIDTH'(token_pop);
+      token_write_q <= token_write_q + TOKEN_INDEX_WIDTH'(token_push_count);
+      token_read_q  <= token_read_q + TOKEN_INDEX_WIDTH'(token_pop);
+      token_count_q <= token_count_q + token_push_count - TOKEN_COUNT_WIDTH'(token_pop);
     end
   end
 
   // Token queue storage
+  assign first_token.path = take_cache ? PATH_UOP_CACHE : PATH_DECODE;
+  assign first_token.ftq_index = route_block.ftq_index;
+
   always_ff @(posedge clk) begin
-    if (block_push) begin
-      token_queue_q[token_write_q].path      <= PATH_DECODE;
-      token_queue_q[token_write_q].ftq_index <= ftq_fetch_index;
+    if (route_fire) begin
+      token_queue_q[token_write_q] <= first_token;
+    end
+    if (route_fire && take_cache && take_decode) begin
+      token_queue_q[token_write_q+1'b1].path      <= PATH_DECODE;
+      token_queue_q[token_write_q+1'b1].ftq_index <= route_block.ftq_index;
     end
   end
 
@@ -295,49 +451,54 @@ module kh_fetch
   assign fetch_deliver_token       = token_queue_q[token_read_q];
 
   // Build the head window
-  assign head_valid                = block_count_q != '0;
-  assign head_block                = block_queue_q[block_read_q];
-  assign head_last                 = second_window_q || !head_block.two_windows;
-  assign head_translate            = head_block.target_fault == TARGET_FAULT_NONE;
+  assign head_valid                = segment_count_q != '0;
+  assign head_segment              = segment_queue_q[segment_read_q];
+  assign head_last                 = second_window_q || !head_segment.two_windows;
+  assign head_in_second            = second_window_q || head_segment.starts_in_second;
+  assign head_translate            = head_segment.target_fault == TARGET_FAULT_NONE;
 
   always_comb begin
     head_window              = '0;
-    head_window.ftq_index    = head_block.ftq_index;
+    head_window.ftq_index    = head_segment.ftq_index;
     head_window.block_last   = head_last;
-    head_window.page_fault   = head_block.target_fault == TARGET_FAULT_PAGE;
-    head_window.access_fault = head_block.target_fault == TARGET_FAULT_ACCESS;
+    head_window.page_fault   = head_segment.target_fault == TARGET_FAULT_PAGE;
+    head_window.access_fault = head_segment.target_fault == TARGET_FAULT_ACCESS;
+
+    if (head_in_second) begin
+      head_window.base_pc      = {head_segment.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      head_window.end_halfword = head_segment.second_end_halfword;
+    end else begin
+      head_window.base_pc      = {head_segment.first_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      head_window.end_halfword = head_segment.first_end_halfword;
+    end
 
     if (second_window_q) begin
-      head_window.base_pc        = {head_block.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
       head_window.start_halfword = '0;
-      head_window.end_halfword   = head_block.second_end_halfword;
       head_window.continues      = 1'b1;
       head_window.retry          = 1'b0;
     end else begin
-      head_window.base_pc        = {head_block.first_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
-      head_window.start_halfword = head_block.start_halfword;
-      head_window.end_halfword   = head_block.first_end_halfword;
-      head_window.continues      = head_block.continues;
-      head_window.retry          = head_block.retry;
+      head_window.start_halfword = head_segment.start_halfword;
+      head_window.continues      = head_segment.continues;
+      head_window.retry          = head_segment.retry;
     end
 
     if (head_last) begin
-      head_window.end_kind = head_block.end_kind;
-      head_window.end_cfi  = head_block.end_cfi;
-      head_window.next_pc  = head_block.next_pc;
+      head_window.end_kind = head_segment.end_kind;
+      head_window.end_cfi  = head_segment.end_cfi;
+      head_window.next_pc  = head_segment.next_pc;
     end else begin
       head_window.end_kind = END_WINDOW;
       head_window.end_cfi  = CFI_NONE;
-      head_window.next_pc  = {head_block.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      head_window.next_pc  = {head_segment.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
     end
 
     // Keep the branches of this window only
     for (int branch = 0; branch < 2; branch++) begin
-      head_window.branch_valid[branch] = head_block.branch_valid[branch]
-          && (head_block.branch_offset[branch][HALFWORD_INDEX_WIDTH] == second_window_q);
+      head_window.branch_valid[branch] = head_segment.branch_valid[branch]
+          && (head_segment.branch_offset[branch][HALFWORD_INDEX_WIDTH] == head_in_second);
       head_window.branch_halfword[branch] =
-          head_block.branch_offset[branch][HALFWORD_INDEX_WIDTH-1:0];
-      head_window.branch_taken[branch] = head_block.branch_taken[branch]
+          head_segment.branch_offset[branch][HALFWORD_INDEX_WIDTH-1:0];
+      head_window.branch_taken[branch] = head_segment.branch_taken[branch]
           && head_window.branch_valid[branch];
     end
   end
@@ -352,7 +513,7 @@ module kh_fetch
       ? (itlb_fresh_valid && (itlb_ifu_req_ready || squash_valid))
       : (head_valid && buffer_route_credit && !squash_valid);
   assign window_advance = route_buffer_alloc_valid && !squash_valid;
-  assign block_pop = window_advance && head_last;
+  assign segment_pop = window_advance && head_last;
 
   // Keep an unaccepted request across a squash
   always_ff @(posedge clk or negedge rst_n) begin
