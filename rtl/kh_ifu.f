@@ -1,7 +1,13 @@
 rtl/pkg/kh_pkg.sv
+rtl/pkg/kh_bpu_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
+rtl/bpu/kh_ubtb.sv
+rtl/bpu/kh_btb.sv
+rtl/bpu/kh_tage.sv
+rtl/bpu/kh_itc.sv
+rtl/bpu/kh_ras.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq.sv
 rtl/fetch/kh_fetch_buffer.sv

@@ -1,0 +1,758 @@
+Prediction
+==========
+
+The prediction pipeline (``kh_bpu``) forms one fetch block a cycle from five predictors and writes it,
+with the metadata needed to repair and train the predictors, into the fetch target queue
+(``kh_ftq``). The micro BTB (``kh_ubtb``) guesses the next block in the cycle the PC is known, the
+main BTB (``kh_btb``) and the bimodal table check the guess one cycle later, and the tagged tables
+(``kh_tage``), the indirect target cache (``kh_itc``) and the return stack (``kh_ras``) check it once
+more. A later stage that disagrees with the guess overrides it, which costs one bubble from P1 and
+two from P2. The FTQ restores the history and the return stack on every redirect and trains the
+arrays when the back end commits a block.
+
+Every predicted block is a hint. Any field read from any array can be wrong, so every consumer
+range-checks what it reads. The router already treats an end outside the 32 bytes after the start as
+a window end, and the continuity check in delivery corrects the path.
+
+All types, sizes and hash functions below are in ``rtl/pkg/kh_bpu_pkg.sv`` (package ``kh_bpu_pkg``,
+compiled after ``kh_pkg``). The FTQ uses the same hash functions, so you never copy a hash into a
+module.
+
+Pipeline
+--------
+
+The pipeline has four stages. P0 holds the PC and launches every array read. The SRAM arrays sit
+behind ``kh_ram_1rw``, whose read data appears in the cycle after the read, so every array's data
+arrives in P1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Stage
+     - Reads and results
+     - Work
+   * - P0
+     - uBTB lookup (flops, combinational). Launches the BTB read of two sets, the bimodal row, one row
+       of each tagged table and one ITC row
+     - Picks the next PC and the history after this block, from the uBTB guess or the window end
+   * - P1
+     - BTB ways and bimodal counters. Tagged-table and ITC rows arrive too, and their tag compares
+       run here and are registered into P2 inside ``kh_tage`` and ``kh_itc``
+     - Forms the block from the BTB hits in range with bimodal directions. Overrides the guess if
+       the end, the next PC or the history bits differ (one bubble)
+   * - P2
+     - TAGE directions, ITC result, return-stack top (flops)
+     - Replaces the directions and the indirect or return target. Overrides if anything it changes
+       differs from P1 (two bubbles). Pushes or pops the return stack
+   * - P3
+     - None
+     - Writes the block, its checkpoint and its metadata into the FTQ, and trains the uBTB
+
+Each stage has a valid bit and carries the block's start PC, ``retry``, ``target_fault``,
+``sequential`` and the global history at the start of the block (``ghist_p1`` and so on). P1 also
+carries the uBTB guess, P2 the block candidates that P1 found, and P3 the final block and its
+metadata.
+
+The whole pipeline holds while P3 holds a block and ``ftq_bpu_ready`` is low. P0 launches reads only in
+a cycle in which it moves into P1, so a read is never launched for a held block. While P1 holds, its
+read data must stay on the RAM outputs, so a bank whose data P1 still needs takes no write in that
+cycle (``*_hold_p1``). The tagged-table and ITC results move from P1 to P2 on ``*_advance_p1``.
+
+Every lookup is launched even for a block flagged ``sequential``, so that the FTQ gets the rows it
+needs to train. Only the use of the results is suppressed.
+
+Block formation
+---------------
+
+Positions in a block are counted in halfwords from the window base of ``start_pc``. The start is at
+``s = start_pc[4:1]`` (0 to 15), the start window ends at 16, and an instruction at position ``p``
+with a length of ``l`` halfwords (1 or 2) ends at ``p + l``. The BTB entry of set A (the start window)
+has the position of its offset, and that of set B (the next window) its offset plus 16. A BTB way is a
+candidate when it hits and ``s <= p < s + 16``. A candidate *fits* when ``p + l <= s + 16``, so that its
+end lies within the 32 bytes after the start.
+
+P1 reduces the eight ways to three candidates:
+
+- ``c0``: the conditional branch with the lowest position,
+- ``c1``: the conditional branch with the next lowest position,
+- ``u``: the unconditional transfer (jump, call, indirect, return) with the lowest position.
+
+``c0`` and ``c1`` are kept only when they lie before ``u``. Two ways at the same position are a
+corrupt pair, and the lower way index wins. With the directions ``d0`` of ``c0`` and ``d1`` of ``c1``,
+the block ends at the first of these that applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - End
+     - Slots
+   * - ``c0`` and ``d0``
+     - ``END_TAKEN`` at the end of ``c0``, ``next_pc`` its target
+     - ``c0`` taken
+   * - ``c1`` and ``d1``
+     - ``END_TAKEN`` at the end of ``c1``
+     - ``c0`` not taken, ``c1`` taken
+   * - ``c1`` and not ``d1``
+     - ``END_SECOND_BRANCH`` at the end of ``c1``, ``next_pc`` = ``end_pc``
+     - ``c0`` and ``c1`` not taken
+   * - ``u``
+     - ``END_TAKEN`` at the end of ``u``, ``end_cfi`` its kind
+     - ``c0`` not taken, if present
+   * - None
+     - ``END_WINDOW`` at position 16
+     - ``c0`` not taken, if its position is below 16
+
+A transfer that would end the block but does not fit (a 32-bit instruction at ``s + 15``) cannot end
+it, because the router would reject the end. The block then ends just before it, with ``end_pc`` at
+its position, ``next_pc`` = ``end_pc`` and the transfer left out of the block and its slots. The kind
+is ``END_WINDOW`` when that position is 16 and ``END_SECOND_BRANCH`` otherwise. The next block starts
+at the transfer and can predict it.
+
+A block therefore extends into the next window only when it ends there at a predicted-taken transfer
+or at a second branch. Slot 0 is ``c0`` and slot 1 is ``c1``. A slot's ``branch_offset`` is its
+position, and ``branch_taken`` its direction in the final block.
+
+The target of a BTB way is ``{start_pc[39:37], target, 1'b0}``. In P2 the target of ``u`` is replaced
+by the return-stack top when ``u`` is a return and the top is valid, and by the ITC target when ``u``
+is an indirect jump or an indirect call and the ITC hits.
+
+The first block after a decoder redirect has ``sequential`` set. It is formed as an ``END_WINDOW``
+block from its start to the end of its window, with no slots, whatever the uBTB, BTB, TAGE or ITC
+return, and it neither pushes nor pops the return stack.
+
+History bits of a block
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A block shifts one bit into the global history per slot, oldest slot first: 0 for not taken, 1 for
+taken. Because only the last slot can be taken, five shifts exist (``history_shift_e``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Shift
+     - Block
+   * - ``HISTORY_NONE``
+     - No slot
+   * - ``HISTORY_ZERO``, ``HISTORY_ONE``
+     - One slot, not taken or taken
+   * - ``HISTORY_ZERO_ZERO``, ``HISTORY_ZERO_ONE``
+     - Two slots, the second not taken or taken
+
+Overrides
+---------
+
+P1 compares its block with the uBTB guess. A uBTB miss counts as the guess of a plain window-end
+block (end at position 16, ``next_pc`` = window end, ``HISTORY_NONE``). P1 overrides when its end
+position, its ``next_pc`` or its history shift differ from the guess. To keep P1 within the clock, each
+way's end, position and target are compared with the guess in parallel with the tag compare, and the
+candidate selection only picks among these match bits. The window-end case is compared from the guess
+alone.
+
+P2 compares only what it changes: the direction of each slot that decides the end (``d0`` when
+``c0`` is present, and ``d1`` when ``c1`` is present and ``d0`` stays not taken), and the target of
+``u`` when ``u`` ends the block. The return-stack top and the ITC target are compared with the BTB
+target of ``u`` from flops at the start of P2. When P2 overrides, it forms the block again from the
+candidates with its own directions and targets, using the same case table as P1.
+
+P2 also overrides when a BTB way that hit in P1 reported an error. The block is then replaced by the
+window-end block, as if the BTB had missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Event
+     - P0 next cycle
+     - Stages cleared
+   * - FTQ restart
+     - Restart PC, the FTQ's history
+     - P1, P2, P3
+   * - P2 override
+     - P2 block's ``next_pc``, ``ghist_p2`` shifted by the P2 block
+     - P1 (P2's block moves on to P3)
+   * - P1 override
+     - P1 block's ``next_pc``, ``ghist_p1`` shifted by the P1 block
+     - None (P1 gets a bubble, P1's block moves on to P2)
+   * - Forced BTB write
+     - P0 holds, no read is launched
+     - None (P1 gets a bubble)
+   * - uBTB hit
+     - Guess ``next_pc``, history shifted by the guess
+     - None
+   * - None of these
+     - Window end, history unchanged
+     - None
+
+The rows are in priority order. A restart from the FTQ beats every override in the same cycle,
+because it comes from a redirect that names an older instruction, and the blocks that the override
+would keep are squashed anyway. A P2 override beats a P1 override in the same cycle, because it
+squashes the block that P1 holds. Overrides act only in a cycle in which the pipeline moves. Both
+overrides clear ``retry``, ``target_fault`` and ``sequential`` for P0, because those belong only to
+the first block after a restart, which is already in a later stage.
+
+To keep the next-PC multiplexer short, each stage precomputes its five possible history shifts from
+its own ``ghist`` flops, and the late decision only selects one.
+
+Global history
+--------------
+
+The global history (``ghist_t``) is 130 bits long, the length of the longest tagged table, with the
+newest bit at position 0. P0 holds the history at the start of its block, and every stage carries the
+history at the start of its block. The history is updated speculatively in P0 from the uBTB guess,
+rebuilt from ``ghist_p1`` or ``ghist_p2`` on an override, and restored from the FTQ on a restart.
+
+Each table folds the newest ``L`` bits into ``W`` bits, bit ``i`` of the fold being the XOR of history
+bits ``j < L`` with ``j mod W = i`` (``ghist_fold``). The folds are computed from the history flops
+in P0 every cycle, so no folded register needs updating or repair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Table
+     - ``L``
+     - Use
+   * - Tagged table 1
+     - 5
+     - ``tage_index``: fold to 9 bits. ``tage_tag``: folds to 10 and 9 bits
+   * - Tagged table 2
+     - 15
+     - As table 1
+   * - Tagged table 3
+     - 44
+     - As table 1
+   * - Tagged table 4
+     - 130
+     - As table 1
+   * - ITC
+     - 15
+     - ``itc_index``: fold to 8 bits
+
+The checkpoint of a block is its start history, which P3 writes into the FTQ entry. The history is
+kept whole rather than as a pointer into a circular buffer with folded copies, because a restore then
+needs no read of the buffer, and 130 bits are about as large as a pointer with 13 folded registers.
+
+Repair
+~~~~~~
+
+On a mispredict at instruction X in entry E, the FTQ sends the checkpoint of E shifted by one zero for
+each valid slot of E before X, and then X's own direction when X is a conditional branch. X's bit is
+taken from the back end's ``taken``. At most two bits are shifted. On a decoder redirect at uop X, the
+FTQ shifts one zero for each valid slot of E before X. On a flush, ``restore`` is low and the
+pipeline keeps its own history and return stack, because no entry holds the state of the flush
+target.
+
+Micro BTB
+---------
+
+``kh_ubtb`` holds 32 fully associative entries in flops, tagged by start PC. An entry predicts a whole
+block: where it ends, where the next block starts and which bits it shifts into the history. The
+lookup is combinational in P0, so a hit sets the next PC with no bubble. A hit requires ``valid``, a
+tag match and even parity over the entry. An entry with a parity error reads as a miss. When two
+entries match, which only a corrupt tag can cause, the result is the OR of both and P1 corrects it.
+
+.. list-table:: ``ubtb_entry_t`` (69 bits)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``next_pc``
+     - 38:0
+     - ``next_pc[39:1]`` of the block
+   * - ``history``
+     - 41:39
+     - ``history_shift_e`` of the block
+   * - ``end_halfword``
+     - 46:42
+     - End position of the block (1 to 31)
+   * - ``tag``
+     - 66:47
+     - ``start_pc[20:1]``
+   * - ``valid``
+     - 67
+     - Entry in use
+   * - ``parity``
+     - 68
+     - Even parity over bits 67:0, so an all-zero entry is a clean empty entry
+
+The uBTB is trained from P3. When P3 writes a block into the FTQ and the block differs from the guess
+that P0 made for it (end, ``next_pc`` or history, with a miss taken as the window-end guess), the block
+is written into the uBTB. A block that is a plain window-end block clears the entry it hit instead,
+because a miss predicts it as well. Blocks flagged ``sequential`` are not written. A write first looks
+for an entry with the same tag and overwrites it, so a tag is never held twice, else it takes the
+tree pseudo-LRU victim. The tree is touched by every hit of a launched lookup and by every write. Reset
+clears every ``valid`` bit.
+
+.. list-table:: ``kh_ubtb`` ports
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``bpu_ubtb_lookup_valid_p0``
+     - in
+     - P0 moves into P1 with this lookup (touches the replacement tree)
+   * - ``bpu_ubtb_lookup_pc_p0``
+     - in
+     - Start PC in P0
+   * - ``ubtb_bpu_guess_p0``
+     - out
+     - ``ubtb_guess_t``: hit, entry index, end, history, ``next_pc``. Combinational
+   * - ``bpu_ubtb_write_valid_p3``
+     - in
+     - Write or clear an entry
+   * - ``bpu_ubtb_write_p3``
+     - in
+     - ``ubtb_write_t``: the P0 hit and index, ``invalidate``, the block's start, end, history and
+       ``next_pc``
+
+Main BTB
+--------
+
+``kh_btb`` holds 4,096 entries in 1024 sets of 4 ways. A set is one 256-bit row, and the set of an
+address is its window address, ``pc[14:5]`` (``btb_set``). The sets are split into four banks on set
+bits 1:0 (``pc[6:5]``), each bank a ``kh_ram_1rw`` of 256 rows by 256 bits addressed by set bits 9:2.
+Each way holds one branch.
+
+A lookup reads set A, the start window, and set B, the next window. Their set bits 1:0 differ, so they
+lie in different banks and are read in the same cycle. The ways come back in P1 as
+``btb_bpu_ways_p1``: index 0 to 3 are ways 0 to 3 of set A and index 4 to 7 ways 0 to 3 of set B. A
+way hits when it is valid and its tag equals ``btb_tag`` of its window's address. The hit is taken
+from the raw data. The SECDED check runs in parallel and sets ``error`` for any nonzero syndrome or
+parity, and a way that hits with ``error`` set makes P2 drop the BTB prediction.
+
+.. list-table:: BTB way (64 bits, SECDED (64,57))
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - 0
+     - Entry in use
+   * - ``offset``
+     - 4:1
+     - Halfword offset of the branch's first halfword in its window
+   * - ``cfi``
+     - 7:5
+     - ``cfi_kind_e`` of the branch, never ``CFI_NONE`` in a valid entry
+   * - ``compressed``
+     - 8
+     - 16-bit branch. The branch ends at ``offset + 1`` or ``offset + 2``
+   * - ``tag``
+     - 20:9
+     - ``pc[26:15] ^ pc[38:27]`` of the window (``btb_tag``)
+   * - ``target``
+     - 56:21
+     - ``target[36:1]``. Bits 39:37 come from the block's start PC
+   * - Hamming
+     - 62:57
+     - ``kh_ecc_pkg::secded_encode`` of bits 56:0
+   * - Parity
+     - 63
+     - Overall parity of the code
+
+Way ``w`` of a row sits at bits ``64w+63`` to ``64w``. An all-zero row holds four clean empty ways.
+Writes always carry the whole row. ``kh_btb`` computes the check bits of every way it writes.
+
+Set reuse
+~~~~~~~~~
+
+``kh_btb`` keeps the two rows of its last launched lookup, with their sets, in a reuse buffer. A set
+that the buffer holds is not read from its bank, and P1 gets the buffered row. Writes to a buffered
+set update the buffer in the same cycle. Sequential code reads each window's set in two consecutive
+lookups, so it reads one bank a cycle, and a loop of one block reads none.
+
+.. list-table:: ``kh_btb`` ports
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``bpu_btb_lookup_valid_p0``
+     - in
+     - Launch a lookup of the start PC's two sets
+   * - ``bpu_btb_lookup_pc_p0``
+     - in
+     - Start PC
+   * - ``bpu_btb_hold_p1``
+     - in
+     - P1 holds, so the banks of the last lookup must keep their read data
+   * - ``btb_bpu_ways_p1``
+     - out
+     - Eight ``btb_way_t``: hit, error, raw entry
+   * - ``bpu_btb_update_valid``
+     - in
+     - Training write of one set
+   * - ``bpu_btb_update``
+     - in
+     - ``btb_update_t``: ``force_write``, set, four ways of data
+   * - ``btb_bpu_update_ready``
+     - out
+     - The write is taken in this cycle
+
+Bimodal and tagged tables
+-------------------------
+
+``kh_tage`` holds the bimodal table and four tagged tables. Each row holds two slots, and slot ``k``
+predicts the ``k``-th conditional branch of the block that starts at the row's PC. Every table is
+split into two banks on row bit 0, so that a training write finds the other bank free in about half
+of the cycles.
+
+The bimodal table has 2048 rows, indexed by ``bimodal_row(start_pc)``, whose bit 0 is ``pc[5]`` so that
+consecutive windows alternate banks. Each bank is a ``kh_ram_1rw`` of 1024 rows by 6 bits. A slot is a
+2-bit counter with its parity, and the direction is bit 1 of the counter. A slot with a parity error
+reads as not taken with ``error`` set. Its result reaches P1 as ``tage_bpu_bimodal_p1``.
+
+.. list-table:: Bimodal slot (3 bits, slot ``k`` at bits ``3k+2`` to ``3k``)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``counter``
+     - 1:0
+     - 0 and 1 predict not taken, 2 and 3 taken
+   * - ``parity``
+     - 2
+     - Even parity over the counter
+
+Tagged table ``t`` (1 to 4) has 512 rows with history length 5, 15, 44 or 130, indexed by
+``tage_index(start_pc, ghist, t-1)`` and tagged by ``tage_tag(start_pc, ghist, t-1)``. Each bank is a
+``kh_ram_1rw`` of 256 rows by 32 bits.
+
+.. list-table:: Tagged slot (16 bits, slot ``k`` at bits ``16k+15`` to ``16k``)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``useful``
+     - 0
+     - The slot gave a correct prediction that its alternate got wrong
+   * - ``counter``
+     - 3:1
+     - 0 to 3 predict not taken, 4 to 7 taken. 3 and 4 are weak
+   * - ``tag``
+     - 13:4
+     - ``tage_tag`` of the block
+   * - ``valid``
+     - 14
+     - Slot in use
+   * - ``parity``
+     - 15
+     - Even parity over bits 14:0
+
+A tagged slot hits when it is valid, its tag matches and its parity is even. The tag compares run in
+P1 and are registered into P2. For each block slot, the provider is the hitting table with the
+longest history, and the alternate is the next hitting table below it, or the bimodal table. The
+direction is the provider's, except when the provider is a tagged table with a weak counter and a
+clear ``useful`` bit, in which case the alternate's direction is used. Without a tagged hit, the
+bimodal table is the provider and the alternate. ``tage_bpu_direction_p2`` reports, per block slot, the
+direction, the provider (0 for bimodal, 1 to 4), the alternate and whether the alternate was used,
+and ``tage_bpu_slots_p2`` reports the slots read from every tagged table with their parity removed.
+
+.. list-table:: ``kh_tage`` ports
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``bpu_tage_lookup_valid_p0``
+     - in
+     - Launch a lookup
+   * - ``bpu_tage_lookup_pc_p0``, ``bpu_tage_lookup_ghist_p0``
+     - in
+     - Start PC and history of the block
+   * - ``bpu_tage_hold_p1``
+     - in
+     - P1 holds, so the banks of the last lookup must keep their read data
+   * - ``bpu_tage_advance_p1``
+     - in
+     - P1 moves into P2, so register the compare results
+   * - ``tage_bpu_bimodal_p1``
+     - out
+     - Two ``bimodal_result_t``: direction, error, counter
+   * - ``tage_bpu_direction_p2``
+     - out
+     - Two ``tage_direction_t``
+   * - ``tage_bpu_slots_p2``
+     - out
+     - The two slots read from each tagged table
+   * - ``bpu_tage_bimodal_update_*``
+     - in, out
+     - Bimodal training write (``valid``, ``bimodal_update_t``) and ``ready``
+   * - ``bpu_tage_tagged_update_*``
+     - in, out
+     - One training channel per tagged table (``valid``, ``tage_update_t``) and ``ready``
+
+Indirect target cache
+---------------------
+
+``kh_itc`` holds 256 direct-mapped entries, indexed by ``itc_index(start_pc, ghist)`` and tagged by
+``itc_tag(start_pc)``. It is split into two banks on index bit 0, each a ``kh_ram_1rw`` of 128 rows by
+49 bits. The tag compare runs in P1 and is registered into P2. An entry hits when it is valid, its tag
+matches and its parity is even. P2 uses the target for a block that ends at an indirect jump or an
+indirect call. Returns use the return stack.
+
+.. list-table:: ITC entry (49 bits)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``target``
+     - 38:0
+     - ``target[39:1]``
+   * - ``tag``
+     - 46:39
+     - ``itc_tag`` of the block
+   * - ``valid``
+     - 47
+     - Entry in use
+   * - ``parity``
+     - 48
+     - Even parity over bits 47:0
+
+.. list-table:: ``kh_itc`` ports
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``bpu_itc_lookup_valid_p0``, ``bpu_itc_lookup_pc_p0``, ``bpu_itc_lookup_ghist_p0``
+     - in
+     - Launch a lookup for the start PC and history
+   * - ``bpu_itc_hold_p1``, ``bpu_itc_advance_p1``
+     - in
+     - As for ``kh_tage``
+   * - ``itc_bpu_result_p2``
+     - out
+     - ``itc_result_t``: hit and full target
+   * - ``bpu_itc_update_*``
+     - in, out
+     - Training write (``valid``, ``itc_update_t``) and ``ready``
+
+Return stack
+------------
+
+``kh_ras`` is a circular stack of 32 entries in flops with a 5-bit pointer to the top. It is read and
+updated in P2, in block order, so a call is pushed before the next block reads the top, however short
+the called function. ``ras_bpu_checkpoint_p2`` gives the pointer and the top entry as they are before
+the P2 block's update. The top reads as invalid when its parity is odd.
+
+When P2 moves a block into P3, ``kh_bpu`` pushes the block's ``end_pc`` if the block ends
+``END_TAKEN`` at a call or an indirect call, and pops if it ends ``END_TAKEN`` at a return. A push
+increments the pointer and writes the new top. A pop decrements it. P3 writes the checkpoint that
+P2 read into the FTQ entry.
+
+.. list-table:: Return-stack entry (41 bits)
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``address``
+     - 38:0
+     - Return address ``[39:1]``
+   * - ``valid``
+     - 39
+     - Entry in use
+   * - ``parity``
+     - 40
+     - Even parity over bits 39:0
+
+On a restart with ``restore``, the stack takes ``ras_repair_t``: it writes the checkpoint's top entry
+back at the checkpoint's pointer, and then pushes ``push_address`` (the pointer becomes pointer + 1 and
+that entry is written) or pops (pointer - 1), or sets the pointer to the checkpoint's. Reset clears
+every ``valid`` bit and the pointer.
+
+.. list-table:: ``kh_ras`` ports
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``ras_bpu_checkpoint_p2``
+     - out
+     - ``ras_checkpoint_t``: pointer and top entry before the P2 update. Combinational from flops
+   * - ``bpu_ras_update_valid_p2``
+     - in
+     - The P2 block moves into P3
+   * - ``bpu_ras_push_p2``, ``bpu_ras_pop_p2``, ``bpu_ras_push_address_p2``
+     - in
+     - The block's push or pop, and the address to push
+   * - ``bpu_ras_repair_valid``, ``bpu_ras_repair``
+     - in
+     - Restore with a restart (``ras_repair_t``). Wins over a P2 update in the same cycle
+
+Array ports
+-----------
+
+Every macro port serves, in this order: a forced BIST slice, a scrub or invalidate, a lookup, a
+training write and a BIST operation on an idle cycle. The arrays are built now with the lookup and
+the training write, and the other sources plug into the same per-bank priority chain later. A
+training write is taken (``ready`` high) when its bank has no lookup in this cycle, and, while P1
+holds, when its bank is not one whose read data P1 still needs. ``ready`` depends on the lookup and
+the hold, never on ``valid``. A lookup that later loses its bank to a BIST slice or a scrub reads as a
+miss.
+
+Check bits are computed on every write and checked on every read. An error reads as a miss (for the
+bimodal table, as a static not-taken). Scrubs, error counters and way retirement are added later.
+
+A BTB training write that has waited 16 cycles arrives with ``force_write`` set. ``kh_bpu`` then holds
+P0 for that cycle, so no lookup is launched and the write takes its bank, which costs P1 one bubble.
+
+Fetch target queue
+------------------
+
+The FTQ stores, for every block, the checkpoint and the training metadata that P3 writes with it
+(``bpu_meta_t`` on ``bpu_ftq_meta_p3``). The checkpoint must be read in the redirect cycle, so it is
+kept in flops. The rest is read only at training.
+
+.. list-table:: ``bpu_meta_t``
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Field
+     - Bits
+     - Content
+   * - ``ghist``
+     - 130
+     - History at the start of the block
+   * - ``ras``
+     - 45
+     - Return-stack pointer and top entry before the block's push or pop
+   * - ``btb_hit``
+     - 8
+     - Hits of the eight ways read
+   * - ``btb_ways``
+     - 456
+     - Data of the eight ways read, in the order of ``btb_bpu_ways_p1``
+   * - ``bimodal_counters``
+     - 4
+     - Bimodal counters of both slots
+   * - ``tage_slots``
+     - 120
+     - Both slots read from every tagged table, without parity
+   * - ``tage_directions``
+     - 16
+     - Per slot: direction, provider, alternate, alternate used
+   * - ``itc``
+     - 40
+     - ITC hit and target
+
+Restart
+~~~~~~~
+
+``ftq_bpu_repair`` (``bpu_repair_t``) comes with every restart. For a mispredict or a decoder redirect
+it holds ``restore`` = 1, the repaired history (see Repair) and the return-stack checkpoint of X's
+entry. A mispredict at a call or an indirect call also sets ``push`` with X's PC plus its length, and
+a mispredict at a return sets ``pop``. A flush sends ``restore`` = 0.
+
+Training at commit
+~~~~~~~~~~~~~~~~~~
+
+The FTQ trains each committed entry once, in order, from a train pointer that follows the commit
+pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
+carries the whole row, merged from the row stored at prediction, so no array is read for training.
+A write whose row equals the stored row is skipped. The rows are recomputed from ``start_pc`` and
+``ghist`` with the package's hash functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Array
+     - Training
+   * - BTB
+     - For a back-end mispredict at X: the set is ``btb_set`` of X's window, and X's way is the valid
+       way with ``btb_tag`` of that window and ``offset`` = ``X.pc[4:1]``. A found way takes X's kind,
+       length and, when X was taken, its target. A taken X without a way is allocated in the first
+       invalid way, else in the way a 2-bit round-robin counter names
+   * - Bimodal
+     - For each slot of the final block whose provider is the bimodal table, or whose alternate was
+       the bimodal table and was used: the counter moves toward the outcome, saturating
+   * - Tagged
+     - The provider's counter moves toward the outcome. When the provider and the alternate disagreed,
+       ``useful`` is set if the provider was right and cleared if not. On a wrong final direction, the
+       first table above the provider whose slot has ``useful`` clear is allocated with the new tag, a
+       weak counter (4 for taken, 3 for not taken) and ``useful`` clear. When none has it clear, the
+       ``useful`` bits of that slot above the provider are cleared
+   * - ITC
+     - For a block that ends ``END_TAKEN`` at an indirect jump or indirect call: the entry is written
+       with the tag and ``next_pc``, unless the ITC hit with that target
+   * - uBTB, return stack
+     - None. The uBTB learns from P3, and the return stack is repaired on restarts
+
+A conditional branch X that was mispredicted without a slot trains slot ``k``, where ``k`` is the
+number of valid slots before it. The slot taken from ``tage_directions`` is the one TAGE computed for
+that slot position.
+
+Each array has its own queue of four writes (BTB, bimodal, four tagged tables, ITC). A write that finds
+its queue full is dropped and counted, because the contents are hints. The head of each queue waits
+for ``ready``. The BTB queue counts the cycles its head has waited and sets ``force_write`` once it has
+waited 16.
+
+Training from decoder redirects needs the uop whose successor failed the check (its PC, length, kind
+and FTQ index), which ``decoder_redirect_t`` does not carry. With that source, the FTQ allocates or
+corrects the BTB way of a direct transfer that the decoder followed, and clears the way that predicted
+a taken end at an instruction that is not a transfer. ``decoder_redirect_source_t`` is the type for
+it.
+
+Ports
+-----
+
+These ports are added to ``kh_bpu`` and ``kh_ftq`` and connected by the same names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 10 58
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``ftq_bpu_repair``
+     - ``bpu_repair_t``
+     - Checkpoint restore, valid with ``ftq_bpu_restart_valid``
+   * - ``bpu_ftq_meta_p3``
+     - ``bpu_meta_t``
+     - Metadata, valid with ``bpu_ftq_write_valid_p3``
+   * - ``ftq_bpu_btb_update_valid``, ``ftq_bpu_btb_update``, ``bpu_ftq_btb_update_ready``
+     - ``btb_update_t``
+     - BTB training
+   * - ``ftq_bpu_bimodal_update_valid``, ``ftq_bpu_bimodal_update``, ``bpu_ftq_bimodal_update_ready``
+     - ``bimodal_update_t``
+     - Bimodal training
+   * - ``ftq_bpu_tage_update_valid``, ``ftq_bpu_tage_update``, ``bpu_ftq_tage_update_ready``
+     - 4 x ``tage_update_t``
+     - Tagged-table training, one channel per table
+   * - ``ftq_bpu_itc_update_valid``, ``ftq_bpu_itc_update``, ``bpu_ftq_itc_update_ready``
+     - ``itc_update_t``
+     - ITC training
+
+Timing
+------
+
+The paths to watch at 400 MHz are the uBTB next-PC loop (tag compare of 32 entries, one-hot select of
+``next_pc`` and the P0 multiplexer), the P1 override and P2. In P1 the tag compare, the parity-free
+per-way compares with the guess and the position compares of the eight ways run side by side, and
+only one-hot selects follow them. The SECDED check runs in parallel and is used only in P2. In P2
+every compare is between flops, the provider selection is a priority pick over four hit bits, and the
+FTQ write is a stage of its own.
