@@ -1,64 +1,166 @@
 Fetch
 =====
 
-The fetch unit (``kh_fetch``) takes fetch blocks from the FTQ in order, splits each block into one or
-two 32-byte windows, translates each window in the iTLB, reads it from the L1I and hands the windows
-to the aligner in program order. It also writes one segment token per block into the order queue of
-delivery. Every segment goes to the decode path for now, so every token is ``{PATH_DECODE,
-ftq_index}``.
+The fetch unit (``kh_fetch``) takes fetch blocks from the FTQ in order and offers each block to the
+micro-op cache as a lookup. When the lookup's result comes back, the router decides the path of the
+block: the cache supplies it, the decode path supplies it, or the cache supplies its start and the
+decode path the rest. For every segment the router writes one token into the order queue of
+delivery, in program order. Decode segments are split into 32-byte windows, which are translated in
+the iTLB, read from the L1I and handed to the aligner in program order.
 
-The unit is split into two modules. ``kh_fetch`` holds the router and drives the iTLB request port,
-and ``kh_fetch_buffer`` holds the fetch buffer, the L1I request port and the aligner port. Both files
-must be listed in ``rtl/kh_ifu.f``, with ``kh_fetch_buffer.sv`` ahead of ``kh_fetch.sv``.
+The unit is split into two modules. ``kh_fetch`` holds the router and drives the micro-op cache ports
+and the iTLB request port, and ``kh_fetch_buffer`` holds the fetch buffer, the L1I request port and
+the aligner port. Both files must be listed in ``rtl/kh_ifu.f``, with ``kh_fetch_buffer.sv`` ahead of
+``kh_fetch.sv``.
+
+Blocks and lookups
+------------------
+
+A block is accepted when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. It enters an
+eight-entry flight queue, where it stays until it is routed, and ``fetch_ftq_ready`` is high while
+that queue has a free entry. On acceptance the router checks the block end against the start,
+because a predicted end is only a hint. An end that is not within the 32 bytes after ``start_pc`` is
+replaced by the end of the start window, with ``END_WINDOW``, ``CFI_NONE`` and ``next_pc`` set to that
+window end. Everything after this point, including the lookup, sees the checked block, and the
+continuity check in delivery repairs the path.
+
+The lookup of a block is shown in the cycle after the block is accepted, and lookups leave in FTQ
+order without waiting for results. The router keeps issuing lookups while results are outstanding,
+so several blocks can be in the cache pipeline at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Port
+     - Direction
+     - Use
+   * - ``fetch_ucache_lookup_valid``
+     - out
+     - A lookup is shown. It stays shown with the same contents until accepted, except that it is
+       withdrawn in a squash cycle.
+   * - ``fetch_ucache_lookup``
+     - out
+     - ``pc`` is the block's ``start_pc``, ``block`` is the checked block and ``ftq_index`` its FTQ
+       index
+   * - ``ucache_fetch_lookup_ready``
+     - in
+     - The cache takes the lookup
+   * - ``ucache_fetch_result_valid``, ``ucache_fetch_result``
+     - in
+     - Result of the oldest lookup not yet answered, held until taken
+   * - ``fetch_ucache_result_ready``
+     - out
+     - The router takes the result. It depends on registers only: a lookup is outstanding, two token
+       entries and one segment entry are free.
+   * - ``fetch_ucache_result_accept``
+     - out
+     - Given with a taken result. High when the router uses the hit as a cache segment, so the cache
+       hands its uops to delivery. Low for a miss and for a hit that is not used.
+
+A lookup is made for every block, also for a block that the rules below will send to decode, so the
+result stream stays aligned with the flight queue.
 
 Routing
 -------
 
-A block is accepted when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. The router has a
-two-entry block queue and a two-entry token queue, and ``fetch_ftq_ready`` is high when both have a
-free entry. It depends on registered state only, so it does not wait on the iTLB, delivery or the
-aligner in the same cycle. With both queues draining, a block is accepted every cycle.
+The head block of the flight queue is routed in the cycle that its result is taken. The router keeps
+three facts about the previous segment: whether it went to decode and ended at a window end, whether
+it was a cache segment, and the end PC that the cache reported for it. A block is sequential when
+its ``start_pc`` equals the checked end of the previous accepted block. Every block is routed by the
+first rule that applies.
 
-On acceptance the block is split. A block touches two windows when its end lies in the window after
-its start window and not on that window's base. The router checks the end against the start, because
-a predicted end is only a hint: an end that is not within the 32 bytes after ``start_pc`` is treated
-as the end of the start window, with ``END_WINDOW`` and ``next_pc`` set to that window's end. The
-continuity check in delivery then repairs the path.
+1. A block with a target fault goes to decode, from its start.
+2. A sequential block after a decode segment that ended at a window end goes to decode as a
+   continuation. Its first window has ``continues`` set. Only the aligner knows whether a straddling
+   half is carried over, so the cache result is not used.
+3. The required start is the previous cache segment's end PC when the previous segment was a cache
+   segment, the block is sequential and that end lies before the block end. Otherwise it is the
+   block's ``start_pc``. A cache segment whose last line straddled ends two bytes into the next
+   window, so the required start of the next block can be its window base plus 2.
+4. A hit whose ``lookup_pc`` equals the required start is accepted as a cache segment. When the
+   result's ``block_done`` is low, the rest of the block, from the result's ``end_pc`` to the block
+   end, is a decode segment.
+5. Any other result goes to decode, from the required start.
 
-The head block of the queue offers one window a cycle for a slot in the fetch buffer. A two-window
-block offers its first window and then its second, and it leaves the queue when its last window gets
-a slot. The fields of each window are set as follows.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Case
+     - Tokens
+     - Decode segment
+   * - Target fault
+     - decode
+     - From ``start_pc``, with the fault on every window
+   * - Continuation after a decode segment that ended at a window end
+     - decode
+     - From ``start_pc`` (a window base), first window ``continues=1``
+   * - Miss, or hit at another PC than the required start
+     - decode
+     - From the required start, ``continues=0``
+   * - Hit at the required start, ``block_done=1``
+     - cache
+     - None
+   * - Hit at the required start, ``block_done=0``
+     - cache, then decode
+     - From ``end_pc``, ``continues=0``
+
+A decode segment that starts at the window base plus 2 has ``start_halfword`` 1 in its first window.
+A remainder can start anywhere in the block, including halfword 1 after a straddling line and
+anywhere in the block's second window. When it starts in the second window, it is a single window.
+Rule 3 keeps the block start when the previous cache segment's end lies at or beyond the block end,
+because the decode segment would otherwise be empty. This happens only after a misprediction, and
+the continuity check repairs it.
+
+After the decision the previous-segment facts are updated. A decode segment, with or without a cache
+segment ahead of it, records whether the block ends at a window end. A cache segment that finishes
+its block records the result's ``end_pc``.
+
+Tokens are written into a four-entry token queue, up to two a cycle, so a block with a cache segment
+and a remainder writes ``{PATH_UOP_CACHE, ftq_index}`` and then ``{PATH_DECODE, ftq_index}`` in one
+cycle. The queue offers one token a cycle to delivery. ``retry`` is carried to the first window of a
+decode segment that starts at the block start, and dropped when a cache segment takes the block
+start.
+
+Decode segments
+---------------
+
+Decode segments wait in a two-entry segment queue. The head segment offers one window a cycle for a
+slot in the fetch buffer. A two-window segment offers its first window and then its second, and it
+leaves the queue when its last window gets a slot. The fields of each window are set as follows.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 39 39
 
    * - Field
-     - First window
-     - Second window
+     - First window of the segment
+     - Second window of the segment
    * - ``base_pc``
-     - Window base of ``start_pc``
+     - Window base of the segment start
      - Next window base
    * - ``start_halfword``
-     - ``start_pc[4:1]``
+     - Halfword of the segment start
      - 0
    * - ``end_halfword``
-     - ``end_pc[4:1]`` for a block that ends inside the window, else 16
+     - ``end_pc[4:1]`` of the block when the block ends inside the window, else 16
      - ``end_pc[4:1]``
    * - ``block_last``
-     - 1 for a one-window block
+     - 1 when the segment has one window
      - 1
    * - ``continues``
-     - See below
+     - 1 for a continuation (routing rule 2), else 0
      - 1
    * - ``retry``
-     - The block's ``retry``
+     - The block's ``retry`` when the segment starts at the block start
      - 0
    * - ``end_kind``, ``end_cfi``, ``next_pc``
      - The block's fields when ``block_last``, else ``END_WINDOW``, ``CFI_NONE`` and the next window base
      - The block's fields
    * - ``branch_valid``
-     - Slots with ``branch_offset`` below 16
+     - Slots in this window of the block (``branch_offset`` below 16 for the block's first window,
+       16 or more for its second)
      - Slots with ``branch_offset`` of 16 or more
    * - ``branch_halfword``
      - ``branch_offset[3:0]``
@@ -76,9 +178,8 @@ a slot. The fields of each window are set as follows.
      - The block's FTQ index
      - The block's FTQ index
 
-The first window of a block has ``continues`` set when the block starts on a window base and the
-previous accepted block ended exactly there, at a window end. The router keeps the end of the last
-accepted block for this, and a squash clears it, so the first window after a squash never continues.
+A segment has a second window only when it starts in the block's first window and the block ends in
+the next window, not on its base.
 
 A block with a target fault makes no iTLB or L1I request. Its windows take a slot like any other
 window and are ready at once, with ``page_fault`` set for ``TARGET_FAULT_PAGE`` or ``access_fault``
@@ -150,9 +251,14 @@ then. A popped slot is freed in the same cycle.
 Squash
 ------
 
-In a cycle with ``ftq_squash.valid`` the unit accepts no block, and at the clock edge it empties the
-block and token queues, marks every slot squashed, moves the head to the tail and advances the
-3-bit epoch. A block, token or window handed over in the squash cycle is dropped by its receiver too.
+In a cycle with ``ftq_squash.valid`` the unit accepts no block, routes no result, gives no
+``fetch_ucache_result_accept`` and withdraws its lookup. At the clock edge it empties the flight,
+segment and token queues, clears the previous-segment facts, marks every slot squashed, moves the
+head to the tail and advances the 3-bit epoch. A token or window handed over in the squash cycle is
+dropped by its receiver too. The cache drops its own pipeline on the same squash, so every result
+after the squash answers a lookup made after it. Because no lookup of the old path is shown in the
+squash cycle, this holds even for a lookup that the cache would have taken in that cycle. The first
+block after a squash is not sequential, so it is routed from its start.
 
 Slots of the old path are reclaimed in ring order, one a cycle. A squashed slot is freed once no
 response is pending for it, so a slot that is waiting for an iTLB or L1I response keeps its place
@@ -166,12 +272,22 @@ still be pending.
 Timing
 ------
 
-Every output of the unit comes from registers or from logic on registers, with no path from an input
-to an output in the same cycle. With an iTLB that answers ``t`` cycles after acceptance and an L1I
-that answers ``l`` cycles after acceptance, a window is offered to the aligner ``4 + t + l`` cycles
-after its block was accepted. When the aligner pops at once, a slot can be allocated again ``4 + t +
-l`` cycles after it was allocated, so the seven normal slots sustain one window a cycle up to ``t + l
-= 3``. This is the required rate with a 2-cycle L1I and a 1-cycle iTLB, with no slot to spare. Each
+Every output of the unit comes from registers or from logic on registers, except
+``fetch_ucache_result_accept``, which depends on the result in the same cycle, and the lookup valid,
+which is withdrawn in a squash cycle. ``fetch_ucache_result_ready`` and ``fetch_ftq_ready`` depend on
+registers only.
+
+The lookup of a block is shown one cycle after the block is accepted. The flight queue holds 8
+blocks and ``fetch_ftq_ready`` does not count a block routed in the same cycle, so one block a cycle
+is sustained while the cache answers at most 6 cycles after it takes the lookup. Each cycle of
+further delay lowers the rate to ``8 / (c + 2)`` blocks a cycle for a result taken ``c`` cycles after
+the lookup.
+
+With an iTLB that answers ``t`` cycles after acceptance and an L1I that answers ``l`` cycles after
+acceptance, the first window of a decode segment is offered to the aligner ``4 + t + l`` cycles after
+the block was routed. When the aligner pops at once, a slot can be allocated again ``4 + t + l``
+cycles after it was allocated, so the seven normal slots sustain one window a cycle up to ``t + l =
+3``. This is the required rate with a 2-cycle L1I and a 1-cycle iTLB, with no slot to spare. Each
 further cycle of latency lowers the rate to ``7 / (4 + t + l)`` windows a cycle.
 
 While ``rst_n`` is low every valid and ready output is low and every response is ignored.
@@ -213,7 +329,40 @@ fetch buffer from ``u_buffer``. It holds these assertions.
      - Window base aligned, ``start_halfword`` below ``end_halfword``, ``end_halfword`` at most 16,
        a continuing window starts at halfword 0, and a window that is not the block's last ends at 16
    * - ``a_align_continues_in_order``
-     - A continuing window follows the previous popped window of the same path
-   * - ``a_token_held``, ``a_token_decode_path``, ``a_token_in_order``
-     - A token stays until taken unless a squash intervenes, names the decode path, and follows the
-       order in which blocks were accepted
+     - A continuing window follows the previous popped window
+   * - ``a_lookup_in_order``
+     - Every accepted block is looked up once, in order, with ``pc`` equal to its ``start_pc``
+   * - ``a_lookup_held``
+     - A lookup shown and not taken is shown again next cycle unchanged, unless a squash intervenes
+   * - ``a_lookup_block_end``
+     - The looked-up block ends after its start and within 32 bytes of it
+   * - ``a_lookup_quiet_in_squash``
+     - No lookup and no accept in a squash cycle
+   * - ``a_result_outstanding``, ``a_result_ready_outstanding``
+     - A result and the router's ready come only while a lookup is outstanding
+   * - ``a_result_held``
+     - A result shown and not taken stays unchanged, unless a squash intervenes
+   * - ``a_result_hit_shape``
+     - A hit has ``lookup_pc`` at the block start or its window base plus 2, ``end_pc`` after
+       ``lookup_pc`` and at most 2 bytes past the block end, and ``block_done`` exactly when
+       ``end_pc`` reaches the block end
+   * - ``a_accept_on_hit``
+     - Accept comes only with a taken hit, never for a target-fault block
+   * - ``a_token_held``
+     - A token stays until taken unless a squash intervenes
+   * - ``a_token_in_order``
+     - Tokens match the routed results: a cache token for every accepted hit, then a decode token
+       for every block or remainder that goes to decode
+   * - ``a_segment_in_order``
+     - Decode segments reach the aligner in the order they were routed
+   * - ``a_segment_windows_one_block``
+     - The second window of a segment continues the first and has the same FTQ index
+   * - ``a_remainder_start``
+     - The first window of a remainder starts at the result's ``end_pc``, with ``continues`` and
+       ``retry`` low
+   * - ``a_decode_segment_start``
+     - Any other decode segment starts at the block start, or 2 bytes after it without
+       ``continues``
+
+The checker does not rebuild the required start of each block, so an accept given for a hit at the
+wrong start is caught by the testbench model, not by these assertions.
