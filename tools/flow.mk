@@ -27,3 +27,35 @@ PNR            := laypnr
 pnr_version     = $(PNR) --version
 EQUIV          := eqcheck
 equiv_version   = $(EQUIV) --version
+
+# Synthesis of the whole design at ASAP7's slow corner (SS, 0.63 V, 100 C) with RVT cells alone,
+# the Vt that the layout's cell LEF and GDS carry. The macros' Liberty (in ns) comes last, because
+# the first library sets the time unit (ps).
+SYNTH_PLATFORM    ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR      = $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_CELL_LIBS    = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                       asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                       asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                       asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                       asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS   = $(sort $(wildcard $(SYNTH_LIB_DIR)/fakeram*.lib))
+SYNTH_LEFS         = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+                     $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                     $(sort $(wildcard $(SYNTH_PLATFORM)/lef/fakeram*.lef))
+SYNTH_DONT_USE     = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS     ?= 8
+SYNTH_EFFORT      ?= medium
+SYNTH_SCRIPT       = $(CURDIR)/tools/synth.tcl
+SYNTH_SUMMARY      = $(CURDIR)/tools/synth_summary.py
+
+# $(call synth_run,TREE,TOP,FILE_LIST,SDC,RESET,UNITS,OUT_DIR): synthesize TOP from the sources
+# of TREE (FILE_LIST names them relative to TREE); SDC and OUT_DIR are absolute
+synth_run = (cd $(1) && \
+  SYNTH_TOP='$(2)' SYNTH_FILE_LIST='$(3)' SYNTH_SDC='$(4)' SYNTH_RESET='$(5)' SYNTH_UNITS='$(6)' \
+  SYNTH_OUT='$(7)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
+  SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' \
+  SYNTH_EFFORT='$(SYNTH_EFFORT)' $(SYNTH) $(SYNTH_SCRIPT))
+
+# $(call synth_summary,OUT_DIR,UNITS,SOURCE): the summary table of the reports in OUT_DIR, whose
+# sources SOURCE names
+synth_summary = python3 $(SYNTH_SUMMARY) --dir $(1) --units '$(2)' --source "$(3)"
