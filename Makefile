@@ -35,7 +35,7 @@ TOP_TESTS     := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(TEST_LIST) 
 TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
-        kernels check-lists check-test-list mutants mutants-ci mutants-draw clean FORCE \
+        kernels check-lists check-test-list mutants mutants-ci mutants-draw synth clean FORCE \
         $(UNIT_TESTS:%=test-%) test-ref-model
 
 help:
@@ -46,6 +46,8 @@ help:
 	@echo "make run-test TEST=NAME   one test by its name in the summary"
 	@echo "make mutants        every row of the mutant table; make mutants-ci: joined units only"
 	@echo "make mutants-draw UNITS='...'   add rows for units to the mutant table"
+	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
+	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
 	@echo "make clean          remove what these targets built"
 
 # Every file that a shipped list names must exist
@@ -163,6 +165,26 @@ mutants-ci:
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='fetch align'"; exit 1; }
 	python3 scripts/mutants.py draw --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) $(UNITS)
+
+# Synthesis of the whole design; the summary fails on a missing or unreadable report
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_SDC     := syn/kh_ifu.sdc
+SYNTH_TREE    ?= .
+SYNTH_RESET   := rst_n
+SYNTH_UNITS   := u_bpu u_ftq u_fetch u_align u_decode u_deliver u_uop_cache
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@rm -rf $(SYNTH_DIR)/reports $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/wall_seconds.txt \
+	  $(SYNTH_DIR)/timing_summary.txt $(SYNTH_DIR)/$(TOP).v
+	@echo "synth: $(TOP) from $(SYNTH_TREE)/$(RTL_LIST)"
+	@start=$$(date +%s); \
+	$(call synth_run,$(SYNTH_TREE),$(TOP),$(RTL_LIST),$(abspath $(SYNTH_SDC)),$(SYNTH_RESET),$(SYNTH_UNITS),$(abspath $(SYNTH_DIR))) \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log; \
+	echo $$(( $$(date +%s) - start )) > $(SYNTH_DIR)/wall_seconds.txt
+	@tree=$$(cd $(SYNTH_TREE) && git rev-parse --short HEAD); \
+	if [ -n "$$(cd $(SYNTH_TREE) && git status --porcelain -- rtl)" ]; then tree="$$tree with local changes in rtl/"; fi; \
+	$(call synth_summary,$(SYNTH_DIR),$(SYNTH_UNITS),$$tree)
 
 clean:
 	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants

@@ -19,3 +19,10 @@ set_input_delay -clock clk -min [expr {$input_delay_min_fraction * $clock_period
 # Outputs: a negative minimum is the receiver's hold time
 set_output_delay -clock clk -max [expr {$output_delay_max_fraction * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {$output_delay_min_fraction * $clock_period}] [all_outputs]
+
+# The safe-state request is asynchronous and enters through its synchronizer
+set_false_path -from [get_ports sm_ifu_safe_request_async]
+
+# Before placement the reset net is unbuffered, so only data pins are timed. The layout takes this
+# exception back (unset_path_exceptions) once the reset tree is built.
+set_false_path -to [all_registers -async_pins]
