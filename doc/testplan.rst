@@ -39,14 +39,20 @@ later fetch.
      - APB master and safety-manager stub
    * - ``dv/tb/kh_port_monitor.sv``
      - Port protocol monitor
+   * - ``dv/tb/kh_uop_cache_probe.sv``
+     - Performance counters, detected-error count and backdoor access to the micro-op cache
+   * - ``dv/tb/kh_cache_tests.sv``
+     - Programs, mid-run events and end checks of the micro-op cache tests
    * - ``dv/tb/kh_tb.f``
      - File list of the testbench, after ``rtl/kh_ifu.f`` and ``rtl/kh_ifu_checkers.f``
 
 To run a test, compile ``rtl/kh_ifu.f``, ``rtl/kh_ifu_checkers.f`` and ``dv/tb/kh_tb.f`` (paths from
 the repository root) with top ``tb``, and pass the test's plusargs and seed from the test list. Every
 test prints its knobs, its program size, a progress line every 2000 committed uops, a throughput line
-(committed uops over cycles since reset) and an event count, and ends with ``TEST PASSED`` or
-``TEST FAILED``. Every failure is also raised with ``$error``, so the simulator's exit status is
+(committed uops over cycles since reset), an event count and the cache share, and ends with
+``TEST PASSED`` or ``TEST FAILED``. The cache share is ``deliver_regs_cache_count`` over the sum of
+``deliver_regs_decode_count`` and ``deliver_regs_cache_count``, read at the end of the run, so it
+covers the uops since the last reset, including uops that a redirect later discarded. Every failure is also raised with ``$error``, so the simulator's exit status is
 non-zero. A test passes only when the simulator exits with status zero and the log ends with
 ``TEST PASSED``, because the assertions of the design's bound checkers fail the run without passing
 through the testbench. A test stops at its first testbench failure unless ``+max_errors=N`` allows
@@ -106,6 +112,37 @@ after which exactly one trap uop at that PC is expected before the handler flush
 cycle watchdog fails a test in which nothing commits for ``+watchdog_cycles`` cycles (20000 by default),
 and a cycle limit of 200 cycles per trace instruction fails a test that runs too long.
 
+Rewritten code, directed flushes and eviction notices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The micro-op cache tests rewrite code while it runs, so that a stale micro-op cache line shows as a
+wrong uop. Only operand fields are rewritten (registers and immediates of OP-IMM arithmetic, ADDIW,
+LUI, AUIPC, loads, stores, C.LI and C.ADDI), so the length, the kind and the legality of every
+instruction stay the same and the committed-PC trace stays valid. The reference memory is rewritten
+at one of two events:
+
+- A directed flush. The back-end model sends a flush to the oldest uncommitted trace PC, with or
+  without ``cache_flush``, and rewrites the code in the same cycle. This is what software does with
+  FENCE.I after a store to code. Every uop after the flush must come from the new bytes.
+- A directed eviction notice. The L1I model holds its answers from the cycle before it raises the
+  notice until the notice is taken, so that every answer is clearly before or after it, and rewrites
+  the line's bytes in the cycle the notice is taken. The interface specification lets the decode
+  path deliver uops of bytes returned before the notice, so until the back end's next redirect the
+  scoreboard also accepts the old uop of a rewritten instruction, and for a 32-bit instruction the
+  two mixes of old and new halfwords. After that redirect only the new uop is accepted.
+
+The log counts directed flushes, directed notices, rewritten instructions and the old uops accepted
+before a redirect.
+
+Micro-op cache probe
+~~~~~~~~~~~~~~~~~~~~
+
+The probe reads the two performance counters and ``u_uop_cache.detected_error_count`` of
+``kh_ifu``, and reaches the micro-op cache arrays through the backdoor map of the micro-op cache
+description: it finds the set and way of a valid line by its lookup PC, flips bits of a line or a
+tag with the RAM hooks, and sets a valid flop with ``$deposit``. A path switch is a cycle in which
+only one counter rises while the other rose last.
+
 APB master and safety manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -121,7 +158,9 @@ Port protocol monitor
 The monitor checks that every valid and ready output is low just after reset is asserted and at every
 clock edge in reset, that no valid or ready output is unknown out of reset, that the iTLB, L1I and
 fault-event requests keep valid and payload stable until ready, that request payloads are known, and
-that the rename lanes are contiguous from lane 0. The models check that request addresses are window
+that the rename lanes are contiguous from lane 0. While ``rename_ifu_ready`` is low, every valid
+lane must stay valid with its uop unchanged in the next cycle. More lanes may become valid, and a
+back-end redirect releases the lanes from the next cycle on. The models check that request addresses are window
 aligned.
 
 Knobs
@@ -160,6 +199,17 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
    * - ``+apb_permille``, ``+safe_pin_permille``
      - 0, 0
      - Chance per cycle of an APB access and of a safe-state pin toggle
+   * - ``+code_evict_permille``, ``+patch_percent``
+     - 0, 0
+     - Chance per cycle of an eviction notice for the line of the next expected PC, and the share of
+       that line's rewritable instructions that are rewritten with it
+   * - ``+fill_flush_permille``
+     - 0
+     - Chance per L1I answer of a flush with ``cache_flush`` and rewritten code while the decode
+       path delivers that window
+   * - ``+switch_flush_percent``
+     - 0
+     - Chance of a flush at a switch between the decode path and the micro-op cache
    * - ``+length``
      - 4000
      - Committed instructions in a generated trace
@@ -200,7 +250,8 @@ Test plan
    * - Real code
      - ``kernel_*``
      - The four kernels (int8 convolution, FIR, quicksort, Kalman filter) run to their exit call with
-       moderate latencies and every uop matches the reference
+       moderate latencies and every uop matches the reference. The logs give each kernel's throughput
+       and cache share, which are not compared with the targets because the latencies are random
    * - Loops and throughput
      - ``loops``
      - A long random program with branches taken 85 % of the time
@@ -257,6 +308,53 @@ Test plan
      - ``random_*``
      - Random latencies, backpressure, commit latency, flushes, flush pairs, target faults, evictions,
        APB traffic and pin toggles, bare or paged code of 8 to 32 KiB, and every repairable fault kind
+   * - Straddle at a window end through the micro-op cache
+     - ``ucache_r1_straddle_loop``
+     - A loop whose first window ends with a 32-bit load straddling into the next 64-byte line, 120
+       passes. The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
+       must rise over passes 3 to 40. After pass 40 an eviction notice for the continuation line
+       rewrites the load's upper half and the instructions after it, followed by a flush without
+       ``cache_flush``. After pass 80 one bit of the cached continuation line is flipped, and the
+       detected-error count must rise within 3000 cycles. Every uop is checked throughout
+   * - Valid flop upset after a flush
+     - ``ucache_r6_valid_flip``
+     - A hot loop is rewritten and flushed with ``cache_flush``. In the cycle after the redirect one
+       of the two valid flops of the line that held the loop entry is set to 1. No old uop may be
+       delivered, and the detected-error count must rise by exactly one
+   * - Errors in lines and tags
+     - ``ucache_r7_line_errors``
+     - 48 backdoor injections into the lines of a hot straddle loop and, every third one, into their
+       tags: 1, 2 or 3 random bits or a burst of 2 to 24 adjacent bits. Every injection must raise the
+       detected-error count within 3000 cycles, and no wrong uop may be delivered
+   * - FENCE.I during a fill
+     - ``ucache_flush_during_fill``
+     - Dense loops run in rounds. After 30 % of the L1I answers, once the decode path delivers that
+       window, a flush with ``cache_flush`` follows 0 to 3 cycles later and rewrites half of the
+       window's line; at least 10 such flushes
+   * - Eviction racing a fill
+     - ``ucache_evict_during_fill``
+     - As ``ucache_flush_during_fill``, but with an eviction notice for the line being delivered
+       that rewrites 60 % of its instructions, then a flush without ``cache_flush`` 0 to 30 cycles
+       later; at least 10 notices
+   * - Blocks longer than a line
+     - ``ucache_long_blocks``
+     - 18 loops of 1 to 3 windows holding 7 to 16 uops each (every count laid out), run 3 to 12 times
+       in four rounds; the cache must deliver uops
+   * - Path switches with redirects in flight
+     - ``ucache_path_switch``
+     - The ``loops`` program with random flushes, and a flush at 20 % of the path switches; switches
+       in both directions and back-end redirects within 8 cycles of a switch in both directions are
+       required
+   * - PC bit 39
+     - ``high_address``
+     - The same loop shape at 0x00_8000_0200 and, with other operand fields, at 0x80_8000_0200, left
+       through a JALR to the other copy, 12 rounds with translation off. A cache hit across the two or
+       an address without bit 39 gives wrong uops; iTLB and L1I requests with bit 39 set are required
+   * - Cache traffic mixed
+     - ``ucache_random_*``
+     - The ``random`` knobs and program, plus eviction notices for lines of the running code with
+       rewritten bytes, flushes with ``cache_flush`` and rewritten code during fills, and flushes at
+       path switches; the ``random_*`` seeds keep their earlier runs
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.
@@ -271,9 +369,10 @@ field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tel
 What the testbench does not check
 ---------------------------------
 
-- The rename port has no stability check. The specification lets a redirect replace the presented
-  lanes, and it does not say whether presented lanes must stay unchanged while ``rename_ifu_ready`` is
-  low.
+- Code is rewritten only in operand fields, so the tests never change an instruction's length or
+  control-transfer kind under a cached line.
+- The cache tests find lines through the backdoor map. A line that the map cannot find fails the
+  test rather than skipping the injection.
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.

@@ -69,6 +69,7 @@ module kh_backend_bfm
   uop_t last_uop;
 
   int stall_left;
+  longint unsigned directed_flush_cycle;
   bit verbose;
   bit commit_skip_repeat;
   bit have_sent_index;
@@ -156,14 +157,8 @@ module kh_backend_bfm
     quadrant_count[halfword[1:0]]++;
   endfunction
 
-  // Scoreboard check of one correct-path uop
-  function automatic void check_correct_path(uop_t got, int lane);
-    uop_t expected;
-    string diff;
-    inflight_t entry;
-    logic [PC_WIDTH-1:0] followed;
-
-    expected = kh_ref_pkg::expected_uop(got.pc);
+  // Prediction fields as the unit may fill them
+  function automatic uop_t with_prediction(uop_t expected, uop_t got);
     case (expected.cfi)
       CFI_JUMP, CFI_CALL: begin
         expected.pred_taken = 1'b1;
@@ -182,7 +177,34 @@ module kh_backend_bfm
         expected.pred_target = '0;
       end
     endcase
-    if (!kh_ref_pkg::compare_uop(got, expected, diff)) begin
+    return expected;
+  endfunction
+
+  // Scoreboard check of one correct-path uop
+  function automatic void check_correct_path(uop_t got, int lane);
+    uop_t expected;
+    string diff;
+    inflight_t entry;
+    logic [PC_WIDTH-1:0] followed;
+
+    expected = with_prediction(kh_ref_pkg::expected_uop(got.pc), got);
+    if (!kh_ref_pkg::compare_uop(got, expected, diff) && stale_uop.exists(got.pc)) begin
+      uop_t versions[$];
+      versions = stale_uop[got.pc];
+      foreach (versions[version]) begin
+        uop_t stale;
+        string stale_diff;
+        stale = with_prediction(versions[version], got);
+        if (kh_ref_pkg::compare_uop(got, stale, stale_diff)) begin
+          expected = stale;
+          diff = "";
+          stale_accepted++;
+          if (verbose) $display("cycle %0d: uop at %h decoded from its bytes before an eviction notice", cycle, got.pc);
+          break;
+        end
+      end
+    end
+    if (diff != "") begin
       fail($sformatf("cycle %0d lane %0d: uop at trace position %0d differs from the reference: %s\n  seen     %s\n  expected %s",
                      cycle, lane, position, diff, describe(got), describe(expected)));
       return;
@@ -465,6 +487,18 @@ module kh_backend_bfm
 
       commit_step(index_valid, index);
 
+      // Flush that the test asked for, restarting at the oldest uncommitted instruction
+      if (!redirect_next && directed_flush_pending && mode inside {MODE_NORMAL, MODE_WRONG_PATH, MODE_TRAP}
+          && committed_position < trace.size()) begin
+        directed_flush_pending = 0;
+        directed_flush_cycle = cycle;
+        commit_queue.delete();
+        restart_at(committed_position);
+        choose_flush(trace[position], directed_flush_cache);
+        directed_flushes++;
+        if (flush_patches.size() > 0) apply_patches(flush_patches, 1'b0);
+      end
+
       // Mispredict, some cycles after the wrong successor
       if (!redirect_next && mispredict_pending && cycle >= mispredict_cycle) begin
         redirect_next = 1;
@@ -481,6 +515,12 @@ module kh_backend_bfm
         fail($sformatf("watchdog: no commit for %0d cycles, trace position %0d of %0d expects %h (mode %s)",
                        watchdog_cycles, committed_position, trace.size(), expect_pc, mode.name()));
         last_progress = cycle;
+      end
+
+      // Old uops of rewritten code are acceptable only up to the next redirect
+      if (redirect_next && stale_armed) begin
+        stale_uop.delete();
+        stale_armed = 0;
       end
 
       // Drive the next cycle

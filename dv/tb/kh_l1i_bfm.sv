@@ -31,6 +31,11 @@ module kh_l1i_bfm
   longint unsigned last_due;
   int unsigned evict_wait;
   bit force_ready;
+  bit notice_directed;
+
+  // Last window answered, for tests that act while it is decoded
+  logic [PA_WIDTH-1:0] last_answer_paddr;
+  longint unsigned answers;
 
   function automatic logic [PA_WIDTH-1:0] random_line();
     logic [63:0] value = {$urandom, $urandom};
@@ -61,6 +66,7 @@ module kh_l1i_bfm
       cycle = 0;
       last_due = 0;
       evict_wait = 0;
+      notice_directed = 0;
       req_ready <= force_ready;
       resp_valid <= 1'b0;
       resp_id <= '0;
@@ -86,8 +92,9 @@ module kh_l1i_bfm
           fail($sformatf("L1I request address %h is not window aligned", req_paddr));
       end
 
-      // Answer the oldest request when it is due
-      if (pending.size() > 0 && pending[0].due <= cycle) begin
+      // Answer the oldest request when it is due. Answers pause around a directed notice, so that
+      // every answer is clearly before or after it.
+      if (pending.size() > 0 && pending[0].due <= cycle && !directed_notice_pending && !notice_directed) begin
         logic [WINDOW_BITS-1:0] data;
         l1i_status_e [CHUNK_COUNT-1:0] status;
         logic access_fault;
@@ -106,6 +113,8 @@ module kh_l1i_bfm
                 window_uncorrectable[entry.paddr] + 1 : 1;
         end
         if (access_fault) l1i_access_fault_seen++;
+        last_answer_paddr = entry.paddr;
+        answers++;
       end else begin
         resp_valid <= 1'b0;
         resp_id <= FETCH_ID_WIDTH'($urandom);
@@ -122,9 +131,25 @@ module kh_l1i_bfm
         evictions++;
         evict_valid <= 1'b0;
         evict_wait = 0;
+
+        // A directed notice rewrites its line once it is taken
+        if (notice_directed) begin
+          notice_directed = 0;
+          directed_notices++;
+          apply_patches(notice_patches, 1'b1);
+          if (directed_notice_flush) begin
+            directed_flush_cache = 1'b0;
+            directed_flush_pending = 1;
+          end
+        end
       end else if (evict_valid) begin
         evict_wait++;
         if (evict_wait == 200) fail("eviction notice not taken within 200 cycles");
+      end else if (directed_notice_pending) begin
+        directed_notice_pending = 0;
+        notice_directed = 1;
+        evict_valid <= 1'b1;
+        evict_paddr <= directed_notice_paddr;
       end else if ($urandom_range(99, 0) < evict_percent) begin
         evict_valid <= 1'b1;
         evict_paddr <= random_line();

@@ -16,6 +16,9 @@ module kh_port_monitor
     input logic [FETCH_ID_WIDTH-1:0]     l1i_req_id,
     input logic                          evict_ready,
     input logic [  RENAME_WIDTH-1:0]     rename_valid,
+    input uop_t [  RENAME_WIDTH-1:0]     rename_uop,
+    input logic                          rename_ready,
+    input logic                          redirect_valid,
     input logic                          apb_pready,
     input logic                          sm_fault_valid,
     input logic                          sm_fault_ready,
@@ -34,6 +37,10 @@ module kh_port_monitor
   logic [FETCH_ID_WIDTH-1:0] l1i_id_held;
   bit sm_waiting;
   fault_event_t sm_fault_held;
+  bit rename_waiting;
+  logic [RENAME_WIDTH-1:0] rename_valid_held;
+  uop_t [RENAME_WIDTH-1:0] rename_uop_held;
+  int unsigned rename_hold_checks;
 
   function automatic void check_quiet(string when);
     if (itlb_req_valid !== 1'b0) fail($sformatf("%s: ifu_itlb_req_valid is %b", when, itlb_req_valid));
@@ -56,6 +63,7 @@ module kh_port_monitor
       itlb_waiting = 0;
       l1i_waiting = 0;
       sm_waiting = 0;
+      rename_waiting = 0;
     end else begin
       if ($isunknown({itlb_req_valid, l1i_req_valid, evict_ready, rename_valid, apb_pready, sm_fault_valid}))
         fail("valid or ready output unknown out of reset");
@@ -75,6 +83,23 @@ module kh_port_monitor
       l1i_id_held = l1i_req_id;
       sm_waiting = sm_fault_valid && !sm_fault_ready;
       sm_fault_held = sm_fault;
+
+      // Rename lanes held while rename is not ready, unless a redirect removed them
+      if (rename_waiting) begin
+        rename_hold_checks++;
+        for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+          if (!rename_valid_held[lane]) continue;
+          if (rename_valid[lane] !== 1'b1)
+            fail($sformatf("rename lane %0d (pc %h) dropped while rename_ifu_ready was low", lane,
+                           rename_uop_held[lane].pc));
+          else if (rename_uop[lane] !== rename_uop_held[lane])
+            fail($sformatf("rename lane %0d changed while rename_ifu_ready was low: pc %h became pc %h",
+                           lane, rename_uop_held[lane].pc, rename_uop[lane].pc));
+        end
+      end
+      rename_waiting = rename_valid != '0 && rename_ready !== 1'b1 && redirect_valid !== 1'b1;
+      rename_valid_held = rename_valid;
+      rename_uop_held = rename_uop;
 
       // Request payloads
       if (itlb_req_valid && $isunknown({itlb_req_vaddr, itlb_req_id})) fail("iTLB request payload unknown");

@@ -595,4 +595,174 @@ package kh_prog_pkg;
     end
   endfunction
 
+
+  // Instructions whose operand fields can be rewritten without changing length, kind or legality
+  function automatic logic [31:0] rand_mutable32();
+    int op_imm_funct3[6] = '{0, 2, 3, 4, 6, 7};
+    case (pick(0, 6))
+      0, 1: return enc_i(pick(0, 4095), rand_reg(), op_imm_funct3[pick(0, 5)], rand_reg(), 7'h13);
+      2: return enc_i(pick(0, 4095), rand_reg(), 0, rand_reg(), 7'h1b);
+      3: return enc_u(int'($urandom), rand_reg(), chance(50) ? 7'h37 : 7'h17);
+      4: return enc_i(pick(0, 4095), rand_reg(), pick(0, 6), rand_reg(), 7'h03);
+      default: return enc_s(pick(0, 4095), rand_reg(), rand_reg(), pick(0, 3), 7'h23);
+    endcase
+  endfunction
+
+  function automatic logic [15:0] rand_mutable16();
+    logic [15:0] h = 16'($urandom);
+    h[15:13] = chance(50) ? 3'b010 : 3'b000;
+    h[1:0] = 2'b01;
+    return h;
+  endfunction
+
+  function automatic bit is_mutable(logic [31:0] bits);
+    if (bits[1:0] != 2'b11) return bits[1:0] == 2'b01 && (bits[15:13] == 3'b000 || bits[15:13] == 3'b010);
+    case (bits[6:0])
+      7'h13: return bits[14:12] != 3'd1 && bits[14:12] != 3'd5;
+      7'h1b: return bits[14:12] == 3'd0;
+      7'h37, 7'h17: return 1;
+      7'h03: return bits[14:12] != 3'd7;
+      7'h23: return bits[14:12] < 3'd4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // New operand fields for a rewritable instruction
+  function automatic logic [31:0] mutate_bits(logic [31:0] bits);
+    logic [31:0] fresh = bits;
+    for (int attempt = 0; attempt < 8 && fresh == bits; attempt++) begin
+      logic [31:0] noise;
+      noise = $urandom;
+      if (bits[1:0] != 2'b11) fresh = {16'h0, bits[15:13], noise[12:2], bits[1:0]};
+      else if (bits[6:0] inside {7'h37, 7'h17}) fresh = {noise[31:7], bits[6:0]};
+      else fresh = {noise[31:15], bits[14:12], noise[11:7], bits[6:0]};
+    end
+    return fresh;
+  endfunction
+
+  function automatic logic [PC_WIDTH-1:0] emit_mutable(logic [PC_WIDTH-1:0] pc, bit compressed);
+    if (compressed) begin
+      add_slot(pc, {16'h0, rand_mutable16()}, SLOT_PLAIN);
+      return pc + 2;
+    end
+    add_slot(pc, rand_mutable32(), SLOT_PLAIN);
+    return pc + 4;
+  endfunction
+
+  // Rewrite a share of the instructions that touch the byte range [low, high), bytes in the range only
+  function automatic int patch_range(logic [PC_WIDTH-1:0] low, logic [PC_WIDTH-1:0] high, int percent,
+                                     ref patch_t patches[$]);
+    int count = 0;
+    foreach (code[i]) begin
+      logic [PC_WIDTH-1:0] pc = code[i].pc;
+      logic [31:0] old_bits, new_bits;
+      if (pc + code[i].length <= low || pc >= high || !chance(percent)) continue;
+      old_bits = bits_at(pc);
+      if (!is_mutable(old_bits) || (old_bits[1:0] == 2'b11) != (code[i].length == 4)) continue;
+      new_bits = mutate_bits(old_bits);
+      for (int b = 0; b < code[i].length; b++) begin
+        patch_t patch;
+        if (pc + b < low || pc + b >= high) continue;
+        patch.inst_pc = pc;
+        patch.offset = b;
+        patch.pa = pa_of(pc + b);
+        patch.value = new_bits[8*b+:8];
+        patches.push_back(patch);
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Trace of a loop run: backward transfers are taken until the loop has run its iterations, then a
+  // branch falls through and a backward jump ends the run; a forward jump or a JALR ends it too
+  function automatic logic [PC_WIDTH-1:0] append_loop(logic [PC_WIDTH-1:0] start, int iterations,
+                                                      logic [PC_WIDTH-1:0] indirect_target);
+    logic [PC_WIDTH-1:0] pc = start;
+    int pass = 1;
+    for (int step = 0; step < 100000; step++) begin
+      logic [31:0] bits;
+      uop_t decoded;
+      logic [PC_WIDTH-1:0] fall_through, target;
+      bits = bits_at(pc);
+      decoded = kh_ref_pkg::decode(pc, bits);
+      fall_through = pc + ((bits[1:0] == 2'b11) ? 4 : 2);
+      target = pc + sext_imm(decoded.imm);
+      trace.push_back(pc);
+      case (decoded.cfi)
+        CFI_BRANCH: begin
+          if (target <= pc && pass < iterations) begin
+            pass++;
+            pc = target;
+          end else pc = fall_through;
+        end
+        CFI_JUMP, CFI_CALL: begin
+          if (target > pc) return target;
+          if (pass >= iterations) return target;
+          pass++;
+          pc = target;
+        end
+        CFI_INDIRECT, CFI_CALL_INDIRECT, CFI_RETURN: return indirect_target;
+        default: pc = fall_through;
+      endcase
+    end
+    return pc;
+  endfunction
+
+  // Loop over one window that ends with a 32-bit load straddling into the next window, continued
+  // there by a few instructions and closed by a jump back
+  function automatic logic [PC_WIDTH-1:0] build_straddle_loop(logic [PC_WIDTH-1:0] window, int start_offset,
+                                                              int tail_count, output logic [PC_WIDTH-1:0] load_pc);
+    logic [PC_WIDTH-1:0] start = window + start_offset;
+    logic [PC_WIDTH-1:0] pc = start;
+    while (pc < window + 30) pc = emit_mutable(pc, window + 30 - pc < 4 || chance(50));
+    load_pc = window + 30;
+    add_slot(load_pc, enc_i(pick(0, 4095), rand_reg(), 2, rand_reg(), 7'h03), SLOT_PLAIN);
+    pc = window + 34;
+    for (int i = 0; i < tail_count; i++) pc = emit_mutable(pc, chance(50));
+    add_slot(pc, enc_j(int'(start - pc), 0), SLOT_PLAIN);
+    return start;
+  endfunction
+
+  // Loop over dense windows with the given uop counts (7 only for the first window, which then
+  // starts at its third halfword), closed by a backward branch and left by a jump whose target the
+  // caller patches; returns the jump's address
+  function automatic logic [PC_WIDTH-1:0] build_dense_loop(logic [PC_WIDTH-1:0] window, int uops[$],
+                                                           output logic [PC_WIDTH-1:0] start);
+    logic [PC_WIDTH-1:0] pc;
+    start = uops[0] == 7 ? window + 4 : window;
+    pc = start;
+    foreach (uops[w]) begin
+      int halfwords, full, short_count;
+      halfwords = (w == 0 && uops[0] == 7) ? 14 : 16;
+      full = halfwords - uops[w];
+      short_count = uops[w] - full;
+      while (full + short_count > 0) begin
+        bit compressed;
+        compressed = full == 0 || (short_count > 0 && chance(50));
+        pc = emit_mutable(pc, compressed);
+        if (compressed) short_count--;
+        else full--;
+      end
+    end
+    add_slot(pc, enc_b(int'(start - pc), 0, 1, 1), SLOT_PLAIN);
+    add_slot(pc + 4, enc_j(0, 0), SLOT_PLAIN);
+    return pc + 4;
+  endfunction
+
+  // Point a jump placed earlier at its target
+  function automatic void patch_jump(logic [PC_WIDTH-1:0] pc, logic [PC_WIDTH-1:0] target);
+    put_inst(pc, enc_j(int'(target - pc), 0));
+    foreach (code[i]) if (code[i].pc == pc) code[i].bits = enc_j(int'(target - pc), 0);
+  endfunction
+
+  // Loop whose bytes differ from a given slot list in operand fields only, at another base
+  function automatic void copy_loop_shape(int first_slot, int last_slot, logic [PC_WIDTH-1:0] offset);
+    for (int i = first_slot; i <= last_slot; i++) begin
+      logic [31:0] bits;
+      bits = code[i].bits;
+      add_slot(code[i].pc + offset, is_mutable(bits) ? mutate_bits(bits) : bits, SLOT_PLAIN);
+    end
+  endfunction
+
 endpackage

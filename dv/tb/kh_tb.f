@@ -7,4 +7,6 @@ dv/tb/kh_backend_bfm.sv
 dv/tb/kh_apb_bfm.sv
 dv/tb/kh_sm_stub.sv
 dv/tb/kh_port_monitor.sv
+dv/tb/kh_uop_cache_probe.sv
+dv/tb/kh_cache_tests.sv
 dv/tb/tb.sv

@@ -21,6 +21,12 @@ package kh_tb_pkg;
   int unsigned watchdog_cycles = 20000;
   int unsigned max_errors = 1;
 
+  // Micro-op cache traffic knobs
+  int unsigned code_evict_permille = 0;
+  int unsigned patch_percent = 0;
+  int unsigned fill_flush_permille = 0;
+  int unsigned switch_flush_percent = 0;
+
   // Committed path
   logic [PC_WIDTH-1:0] trace[$];
 
@@ -47,6 +53,10 @@ package kh_tb_pkg;
   int unsigned apb_accesses;
   int unsigned evictions;
   int unsigned reset_count;
+  int unsigned directed_flushes;
+  int unsigned directed_notices;
+  int unsigned stale_accepted;
+  int unsigned patched_instructions;
 
   // Trap uops seen on the committed path
   typedef struct {
@@ -59,6 +69,29 @@ package kh_tb_pkg;
   // L1I reads by physical window address
   int unsigned window_reads[logic [PA_WIDTH-1:0]];
   int unsigned window_uncorrectable[logic [PA_WIDTH-1:0]];
+
+  // Byte of new code, written when its event happens
+  typedef struct {
+    logic [PC_WIDTH-1:0] inst_pc;
+    int                  offset;
+    logic [PA_WIDTH-1:0] pa;
+    logic [7:0]          value;
+  } patch_t;
+
+  // Flush that a test asks the back end for, with the code it rewrites
+  bit directed_flush_pending;
+  bit directed_flush_cache;
+  patch_t flush_patches[$];
+
+  // Eviction notice that a test asks the L1I for, with the code it rewrites
+  bit directed_notice_pending;
+  logic [PA_WIDTH-1:0] directed_notice_paddr;
+  bit directed_notice_flush;
+  patch_t notice_patches[$];
+
+  // Uops of rewritten instructions that stay acceptable until the next back-end redirect
+  uop_t stale_uop[logic [PC_WIDTH-1:0]][$];
+  bit stale_armed;
 
   // Report a failure
   function automatic void fail(string message);
@@ -79,6 +112,41 @@ package kh_tb_pkg;
     return 0;
   endfunction
 
+  // Write the patched bytes of one instruction's halfwords, or put the old ones back
+  function automatic void write_halves(ref patch_t patches[$], input logic [PC_WIDTH-1:0] pc, input bit low,
+                                       input bit high, ref logic [7:0] old_bytes[$]);
+    foreach (patches[i]) begin
+      if (patches[i].inst_pc != pc) continue;
+      if (patches[i].offset < 2 ? low : high) kh_ref_pkg::mem_write_byte(patches[i].pa, patches[i].value);
+      else kh_ref_pkg::mem_write_byte(patches[i].pa, old_bytes[i]);
+    end
+  endfunction
+
+  // Write patched bytes. If asked, keep the uops that the old bytes give, and those of a 32-bit
+  // instruction whose two halfwords are read in different windows, one before and one after
+  function automatic void apply_patches(ref patch_t patches[$], input bit keep_stale);
+    logic [7:0] old_bytes[$];
+    bit seen[logic [PC_WIDTH-1:0]];
+    foreach (patches[i]) old_bytes.push_back(kh_ref_pkg::mem_read_byte(patches[i].pa));
+    foreach (patches[i]) begin
+      logic [PC_WIDTH-1:0] pc;
+      pc = patches[i].inst_pc;
+      if (seen.exists(pc)) continue;
+      seen[pc] = 1;
+      patched_instructions++;
+      if (!keep_stale) continue;
+      stale_uop[pc].push_back(kh_ref_pkg::expected_uop(pc));
+      write_halves(patches, pc, 1'b0, 1'b1, old_bytes);
+      stale_uop[pc].push_back(kh_ref_pkg::expected_uop(pc));
+      write_halves(patches, pc, 1'b1, 1'b0, old_bytes);
+      stale_uop[pc].push_back(kh_ref_pkg::expected_uop(pc));
+      write_halves(patches, pc, 1'b0, 1'b0, old_bytes);
+    end
+    foreach (patches[i]) kh_ref_pkg::mem_write_byte(patches[i].pa, patches[i].value);
+    if (keep_stale && patches.size() > 0) stale_armed = 1;
+    patches.delete();
+  endfunction
+
   // Read the knobs that a test line can override
   function automatic void read_knob_plusargs();
     void'($value$plusargs("l1i_max_latency=%d", l1i_max_latency));
@@ -97,6 +165,10 @@ package kh_tb_pkg;
     void'($value$plusargs("safe_pin_permille=%d", safe_pin_permille));
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
     void'($value$plusargs("max_errors=%d", max_errors));
+    void'($value$plusargs("code_evict_permille=%d", code_evict_permille));
+    void'($value$plusargs("patch_percent=%d", patch_percent));
+    void'($value$plusargs("fill_flush_permille=%d", fill_flush_permille));
+    void'($value$plusargs("switch_flush_percent=%d", switch_flush_percent));
     if (l1i_max_latency < 1) l1i_max_latency = 1;
     if (itlb_max_latency < 1) itlb_max_latency = 1;
     if (mispredict_max_delay < 1) mispredict_max_delay = 1;
@@ -114,6 +186,8 @@ package kh_tb_pkg;
              target_fault_permille);
     $display("knobs: evict %0d%%, apb %0d/1000, safe pin %0d/1000, watchdog %0d cycles",
              evict_percent, apb_permille, safe_pin_permille, watchdog_cycles);
+    $display("knobs: code evict %0d/1000, patch %0d%%, fill flush %0d/1000, switch flush %0d%%",
+             code_evict_permille, patch_percent, fill_flush_permille, switch_flush_percent);
   endfunction
 
 endpackage

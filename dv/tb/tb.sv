@@ -204,10 +204,30 @@ module tb;
       .l1i_req_id    (ifu_l1i_req_id),
       .evict_ready   (ifu_l1i_evict_ready),
       .rename_valid  (ifu_rename_valid),
+      .rename_uop    (ifu_rename_uop),
+      .rename_ready  (rename_ifu_ready),
+      .redirect_valid(be_ifu_redirect_valid),
       .apb_pready    (ifu_apb_pready),
       .sm_fault_valid(ifu_sm_fault_valid),
       .sm_fault_ready(sm_ifu_fault_ready),
       .sm_fault      (ifu_sm_fault)
+  );
+
+  kh_uop_cache_probe probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  kh_cache_tests cache_tests (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .itlb_req_valid(ifu_itlb_req_valid),
+      .itlb_req_ready(itlb_ifu_req_ready),
+      .itlb_req_vaddr(ifu_itlb_req_vaddr),
+      .l1i_req_valid (ifu_l1i_req_valid),
+      .l1i_req_ready (l1i_ifu_req_ready),
+      .l1i_req_paddr (ifu_l1i_req_paddr),
+      .redirect_valid(be_ifu_redirect_valid)
   );
 
   // No fetch for a redirect target with a target fault
@@ -414,7 +434,7 @@ module tb;
         randomize_knobs();
         trace_length = 8000;
       end
-      default: fail($sformatf("unknown test %s", test_name));
+      default: if (!cache_tests.set_knobs(test_name)) fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
     void'($value$plusargs("length=%d", trace_length));
@@ -445,6 +465,9 @@ module tb;
                                 $urandom_range(80, 20)), paged, 8192 * $urandom_range(4, 1));
         inject_faults($urandom_range(20, 0), 1, 1, 1, 1, 20, 1, 1);
       end
+      "ucache_r1_straddle_loop", "ucache_r6_valid_flip", "ucache_r7_line_errors", "ucache_flush_during_fill", "ucache_evict_during_fill", "ucache_long_blocks", "ucache_path_switch",
+      "ucache_random", "high_address":
+        cache_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -492,7 +515,7 @@ module tb;
         require(apb_accesses > 0, "APB accesses completed");
         require(safety.toggles > 0, "safe-state pin toggled");
       end
-      default: ;
+      default: cache_tests.final_checks(test_name);
     endcase
   endfunction
 
@@ -520,6 +543,12 @@ module tb;
     $display("events: %0d mispredicts, %0d flushes, traps: access %0d illegal %0d page %0d hardware %0d, resets %0d, APB %0d, evictions %0d",
              mispredict_count, flush_count, trap_count[CAUSE_FETCH_ACCESS], trap_count[CAUSE_ILLEGAL],
              trap_count[CAUSE_FETCH_PAGE], trap_count[CAUSE_HARDWARE_ERROR], reset_count, apb_accesses, evictions);
+    $display("cache share: %0d uops from the micro-op cache / (%0d decode path + %0d micro-op cache) = %.3f, since the last reset",
+             probe.cache_count, probe.decode_count, probe.cache_count,
+             (probe.decode_count + probe.cache_count) > 0 ?
+                 real'(probe.cache_count) / (real'(probe.decode_count) + real'(probe.cache_count)) : 0.0);
+    $display("detected micro-op cache errors: %0d", probe.detected_errors);
+    cache_tests.report();
   endfunction
 
   initial begin
@@ -546,6 +575,9 @@ module tb;
 
     if (error_count == 0 && trace.size() > 0) begin
       apply_reset(5);
+      fork
+        cache_tests.run_events(test_name);
+      join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
         if (committed_uops >= next_progress) begin

@@ -1,0 +1,560 @@
+// Micro-op cache tests: programs, mid-run events and end checks
+
+module kh_cache_tests
+  import kh_pkg::*;
+  import kh_tb_pkg::*;
+  import kh_prog_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      itlb_req_valid,
+    input logic                      itlb_req_ready,
+    input logic [      PC_WIDTH-1:0] itlb_req_vaddr,
+    input logic                      l1i_req_valid,
+    input logic                      l1i_req_ready,
+    input logic [      PA_WIDTH-1:0] l1i_req_paddr,
+    input logic                      redirect_valid
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam logic [PC_WIDTH-1:0] CODE_BASE = 40'h00_8000_0000;
+  localparam logic [PC_WIDTH-1:0] HIGH_OFFSET = 40'h80_0000_0000;
+  localparam int unsigned DETECT_WAIT = 3000;
+
+  // Loop sites
+  logic [PC_WIDTH-1:0] loop_start;
+  logic [PC_WIDTH-1:0] loop_window;
+  logic [PC_WIDTH-1:0] load_pc;
+  int loop_length;
+  int iterations;
+  logic [PC_WIDTH-1:0] other_start;
+
+  // Event counts
+  int unsigned cycle;
+  int unsigned fill_flushes;
+  int unsigned fill_notices;
+  int unsigned injections;
+  int unsigned injections_detected;
+  int unsigned injection_kinds[string];
+  int unsigned detected_rises;
+  bit valid_flip_done;
+  logic [PERF_COUNTER_WIDTH-1:0] detected_before_flip;
+  bit phase_cache_grew;
+  bit continuation_found;
+  int unsigned dense_window_uops[17];
+
+  // Path switches seen on the counters, and back-end redirects close to them
+  int unsigned path_switches[2];
+  int unsigned redirects_near_switch[2];
+  int unsigned switch_flushes;
+  longint unsigned last_switch_cycle[2];
+  int last_path;
+  logic [PERF_COUNTER_WIDTH-1:0] previous_decode_count;
+  logic [PERF_COUNTER_WIDTH-1:0] previous_cache_count;
+  bit switch_now;
+
+  // Requests with PC bit 39 set
+  int unsigned itlb_high_requests;
+  int unsigned l1i_high_requests;
+  int unsigned itlb_requests;
+
+  // Counter snapshot
+  typedef struct {
+    int position;
+    logic [PERF_COUNTER_WIDTH-1:0] decode_count;
+    logic [PERF_COUNTER_WIDTH-1:0] cache_count;
+    logic [PERF_COUNTER_WIDTH-1:0] detected;
+  } snapshot_t;
+
+  function automatic snapshot_t snap();
+    snapshot_t value;
+    value.position = tb.backend.committed_position;
+    value.decode_count = tb.probe.decode_count;
+    value.cache_count = tb.probe.cache_count;
+    value.detected = tb.probe.detected_errors;
+    return value;
+  endfunction
+
+  function automatic void report_phase(string name, snapshot_t first, snapshot_t last);
+    int unsigned decode_delta = last.decode_count - first.decode_count;
+    int unsigned cache_delta = last.cache_count - first.cache_count;
+    real share = (decode_delta + cache_delta) > 0 ? real'(cache_delta) / real'(decode_delta + cache_delta) : 0.0;
+    $display("phase %s: trace positions %0d to %0d, decode path %0d uops, micro-op cache %0d uops (share %.3f), detected errors +%0d",
+             name, first.position, last.position, decode_delta, cache_delta, share, last.detected - first.detected);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_path = -1;
+      previous_decode_count = '0;
+      previous_cache_count = '0;
+      switch_now = 0;
+    end else begin
+      bit decode_moved, cache_moved;
+      cycle++;
+      decode_moved = tb.probe.decode_count != previous_decode_count;
+      cache_moved = tb.probe.cache_count != previous_cache_count;
+      switch_now = 0;
+      if (cache_moved && !decode_moved) begin
+        if (last_path == 0) begin
+          path_switches[0]++;
+          last_switch_cycle[0] = cycle;
+          switch_now = 1;
+        end
+        last_path = 1;
+      end else if (decode_moved && !cache_moved) begin
+        if (last_path == 1) begin
+          path_switches[1]++;
+          last_switch_cycle[1] = cycle;
+          switch_now = 1;
+        end
+        last_path = 0;
+      end
+      for (int direction = 0; direction < 2; direction++) begin
+        if (redirect_valid && path_switches[direction] > 0 && cycle - last_switch_cycle[direction] <= 8)
+          redirects_near_switch[direction]++;
+      end
+      previous_decode_count = tb.probe.decode_count;
+      previous_cache_count = tb.probe.cache_count;
+
+      if (itlb_req_valid && itlb_req_ready) begin
+        itlb_requests++;
+        if (itlb_req_vaddr[PC_WIDTH-1]) itlb_high_requests++;
+      end
+      if (l1i_req_valid && l1i_req_ready && l1i_req_paddr[PA_WIDTH-1]) l1i_high_requests++;
+    end
+  end
+
+  // Knobs of each test, before plusargs
+  function automatic bit set_knobs(string name);
+    case (name)
+      "ucache_r1_straddle_loop", "ucache_r6_valid_flip", "ucache_r7_line_errors", "high_address": begin
+        l1i_max_latency = 3;
+        itlb_max_latency = 2;
+      end
+      "ucache_flush_during_fill", "ucache_evict_during_fill", "ucache_long_blocks": ;
+      "ucache_path_switch": begin
+        flush_permille = 3;
+        switch_flush_percent = 20;
+      end
+      "ucache_random": begin
+        tb.randomize_knobs();
+        code_evict_permille = $urandom_range(8, 1);
+        patch_percent = $urandom_range(100, 20);
+        fill_flush_permille = $urandom_range(60, 5);
+        switch_flush_percent = $urandom_range(20, 0);
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Loop of one straddle site, run many times
+  function automatic void straddle_loop_program(int passes);
+    loop_window = CODE_BASE + 40'h1020;
+    region_low = CODE_BASE + 40'h1000;
+    region_high = CODE_BASE + 40'h1080;
+    loop_start = build_straddle_loop(loop_window, 2 * pick(0, 10), pick(2, 4), load_pc);
+    trace.delete();
+    void'(append_loop(loop_start, passes, '0));
+    loop_length = trace.size() / passes;
+    iterations = passes;
+  endfunction
+
+  // Dense loops one after another, each run several times, in rounds
+  function automatic void dense_program(int loops, int rounds, int passes_low, int passes_high);
+    logic [PC_WIDTH-1:0] window = CODE_BASE;
+    logic [PC_WIDTH-1:0] starts[$];
+    logic [PC_WIDTH-1:0] exits[$];
+    int next_uops = 8;
+    region_low = CODE_BASE;
+    for (int i = 0; i < loops; i++) begin
+      logic [PC_WIDTH-1:0] start, exit_jump;
+      int uops[$];
+      int windows;
+      windows = pick(1, 3);
+      for (int w = 0; w < windows; w++) begin
+        if (w == 0 && i % 4 == 0) uops.push_back(7);
+        else begin
+          uops.push_back(next_uops);
+          next_uops = next_uops == 16 ? 8 : next_uops + 1;
+        end
+        dense_window_uops[uops[w]]++;
+      end
+      exit_jump = build_dense_loop(window, uops, start);
+      starts.push_back(start);
+      exits.push_back(exit_jump);
+      window = window_base(exit_jump) + 64;
+    end
+    region_high = window;
+    foreach (exits[i]) patch_jump(exits[i], starts[(i + 1) % loops]);
+    trace.delete();
+    for (int round = 0; round < rounds; round++)
+      foreach (starts[i]) void'(append_loop(starts[i], pick(passes_low, passes_high), '0));
+  endfunction
+
+  // The same loop shape at a PC with bit 39 clear and at the PC with bit 39 set, run in turns
+  function automatic void high_pc_program(int rounds);
+    logic [PC_WIDTH-1:0] window = CODE_BASE + 40'h200;
+    logic [PC_WIDTH-1:0] pc;
+    int first_slot = code.size();
+    loop_start = window + 2 * pick(0, 6);
+    pc = loop_start;
+    while (pc < window + 62) pc = emit_mutable(pc, window + 62 - pc < 4 || chance(50));
+    add_slot(pc, enc_i(pick(0, 4095), rand_reg(), 2, rand_reg(), 7'h03), SLOT_PLAIN);
+    pc += 4;
+    pc = emit_mutable(pc, chance(50));
+    add_slot(pc, enc_b(int'(loop_start - pc), 0, 1, 1), SLOT_PLAIN);
+    add_slot(pc + 4, enc_i(0, 6, 0, 0, 7'h67), SLOT_PLAIN);
+    copy_loop_shape(first_slot, code.size() - 1, HIGH_OFFSET);
+    other_start = loop_start + HIGH_OFFSET;
+    region_low = CODE_BASE;
+    region_high = HIGH_OFFSET + CODE_BASE + 40'h1000;
+    trace.delete();
+    for (int round = 0; round < rounds; round++) begin
+      void'(append_loop(loop_start, pick(2, 8), other_start));
+      void'(append_loop(other_start, pick(2, 8), loop_start));
+    end
+  endfunction
+
+  // Program of each test
+  function automatic void build(string name);
+    case (name)
+      "ucache_r1_straddle_loop": straddle_loop_program(120);
+      "ucache_r6_valid_flip", "ucache_r7_line_errors": straddle_loop_program(name == "ucache_r6_valid_flip" ? 120 : 400);
+      "ucache_flush_during_fill", "ucache_evict_during_fill": dense_program(12, 6, 2, 6);
+      "ucache_long_blocks": dense_program(18, 4, 3, 12);
+      "ucache_path_switch": tb.random_program(tb.make_mix(30, 10, 0, 85), 0);
+      "ucache_random": begin
+        bit paged = $urandom_range(1, 0);
+        tb.random_program(tb.make_mix($urandom_range(60, 10), $urandom_range(20, 4), $urandom_range(3, 0),
+                                      $urandom_range(80, 20)), paged, 8192 * $urandom_range(4, 1));
+        tb.inject_faults($urandom_range(20, 0), 1, 1, 1, 1, 20, 1, 1);
+      end
+      "high_address": high_pc_program(12);
+      default: ;
+    endcase
+  endfunction
+
+  // Waits that end early once the run is over
+  function automatic bit running();
+    return rst_n && !tb.backend.done && error_count == 0;
+  endfunction
+
+  task automatic wait_position(int position);
+    while (running() && tb.backend.committed_position < position) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) if (running()) @(posedge clk);
+  endtask
+
+  task automatic flush_now(bit cache_flush);
+    directed_flush_cache = cache_flush;
+    directed_flush_pending = 1;
+    while (running() && directed_flush_pending) @(posedge clk);
+  endtask
+
+  task automatic notice_now(logic [PA_WIDTH-1:0] line, bit flush_after);
+    int unsigned count_before = directed_notices;
+    directed_notice_paddr = {line[PA_WIDTH-1:6], 6'b0};
+    directed_notice_flush = flush_after;
+    directed_notice_pending = 1;
+    while (running() && directed_notices == count_before) @(posedge clk);
+  endtask
+
+  // Wait for a detected error after an injection
+  task automatic wait_detection(logic [PERF_COUNTER_WIDTH-1:0] count_before, output bit seen);
+    seen = 0;
+    for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running(); wait_cycle++) begin
+      @(posedge clk);
+      if (tb.probe.detected_errors != count_before) begin
+        seen = 1;
+        return;
+      end
+    end
+  endtask
+
+  // Review case R1: decode, cache, eviction of the continuation line, error in it
+  task automatic straddle_loop_events();
+    snapshot_t start_point, decoded, cached, evicted, planted;
+    logic [PC_WIDTH-1:0] line = loop_window + 32;
+    int set, way;
+    bit seen;
+    start_point = snap();
+    $display("progress: loop at %h, straddling load at %h, %0d instructions a pass, %0d passes", loop_start,
+             load_pc, loop_length, iterations);
+    wait_position(2 * loop_length);
+    decoded = snap();
+    report_phase("decode", start_point, decoded);
+    wait_position(40 * loop_length);
+    cached = snap();
+    report_phase("cache", decoded, cached);
+    phase_cache_grew = cached.cache_count != decoded.cache_count;
+    if (!running()) return;
+
+    $display("progress: eviction notice for line %h with its bytes rewritten (%0d instructions)", line,
+             patch_range(line, line + 64, 100, notice_patches));
+    notice_now(pa_of(line), 1);
+    wait_position(80 * loop_length);
+    evicted = snap();
+    report_phase("evicted", cached, evicted);
+    if (!running()) return;
+
+    continuation_found = tb.probe.find_line(line + 2, set, way);
+    if (!continuation_found) continuation_found = tb.probe.find_line(line + 4, set, way);
+    if (continuation_found) begin
+      int bit_index = $urandom_range(tb.probe.line_bits() - 1, 0);
+      $display("progress: flip of bit %0d of the line in set %0d way %0d", bit_index, set, way);
+      injections++;
+      tb.probe.flip_line_bit(set, way, bit_index);
+      wait_detection(evicted.detected, seen);
+      if (seen) injections_detected++;
+    end
+    wait_position(iterations * loop_length);
+    planted = snap();
+    report_phase("error planted", evicted, planted);
+  endtask
+
+  // Review case R6: a valid flop set again after a flush that follows rewritten code
+  task automatic valid_flip_events();
+    snapshot_t before_flush, after_flip;
+    int set, way, copy;
+    wait_position(30 * loop_length);
+    before_flush = snap();
+    if (!running()) return;
+    if (!tb.probe.find_line(loop_start, set, way)) begin
+      fail($sformatf("no valid micro-op cache line holds the hot loop at %h", loop_start));
+      return;
+    end
+    $display("progress: loop at %h held in set %0d way %0d; rewriting %0d instructions and flushing with cache_flush",
+             loop_start, set, way, patch_range(loop_start, loop_start + 64, 100, flush_patches));
+    flush_now(1'b1);
+
+    // The flush clears the valid flops at the end of the redirect cycle
+    do @(negedge clk); while (rst_n && tb.backend.cycle < tb.backend.directed_flush_cycle + 1);
+    copy = $urandom_range(1, 0);
+    detected_before_flip = tb.probe.detected_errors;
+    tb.probe.set_valid_flop(set, way, copy, 1'b1);
+    valid_flip_done = 1;
+    $display("progress: valid flop %0d of set %0d way %0d set to 1 after the flush", copy, set, way);
+    wait_position(iterations * loop_length);
+    after_flip = snap();
+    report_phase("after flip", before_flush, after_flip);
+  endtask
+
+  // Error pattern over a field of the given width: 1 to 3 scattered bits or a burst of 2 to 24
+  function automatic void draw_pattern(int width, output int bits[$], output string kind);
+    int choice;
+    choice = $urandom_range(3, 0);
+    bits.delete();
+    if (choice < 3) begin
+      while (bits.size() < choice + 1) begin
+        int candidate;
+        candidate = $urandom_range(width - 1, 0);
+        if (!(candidate inside {bits})) bits.push_back(candidate);
+      end
+      kind = $sformatf("%0d-bit", choice + 1);
+    end else begin
+      int length, first;
+      length = $urandom_range(width < 24 ? width : 24, 2);
+      first = $urandom_range(width - length, 0);
+      for (int offset = 0; offset < length; offset++) bits.push_back(first + offset);
+      kind = $sformatf("burst of %0d", length);
+    end
+  endfunction
+
+  // Review case R7: errors of every listed weight in lines and tags of a hot loop
+  task automatic cache_error_events(int count);
+    logic [PC_WIDTH-1:0] lookups[2];
+    lookups[0] = loop_start;
+    lookups[1] = loop_window + 34;
+    wait_position(10 * loop_length);
+    for (int injection = 0; injection < count && running(); injection++) begin
+      int set, way, bits[$];
+      bit in_tag, seen;
+      string kind;
+      logic [PERF_COUNTER_WIDTH-1:0] count_before;
+      logic [PERF_COUNTER_WIDTH-1:0] cache_before;
+
+      // Wait for the loop to hit again
+      cache_before = tb.probe.cache_count;
+      for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running() && tb.probe.cache_count == cache_before; wait_cycle++)
+        @(posedge clk);
+      wait_cycles($urandom_range(60, 20));
+      if (!running()) return;
+      if (!tb.probe.find_line(lookups[injection % 2], set, way) && !tb.probe.find_line(lookups[1 - injection % 2], set, way)) begin
+        fail($sformatf("injection %0d: no valid line holds the loop at %h or %h", injection, lookups[0], lookups[1]));
+        return;
+      end
+      in_tag = injection % 3 == 2;
+      draw_pattern(in_tag ? tb.probe.tag_bits() : tb.probe.line_bits(), bits, kind);
+      kind = {kind, in_tag ? " in a tag" : " in a line"};
+      count_before = tb.probe.detected_errors;
+      foreach (bits[i]) begin
+        if (in_tag) tb.probe.flip_tag_bit(set, way, bits[i]);
+        else tb.probe.flip_line_bit(set, way, bits[i]);
+      end
+      injections++;
+      injection_kinds[kind] = injection_kinds.exists(kind) ? injection_kinds[kind] + 1 : 1;
+      wait_detection(count_before, seen);
+      if (seen) injections_detected++;
+      else
+        fail($sformatf("injection %0d: %s of set %0d way %0d (bits %p) not counted as a detected error within %0d cycles",
+                       injection, kind, set, way, bits, DETECT_WAIT));
+      if (tb.backend.verbose || !seen)
+        $display("progress: injection %0d, %s, set %0d way %0d, detected %0d", injection, kind, set, way, seen);
+    end
+    $display("progress: %0d injections, %0d detected", injections, injections_detected);
+  endtask
+
+  // Virtual line of a physical window through the generator's page map
+  function automatic bit virtual_line(logic [PA_WIDTH-1:0] window, output logic [PC_WIDTH-1:0] line);
+    line = {window[PA_WIDTH-1:6], 6'b0};
+    if (!paging) return 1;
+    foreach (page_of[vpn]) begin
+      if (page_of[vpn] == window[PA_WIDTH-1:PAGE_OFFSET_WIDTH]) begin
+        line = {vpn, window[PAGE_OFFSET_WIDTH-1:6], 6'b0};
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A flush with cache_flush, or a notice for the line, while the decode path delivers a new window
+  task automatic fill_race_events(bit notice, int permille);
+    longint unsigned seen_answers = tb.l1i.answers;
+    while (running()) begin
+      logic [PA_WIDTH-1:0] window;
+      logic [PC_WIDTH-1:0] line;
+      logic [PERF_COUNTER_WIDTH-1:0] decode_before;
+      @(posedge clk);
+      if (tb.l1i.answers == seen_answers) continue;
+      seen_answers = tb.l1i.answers;
+      if ($urandom_range(999, 0) >= permille) continue;
+      window = tb.l1i.last_answer_paddr;
+      decode_before = tb.probe.decode_count;
+      for (int wait_cycle = 0; wait_cycle < 40 && running() && tb.probe.decode_count == decode_before; wait_cycle++)
+        @(posedge clk);
+      if (tb.probe.decode_count == decode_before) continue;
+      wait_cycles($urandom_range(3, 0));
+      if (!running()) return;
+      if (!virtual_line(window, line)) continue;
+      if (notice) begin
+        void'(patch_range(line, line + 64, patch_percent, notice_patches));
+        notice_now(window, 1'b0);
+        wait_cycles($urandom_range(30, 0));
+        flush_now(1'b0);
+        fill_notices++;
+      end else begin
+        void'(patch_range(line, line + 64, patch_percent, flush_patches));
+        flush_now(1'b1);
+        fill_flushes++;
+      end
+      wait_cycles($urandom_range(200, 40));
+      seen_answers = tb.l1i.answers;
+    end
+  endtask
+
+  // Flushes right at a switch between the two paths
+  task automatic switch_flush_events();
+    while (running()) begin
+      @(posedge clk);
+      if (!switch_now || $urandom_range(99, 0) >= switch_flush_percent) continue;
+      wait_cycles($urandom_range(4, 0));
+      flush_now(1'($urandom));
+      switch_flushes++;
+    end
+  endtask
+
+  // Eviction notices for lines of the running code, with rewritten bytes, in random traffic
+  task automatic code_evict_events();
+    while (running()) begin
+      logic [PC_WIDTH-1:0] line;
+      @(posedge clk);
+      if ($urandom_range(999, 0) >= code_evict_permille) continue;
+      line = tb.backend.expect_pc & ~40'h3f;
+      if (!fetchable(line)) continue;
+      void'(patch_range(line, line + 64, patch_percent, notice_patches));
+      notice_now(pa_of(line), 1'($urandom));
+      fill_notices++;
+    end
+  endtask
+
+  // Mid-run events of each test
+  task automatic run_events(string name);
+    case (name)
+      "ucache_r1_straddle_loop": straddle_loop_events();
+      "ucache_r6_valid_flip": valid_flip_events();
+      "ucache_r7_line_errors": cache_error_events(48);
+      "ucache_flush_during_fill": begin
+        patch_percent = 50;
+        fill_race_events(0, 300);
+      end
+      "ucache_evict_during_fill": begin
+        patch_percent = 60;
+        fill_race_events(1, 300);
+      end
+      "ucache_path_switch": switch_flush_events();
+      "ucache_random":
+        fork
+          switch_flush_events();
+          code_evict_events();
+          fill_race_events(0, fill_flush_permille);
+        join
+      default: ;
+    endcase
+  endtask
+
+  // End-of-test requirements
+  function automatic void final_checks(string name);
+    case (name)
+      "ucache_r1_straddle_loop": begin
+        require(phase_cache_grew, "the micro-op cache delivered the loop after its first passes");
+        require(directed_notices == 1, "the eviction notice for the continuation line was taken");
+        require(continuation_found, "a valid micro-op cache line holds the continuation after the straddle");
+        require(injections_detected == injections && injections > 0, "the planted error was counted as detected");
+      end
+      "ucache_r6_valid_flip": begin
+        require(valid_flip_done, "a valid flop was set after the flush");
+        require(tb.probe.detected_errors - detected_before_flip == 1,
+                $sformatf("detected-error count rose by exactly one after the flip (rose by %0d)",
+                          tb.probe.detected_errors - detected_before_flip));
+      end
+      "ucache_r7_line_errors": begin
+        require(injections >= 48, "every planned injection was made");
+        foreach (injection_kinds[kind]) $display("injections: %0d x %s", injection_kinds[kind], kind);
+      end
+      "ucache_flush_during_fill": require(fill_flushes >= 10, "at least 10 flushes with cache_flush while a new window was delivered");
+      "ucache_evict_during_fill": require(fill_notices >= 10, "at least 10 eviction notices for a line while it was delivered");
+      "ucache_long_blocks": begin
+        for (int uops = 7; uops <= 16; uops++)
+          require(dense_window_uops[uops] > 0, $sformatf("a window of %0d uops laid out", uops));
+        require(tb.probe.cache_count > 0, "the micro-op cache delivered uops");
+      end
+      "ucache_path_switch": begin
+        require(path_switches[0] > 0 && path_switches[1] > 0, "path switches in both directions");
+        require(redirects_near_switch[0] > 0 && redirects_near_switch[1] > 0,
+                "back-end redirects within 8 cycles of a switch in both directions");
+      end
+      "high_address": begin
+        require(itlb_high_requests > 0, "iTLB requests with address bit 39 set");
+        require(l1i_high_requests > 0, "L1I requests with address bit 39 set");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void report();
+    $display("micro-op cache events: %0d directed flushes, %0d directed notices, %0d rewritten instructions, %0d old uops accepted before a redirect",
+             directed_flushes, directed_notices, patched_instructions, stale_accepted);
+    $display("path switches: %0d decode to cache, %0d cache to decode, redirects within 8 cycles %0d and %0d, %0d flushes at a switch",
+             path_switches[0], path_switches[1], redirects_near_switch[0], redirects_near_switch[1], switch_flushes);
+    if (injections > 0) $display("injections: %0d made, %0d detected", injections, injections_detected);
+    if (itlb_high_requests > 0 || l1i_high_requests > 0)
+      $display("requests with bit 39 set: %0d of %0d iTLB, %0d L1I", itlb_high_requests, itlb_requests, l1i_high_requests);
+  endfunction
+
+endmodule
