@@ -1,0 +1,33 @@
+// Micro-op cache checker binding
+
+bind kh_uop_cache kh_uop_cache_checker u_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ftq_squash                (ftq_squash),
+    .be_ucache_flush_valid     (be_ucache_flush_valid),
+    .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
+    .fetch_ucache_lookup       (fetch_ucache_lookup),
+    .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
+    .ucache_fetch_result_valid (ucache_fetch_result_valid),
+    .ucache_fetch_result       (ucache_fetch_result),
+    .fetch_ucache_result_ready (fetch_ucache_result_ready),
+    .fetch_ucache_result_accept(fetch_ucache_result_accept),
+    .ucache_deliver_valid      (ucache_deliver_valid),
+    .ucache_deliver_uop        (ucache_deliver_uop),
+    .deliver_ucache_ready      (deliver_ucache_ready),
+    .ucache_l1i_evict_ready    (ucache_l1i_evict_ready),
+    .ucache_safety_error_valid (ucache_safety_error_valid),
+    .line_valid_a              (line_valid_a_q),
+    .line_valid_b              (line_valid_b_q),
+    .hit_lines                 (hit_lines_u2),
+    .fill_write                (fill_write),
+    .fill_write_set            (fill_write_set),
+    .fill_write_way            (fill_write_way),
+    .fill_tag_word             (fill_tag_word),
+    .blocked_set               (blocked_set),
+    .blocked_straddle          (blocked_straddle),
+    .check_set                 (check_set_u2),
+    .error_lines_u2            ({error_second_set_u2, error_first_set_u2}),
+    .error_lines_q             (error_lines_q),
+    .detected_error_count      (detected_error_count)
+);

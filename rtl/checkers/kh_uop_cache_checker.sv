@@ -1,0 +1,266 @@
+// Micro-op cache checker
+
+module kh_uop_cache_checker
+  import kh_pkg::*;
+  import kh_uop_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input squash_t ftq_squash,
+    input logic    be_ucache_flush_valid,
+
+    input logic              fetch_ucache_lookup_valid,
+    input uop_cache_lookup_t fetch_ucache_lookup,
+    input logic              ucache_fetch_lookup_ready,
+    input logic              ucache_fetch_result_valid,
+    input uop_cache_result_t ucache_fetch_result,
+    input logic              fetch_ucache_result_ready,
+    input logic              fetch_ucache_result_accept,
+
+    input logic        [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid,
+    input decode_uop_t [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop,
+    input logic                                   deliver_ucache_ready,
+
+    input logic ucache_l1i_evict_ready,
+    input logic ucache_safety_error_valid,
+
+    // Internal state
+    input logic      [              LINES-1:0] line_valid_a,
+    input logic      [              LINES-1:0] line_valid_b,
+    input logic      [              LINES-1:0] hit_lines,
+    input logic                                fill_write,
+    input logic      [UOP_CACHE_SET_WIDTH-1:0] fill_write_set,
+    input logic      [UOP_CACHE_WAY_WIDTH-1:0] fill_write_way,
+    input tag_word_t                           fill_tag_word,
+    input logic      [     UOP_CACHE_SETS-1:0] blocked_set,
+    input logic      [     UOP_CACHE_SETS-1:0] blocked_straddle,
+    input logic      [UOP_CACHE_SET_WIDTH-1:0] check_set,
+    input logic      [   2*UOP_CACHE_WAYS-1:0] error_lines_u2,
+    input logic      [   2*UOP_CACHE_WAYS-1:0] error_lines_q,
+    input logic      [ PERF_COUNTER_WIDTH-1:0] detected_error_count
+);
+
+  localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
+  localparam int unsigned WAYS = UOP_CACHE_WAYS;
+  localparam int unsigned IN_FLIGHT = 4;
+  localparam int unsigned LINE_INDEX_WIDTH = $clog2(LINES);
+  localparam int unsigned WINDOW_WIDTH_BITS = PC_WIDTH - WINDOW_OFFSET_WIDTH;
+
+  function automatic logic contiguous(input logic [LANES-1:0] valid);
+    return (valid & (valid + 1'b1)) == '0;
+  endfunction
+
+  logic lookup_taken;
+  logic result_taken;
+  logic hit_taken;
+
+  assign lookup_taken = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !ftq_squash.valid;
+  assign result_taken = ucache_fetch_result_valid && fetch_ucache_result_ready && !ftq_squash.valid;
+  assign hit_taken = result_taken && fetch_ucache_result_accept && ucache_fetch_result.hit;
+
+  // Reset and known values
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+    !ucache_fetch_result_valid && (ucache_deliver_valid == '0) && !ucache_fetch_lookup_ready &&
+    !ucache_l1i_evict_ready && !ucache_safety_error_valid);
+
+  a_handshakes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        ucache_fetch_result_valid,
+        ucache_deliver_valid,
+        ucache_fetch_lookup_ready,
+        ucache_l1i_evict_ready,
+        ucache_safety_error_valid
+      }
+  ));
+
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ucache_fetch_result_valid |-> !$isunknown(
+      ucache_fetch_result
+  ));
+
+  // Handshakes hold until taken
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid && !fetch_ucache_result_ready && !ftq_squash.valid |=>
+      ucache_fetch_result_valid && $stable(
+      ucache_fetch_result
+  ));
+
+  a_uops_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ucache_deliver_valid != '0) && !deliver_ucache_ready && !ftq_squash.valid |=>
+      $stable(
+      ucache_deliver_valid
+  ) && $stable(
+      ucache_deliver_uop
+  ));
+
+  // Uops only for an accepted hit
+  a_lanes_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) contiguous(ucache_deliver_valid));
+
+  a_no_uops_on_reject :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_taken && !(fetch_ucache_result_accept && ucache_fetch_result.hit) |=>
+      ucache_deliver_valid == '0);
+
+  a_uops_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_taken |=> ucache_deliver_valid[0]);
+
+  a_uops_from_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) (ucache_deliver_valid != '0) |-> $past(
+      hit_taken
+  ) || $past(
+      (ucache_deliver_valid != '0) && !deliver_ucache_ready && !ftq_squash.valid
+  ));
+
+  a_squash_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ftq_squash.valid |=> (ucache_deliver_valid == '0) && !ucache_fetch_result_valid);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic last_lane;
+    assign last_lane = ucache_deliver_valid[lane] &&
+        ((lane == LANES - 1) || !ucache_deliver_valid[(lane+1)%LANES]);
+
+    a_segment_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_deliver_valid[lane] |-> ucache_deliver_uop[lane].segment_last == last_lane);
+
+    a_plain_uop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_deliver_valid[lane] |->
+        !ucache_deliver_uop[lane].uop.trap && !ucache_deliver_uop[lane].refetch &&
+        !ucache_deliver_uop[lane].segment_end_only &&
+        (ucache_deliver_uop[lane].uop.last_in_block -> last_lane));
+
+    a_prediction_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_deliver_valid[lane] |->
+        (ucache_deliver_uop[lane].uop.pred_taken
+           ? ucache_deliver_uop[lane].uop.pred_target == ucache_deliver_uop[lane].next_pc
+           : ucache_deliver_uop[lane].uop.pred_target == '0));
+  end
+
+  // Results come back in lookup order
+  logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] order_window_q;
+  logic [$clog2(IN_FLIGHT+1)-1:0]                        order_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_count_q <= '0;
+    end else if (ftq_squash.valid) begin
+      order_count_q <= '0;
+    end else begin
+      logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] window_next;
+      logic [$clog2(IN_FLIGHT+1)-1:0]                        count_next;
+      window_next = order_window_q;
+      count_next  = order_count_q;
+      if (result_taken && count_next != 0) begin
+        for (int unsigned entry = 0; entry + 1 < IN_FLIGHT; entry++) begin
+          window_next[entry] = window_next[entry+1];
+        end
+        count_next = count_next - 1'b1;
+      end
+      if (lookup_taken && 32'(count_next) < IN_FLIGHT) begin
+        window_next[count_next] = fetch_ucache_lookup.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+        count_next = count_next + 1'b1;
+      end
+      order_window_q <= window_next;
+      order_count_q  <= count_next;
+    end
+  end
+
+  a_result_has_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) result_taken |-> order_count_q != 0);
+
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_taken |->
+      ucache_fetch_result.lookup_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] == order_window_q[0]);
+
+  a_in_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= 2);
+
+  // Valid flop pairs
+  a_hit_both_flops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hit_lines & ~(line_valid_a & line_valid_b)) == '0);
+
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_ucache_flush_valid |=> (line_valid_a == '0) && (line_valid_b == '0));
+
+  // Fills
+  tag_entry_t fill_entry;
+  assign fill_entry = tag_entry_t'(fill_tag_word[TAG_DATA_WIDTH-1:0]);
+
+  a_fill_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_write |-> !blocked_set[fill_write_set] &&
+      !(fill_entry.straddle && blocked_straddle[fill_write_set]));
+
+  // Shadow of the written tags for the one-line-per-tag rule
+  logic [LINES-1:0][TAG_HIGH_WIDTH+HALFWORD_INDEX_WIDTH-1:0] shadow_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (fill_write) begin
+      shadow_tag_q[{fill_write_set, fill_write_way}] <= {fill_entry.high, fill_entry.offset};
+    end
+  end
+
+  logic duplicate_tag;
+
+  always_comb begin
+    duplicate_tag = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (UOP_CACHE_WAY_WIDTH'(way) != fill_write_way &&
+          line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
+          shadow_tag_q[fill_write_set*WAYS+way] == {fill_entry.high, fill_entry.offset}) begin
+        duplicate_tag = 1'b1;
+      end
+    end
+  end
+
+  a_one_line_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
+
+  // Detected errors
+  a_error_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (error_lines_u2 != '0) |=> ucache_safety_error_valid && (error_lines_q == $past(
+      error_lines_u2
+  )));
+
+  a_error_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_safety_error_valid |=> detected_error_count == $past(
+      detected_error_count
+  ) + PERF_COUNTER_WIDTH'($countones(
+      $past(error_lines_q)
+  )));
+
+  a_count_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) !ucache_safety_error_valid |=> $stable(
+      detected_error_count
+  ));
+
+  for (genvar way = 0; way < 2 * WAYS; way++) begin : g_error_line
+    logic [UOP_CACHE_SET_WIDTH-1:0] set;
+    logic [   LINE_INDEX_WIDTH-1:0] line;
+    assign set  = check_set + UOP_CACHE_SET_WIDTH'(way / WAYS);
+    assign line = {set, UOP_CACHE_WAY_WIDTH'(way % WAYS)};
+
+    a_error_clears_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      error_lines_u2[way] |=> !line_valid_a[$past(
+        line
+    )] && !line_valid_b[$past(
+        line
+    )]);
+  end
+
+endmodule

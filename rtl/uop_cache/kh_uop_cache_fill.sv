@@ -1,0 +1,426 @@
+// Micro-op cache fill buffer
+
+module kh_uop_cache_fill
+  import kh_pkg::*;
+  import kh_uop_cache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Squash, flush and enable
+    input logic squash_valid,
+    input logic flush_valid,
+    input logic enable,
+
+    // Uops taken by delivery from decode
+    input logic        [DECODE_WIDTH-1:0] fill_valid,
+    input decode_uop_t [DECODE_WIDTH-1:0] fill_uop,
+
+    // Eviction notice
+    input logic                           notice_valid,
+    input logic [UOP_CACHE_SET_WIDTH-2:0] notice_pair,
+
+    // Free ports this cycle
+    input logic                  tag_port_free,
+    input logic [DATA_BANKS-1:0] data_bank_free,
+
+    // Tag read for the way choice
+    output logic                                                    tag_read,
+    output logic      [UOP_CACHE_SET_WIDTH-1:0]                     tag_read_set,
+    input  tag_word_t [          TAG_BANKS-1:0][UOP_CACHE_WAYS-1:0] tag_read_word,
+
+    // Line state
+    input logic [LINES-1:0] line_valid_a,
+    input logic [LINES-1:0] line_valid_b,
+    input logic [LINES-1:0] line_used,
+
+    // Line write
+    output logic                                 write_valid,
+    output logic       [UOP_CACHE_SET_WIDTH-1:0] write_set,
+    output logic       [UOP_CACHE_WAY_WIDTH-1:0] write_way,
+    output tag_word_t                            write_tag_word,
+    output line_word_t                           write_line_word,
+    output logic                                 write_straddle,
+
+    // Sets closed to fills until the next squash
+    output logic [UOP_CACHE_SETS-1:0] blocked_set,
+    output logic [UOP_CACHE_SETS-1:0] blocked_straddle
+);
+
+  localparam int unsigned WAYS = UOP_CACHE_WAYS;
+  localparam int unsigned SET_WIDTH = UOP_CACHE_SET_WIDTH;
+  localparam int unsigned WAY_WIDTH = UOP_CACHE_WAY_WIDTH;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam logic [END_WIDTH-1:0] WINDOW_END = END_WIDTH'(WINDOW_HALFWORDS);
+
+  typedef struct packed {
+    logic [WINDOW_WIDTH-1:0]         window;
+    logic [HALFWORD_INDEX_WIDTH-1:0] offset;
+    logic [COUNT_WIDTH-1:0]          count;
+    logic [END_WIDTH-1:0]            end_halfword;
+    logic [EPOCH_WIDTH-1:0]          epoch;
+    line_slots_t                     slots;
+  } fill_line_t;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE    = 2'd0,
+    ENGINE_COMPARE = 2'd1,
+    ENGINE_CHOSEN  = 2'd2
+  } engine_state_e;
+
+  logic [EPOCH_WIDTH-1:0] epoch_q;
+
+  // Sets named by a notice this cycle: the pair and the set before it
+  function automatic logic notice_covers(logic [SET_WIDTH-1:0] set);
+    logic [SET_WIDTH-1:0] previous_set;
+    previous_set = {notice_pair, 1'b0} - 1'b1;
+    return notice_valid && ((set[SET_WIDTH-1:1] == notice_pair) || (set == previous_set));
+  endfunction
+
+  function automatic logic line_blocked(logic [SET_WIDTH-1:0] set, logic [END_WIDTH-1:0] line_end);
+    return blocked_set[set] || ((line_end > WINDOW_END) && blocked_straddle[set]) ||
+        notice_covers(set);
+  endfunction
+
+  // Fill epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (flush_valid) begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  // Block the notice's sets until the next squash
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_set      <= '0;
+      blocked_straddle <= '0;
+    end else begin
+      logic [UOP_CACHE_SETS-1:0] set_next;
+      logic [UOP_CACHE_SETS-1:0] straddle_next;
+
+      set_next      = squash_valid ? '0 : blocked_set;
+      straddle_next = squash_valid ? '0 : blocked_straddle;
+      if (notice_valid) begin
+        set_next[{notice_pair, 1'b0}]           = 1'b1;
+        set_next[{notice_pair, 1'b1}]           = 1'b1;
+        straddle_next[{notice_pair, 1'b0}-1'b1] = 1'b1;
+      end
+      blocked_set      <= set_next;
+      blocked_straddle <= straddle_next;
+    end
+  end
+
+  // Per-lane facts, independent of the line being built
+  logic       [DECODE_WIDTH-1:0]                lane_eligible;
+  logic       [DECODE_WIDTH-1:0]                lane_window_end;
+  logic       [DECODE_WIDTH-1:0]                lane_taken_end;
+  logic       [DECODE_WIDTH-1:0]                lane_follows;
+  logic       [DECODE_WIDTH-1:0][ PC_WIDTH-1:0] lane_next_pc;
+  logic       [DECODE_WIDTH-1:0][END_WIDTH-1:0] lane_end;
+  slot_t      [DECODE_WIDTH-1:0]                lane_slot;
+  logic                                         open_valid_q;
+  logic                                         open_dead_q;
+  fill_line_t                                   open_line_q;
+  logic       [    PC_WIDTH-1:0]                open_next_pc_q;
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
+    uop_t uop;
+    logic unused_fields;
+
+    assign uop = fill_uop[lane].uop;
+    assign lane_eligible[lane] = !fill_uop[lane].segment_end_only && !fill_uop[lane].refetch &&
+        !uop.trap;
+    assign lane_end[lane] = END_WIDTH'(uop.pc[WINDOW_OFFSET_WIDTH-1:1]) +
+        (uop.compressed ? END_WIDTH'(1) : END_WIDTH'(2));
+    assign lane_next_pc[lane] = uop.pc + (uop.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+    assign lane_window_end[lane] = lane_end[lane] >= WINDOW_END;
+    assign lane_taken_end[lane] = uop.last_in_block && uop.pred_taken;
+
+    // Prediction, trap and block fields are not stored
+    assign unused_fields = ^{fill_uop[lane].segment_last, fill_uop[lane].next_pc, uop.ftq_index,
+                             uop.pred_target, uop.trap_cause, uop.tval};
+
+    // Sequential successor of the lane before, or of the open line for lane 0
+    if (lane == 0) begin : g_first
+      assign lane_follows[lane] = uop.pc == open_next_pc_q;
+    end else begin : g_next
+      assign lane_follows[lane] = uop.pc == lane_next_pc[lane-1];
+    end
+
+    always_comb begin
+      lane_slot[lane]            = '0;
+      lane_slot[lane].offset     = uop.pc[WINDOW_OFFSET_WIDTH-1:1];
+      lane_slot[lane].compressed = uop.compressed;
+      lane_slot[lane].inst       = uop.inst;
+      lane_slot[lane].op         = uop.op;
+      lane_slot[lane].fn         = uop.fn;
+      lane_slot[lane].word       = uop.word;
+      lane_slot[lane].use_imm    = uop.use_imm;
+      lane_slot[lane].rd         = uop.rd;
+      lane_slot[lane].rs1        = uop.rs1;
+      lane_slot[lane].rs2        = uop.rs2;
+      lane_slot[lane].rs3        = uop.rs3;
+      lane_slot[lane].imm        = uop.imm;
+      lane_slot[lane].cfi        = uop.cfi;
+    end
+  end
+
+  // Cut the lanes into lines; the first line closed this cycle is pushed
+  logic                          line_valid_f0;
+  logic                          line_dead_f0;
+  fill_line_t                    line_f0;
+  logic                          push_found_f0;
+  logic                          push_dead_f0;
+  fill_line_t                    push_line_f0;
+  logic       [DECODE_WIDTH-1:0] joins_f0;
+
+  always_comb begin
+    line_valid_f0 = open_valid_q;
+    line_dead_f0  = open_dead_q;
+    line_f0       = open_line_q;
+    push_found_f0 = 1'b0;
+    push_dead_f0  = 1'b0;
+    push_line_f0  = '0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      joins_f0[lane] = 1'b0;
+      if (fill_valid[lane]) begin
+        joins_f0[lane] = line_valid_f0 && lane_eligible[lane] && lane_follows[lane];
+
+        // Close the line before a uop that does not continue it
+        if (line_valid_f0 && !joins_f0[lane]) begin
+          if (!push_found_f0) begin
+            push_found_f0 = 1'b1;
+            push_dead_f0  = line_dead_f0;
+            push_line_f0  = line_f0;
+          end
+          line_valid_f0 = 1'b0;
+        end
+
+        if (lane_eligible[lane]) begin
+          if (!joins_f0[lane]) begin
+            line_valid_f0 = 1'b1;
+            line_dead_f0 = 1'b0;
+            line_f0 = '0;
+            line_f0.window = fill_uop[lane].uop.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+            line_f0.offset = fill_uop[lane].uop.pc[WINDOW_OFFSET_WIDTH-1:1];
+            line_f0.epoch = epoch_q;
+          end
+          line_f0.slots[line_f0.count] = lane_slot[lane];
+          line_f0.count = line_f0.count + 1'b1;
+          line_f0.end_halfword = lane_end[lane];
+
+          // Close after six uops, at the window end, or at a predicted-taken block end
+          if ((line_f0.count == COUNT_WIDTH'(LINE_UOPS)) || lane_window_end[lane] ||
+              lane_taken_end[lane]) begin
+            if (!push_found_f0) begin
+              push_found_f0 = 1'b1;
+              push_dead_f0  = line_dead_f0;
+              push_line_f0  = line_f0;
+            end
+            line_valid_f0 = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Open line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_dead_q  <= 1'b0;
+    end else if (squash_valid || flush_valid) begin
+      open_valid_q <= 1'b0;
+      open_dead_q  <= 1'b0;
+    end else begin
+      open_valid_q <= line_valid_f0;
+      open_dead_q  <= line_dead_f0 || notice_covers(line_f0.window[SET_WIDTH-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid_f0) begin
+      open_line_q <= line_f0;
+    end
+  end
+
+  // Expected PC of the next uop of the open line; lane 0 of the next cycle compares with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_next_pc_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+        if (fill_valid[lane]) open_next_pc_q <= lane_next_pc[lane];
+      end
+    end
+  end
+
+  // Line queue
+  logic          [QUEUE_DEPTH-1:0] queue_valid_q;
+  fill_line_t    [QUEUE_DEPTH-1:0] queue_line_q;
+  fill_line_t                      head;
+  logic                            push;
+  logic                            pop;
+  logic                            head_drop;
+  logic          [QUEUE_DEPTH-1:0] queue_keep;
+  engine_state_e                   engine_q;
+  logic          [  WAY_WIDTH-1:0] chosen_way_q;
+  logic          [  WAY_WIDTH-1:0] choice_way;
+  logic          [  WAY_WIDTH-1:0] way;
+  logic          [  SET_WIDTH-1:0] head_set;
+  logic                            last_valid_q;
+  logic          [   PC_WIDTH-1:0] last_end_pc_q;
+  logic                            last_bank_q;
+  logic          [   PC_WIDTH-1:0] head_pc;
+  logic          [   PC_WIDTH-1:0] head_end_pc;
+
+  assign head = queue_line_q[0];
+  assign head_set = head.window[SET_WIDTH-1:0];
+  assign head_pc = {head.window, head.offset, 1'b0};
+  assign head_end_pc = {head.window, {WINDOW_OFFSET_WIDTH{1'b0}}} +
+      PC_WIDTH'({head.end_halfword, 1'b0});
+
+  assign push = push_found_f0 && !push_dead_f0 && enable && !line_blocked(
+      push_line_f0.window[SET_WIDTH-1:0], push_line_f0.end_halfword
+  ) && !squash_valid && !flush_valid;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      queue_keep[entry] = queue_valid_q[entry] &&
+          !notice_covers(queue_line_q[entry].window[SET_WIDTH-1:0]);
+    end
+    if (pop) queue_keep[0] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+    end else if (flush_valid) begin
+      queue_valid_q <= '0;
+    end else begin
+      unique case ({
+        queue_keep[1], queue_keep[0]
+      })
+        2'b11:   queue_valid_q <= 2'b11;
+        2'b00:   queue_valid_q <= {1'b0, push};
+        default: queue_valid_q <= {push, 1'b1};
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case ({
+      queue_keep[1], queue_keep[0]
+    })
+      2'b11:   ;
+      2'b01:   if (push) queue_line_q[1] <= push_line_f0;
+      2'b10: begin
+        queue_line_q[0] <= queue_line_q[1];
+        if (push) queue_line_q[1] <= push_line_f0;
+      end
+      default: if (push) queue_line_q[0] <= push_line_f0;
+    endcase
+  end
+
+  // Way choice: the line with the same entry PC, else a free way, else one not recently used.
+  // A line that continues the previous write avoids that line's data bank.
+  always_comb begin
+    tag_entry_t [WAYS-1:0] entry;
+    logic       [WAYS-1:0] present;
+    logic       [WAYS-1:0] match;
+    logic       [WAYS-1:0] allowed;
+    logic       [WAYS-1:0] free;
+    logic       [WAYS-1:0] unused;
+    logic                  constrained;
+
+    constrained = last_valid_q && (last_end_pc_q == head_pc);
+    for (int unsigned index = 0; index < WAYS; index++) begin
+      entry[index] = tag_entry_t'(tag_read_word[head_set[0]][index][TAG_DATA_WIDTH-1:0]);
+      present[index] = line_valid_a[head_set*WAYS+index] || line_valid_b[head_set*WAYS+index];
+      match[index] = present[index] &&
+          (entry[index].high == head.window[WINDOW_WIDTH-1:SET_WIDTH]) &&
+          (entry[index].offset == head.offset);
+      allowed[index] = !constrained || (index[0] != last_bank_q);
+    end
+    free   = allowed & ~present;
+    unused = allowed & ~line_used[head_set*WAYS+:WAYS];
+    if (|match) begin
+      choice_way = way_index(first_way(match));
+    end else if (|free) begin
+      choice_way = way_index(first_way(free));
+    end else if (|unused) begin
+      choice_way = way_index(first_way(unused));
+    end else begin
+      choice_way = way_index(first_way(allowed));
+    end
+  end
+
+  assign way = (engine_q == ENGINE_COMPARE) ? choice_way : chosen_way_q;
+
+  // Drop a head that can no longer be written
+  assign head_drop = queue_valid_q[0] && (!enable || (head.epoch != epoch_q) || line_blocked(
+      head_set, head.end_halfword
+  ));
+
+  assign write_valid = queue_valid_q[0] && !head_drop && !flush_valid &&
+      (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]];
+  assign pop = write_valid || head_drop;
+
+  assign tag_read = queue_valid_q[0] && !head_drop && (engine_q == ENGINE_IDLE) && tag_port_free;
+  assign tag_read_set = head_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_q <= ENGINE_IDLE;
+    end else if (flush_valid || !queue_keep[0]) begin
+      engine_q <= ENGINE_IDLE;
+    end else if (tag_read) begin
+      engine_q <= ENGINE_COMPARE;
+    end else if (engine_q == ENGINE_COMPARE) begin
+      engine_q <= ENGINE_CHOSEN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_q == ENGINE_COMPARE) begin
+      chosen_way_q <= choice_way;
+    end
+  end
+
+  // Last written line, for the bank of its continuation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else if (flush_valid) begin
+      last_valid_q <= 1'b0;
+    end else if (write_valid) begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      last_end_pc_q <= head_end_pc;
+      last_bank_q   <= way[0];
+    end
+  end
+
+  // Write data with its codes
+  always_comb begin
+    tag_entry_t entry;
+    entry.straddle = head.end_halfword > WINDOW_END;
+    entry.count = head.count;
+    entry.end_halfword = head.end_halfword;
+    entry.high = head.window[WINDOW_WIDTH-1:SET_WIDTH];
+    entry.offset = head.offset;
+    write_tag_word = tag_encode(entry);
+    write_straddle = entry.straddle;
+  end
+
+  assign write_set = head_set;
+  assign write_way = way;
+  assign write_line_word = line_encode(head.slots);
+
+endmodule
