@@ -93,8 +93,10 @@ module kh_port_monitor
             fail($sformatf("rename lane %0d (pc %h) dropped while rename_ifu_ready was low", lane,
                            rename_uop_held[lane].pc));
           else if (rename_uop[lane] !== rename_uop_held[lane])
-            fail($sformatf("rename lane %0d changed while rename_ifu_ready was low: pc %h became pc %h",
-                           lane, rename_uop_held[lane].pc, rename_uop[lane].pc));
+            fail($sformatf("rename lane %0d changed while rename_ifu_ready was low: pc %h inst %h imm %h ftq %0d became pc %h inst %h imm %h ftq %0d",
+                           lane, rename_uop_held[lane].pc, rename_uop_held[lane].inst, rename_uop_held[lane].imm,
+                           rename_uop_held[lane].ftq_index, rename_uop[lane].pc, rename_uop[lane].inst,
+                           rename_uop[lane].imm, rename_uop[lane].ftq_index));
         end
       end
       rename_waiting = rename_valid != '0 && rename_ready !== 1'b1 && redirect_valid !== 1'b1;
