@@ -4,40 +4,58 @@ module kh_deliver_checker
   import kh_pkg::*;
 #(
     parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
+    parameter int unsigned CACHE_QUEUE_DEPTH    = 24,
     parameter int unsigned ORDER_QUEUE_DEPTH    = 16,
     parameter int unsigned DELIVERY_QUEUE_DEPTH = 12,
+    parameter int unsigned MERGE_SEGMENTS       = 4,
+    parameter int unsigned CACHE_UOP_BITS       = 1,
     parameter int unsigned CHECK_UOP_BITS       = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
-    input logic              [    PC_WIDTH-1:0] soc_deliver_boot_pc,
-    input squash_t                              ftq_squash,
-    input logic                                 fetch_deliver_token_valid,
-    input segment_token_t                       fetch_deliver_token,
-    input logic                                 deliver_fetch_token_ready,
-    input logic              [DECODE_WIDTH-1:0] decode_deliver_valid,
-    input logic                                 deliver_decode_ready,
-    input logic                                 deliver_ftq_redirect_valid,
-    input decoder_redirect_t                    deliver_ftq_redirect,
-    input logic              [    PC_WIDTH-1:0] deliver_resume_pc,
-    input logic              [RENAME_WIDTH-1:0] ifu_rename_valid,
-    input uop_t              [RENAME_WIDTH-1:0] ifu_rename_uop,
+    input logic              [            PC_WIDTH-1:0] soc_deliver_boot_pc,
+    input squash_t                                      ftq_squash,
+    input logic                                         fetch_deliver_token_valid,
+    input segment_token_t                               fetch_deliver_token,
+    input logic                                         deliver_fetch_token_ready,
+    input logic              [        DECODE_WIDTH-1:0] decode_deliver_valid,
+    input logic                                         deliver_decode_ready,
+    input logic              [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid,
+    input decode_uop_t       [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop,
+    input logic                                         deliver_ucache_ready,
+    input logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count,
+    input logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count,
+    input logic                                         deliver_ftq_redirect_valid,
+    input decoder_redirect_t                            deliver_ftq_redirect,
+    input logic              [            PC_WIDTH-1:0] deliver_resume_pc,
+    input logic              [        RENAME_WIDTH-1:0] ifu_rename_valid,
+    input uop_t              [        RENAME_WIDTH-1:0] ifu_rename_uop,
 
     // Internal state
     input logic                                               active_q,
     input logic        [            31:0]                     decode_count,
+    input logic        [            31:0]                     cache_count,
     input logic        [            31:0]                     order_count,
     input logic        [            31:0]                     delivery_count,
     input logic                                               decode_write,
     input logic        [            31:0]                     decode_write_count,
     input logic        [            31:0]                     decode_pop_count,
+    input logic                                               cache_write,
+    input logic        [            31:0]                     cache_write_count,
+    input logic        [            31:0]                     cache_pop_count,
     input logic                                               order_write,
     input logic        [            31:0]                     order_pop_count,
+    input logic                                               check_free_c,
+    input logic                                               path_blocked,
     input logic                                               merge_fire_m,
-    input logic        [RENAME_WIDTH-1:0]                     merge_take_m,
+    input logic        [RENAME_WIDTH-1:0]                     merge_decode_take_m,
+    input logic        [RENAME_WIDTH-1:0]                     merge_cache_take_m,
     input decode_uop_t [RENAME_WIDTH-1:0]                     merge_decode_window_m,
+    input logic        [RENAME_WIDTH-1:0][CACHE_UOP_BITS-1:0] merge_cache_window_m,
+    input logic        [RENAME_WIDTH-1:0][CHECK_UOP_BITS-1:0] merge_uop_m,
+    input logic        [RENAME_WIDTH-1:0]                     merge_valid_m,
     input logic        [RENAME_WIDTH-1:0]                     check_valid_c,
     input logic        [RENAME_WIDTH-1:0][CHECK_UOP_BITS-1:0] check_uop_c,
     input logic        [RENAME_WIDTH-1:0]                     check_accept_c,
@@ -45,31 +63,59 @@ module kh_deliver_checker
     input logic                                               check_redirect_c
 );
 
-  // Same layout as the check stage register
+  // Same layouts as the cache-path queue and the check stage register
   typedef struct packed {
+    logic                segment_last;
+    logic [PC_WIDTH-1:0] next_pc;
+    uop_t                uop;
+  } cache_uop_t;
+
+  typedef struct packed {
+    segment_path_e       path;
     logic                refetch;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
   } check_uop_t;
 
   check_uop_t [RENAME_WIDTH-1:0] check_lane;
+  check_uop_t [RENAME_WIDTH-1:0] merge_lane;
+  cache_uop_t [RENAME_WIDTH-1:0] cache_window;
 
   initial begin
     if ($bits(check_uop_t) != CHECK_UOP_BITS) $error("check stage layout differs");
+    if ($bits(cache_uop_t) != CACHE_UOP_BITS) $error("cache-path queue layout differs");
   end
 
   always_comb begin
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-      check_lane[lane] = check_uop_t'(check_uop_c[lane]);
+      check_lane[lane]   = check_uop_t'(check_uop_c[lane]);
+      merge_lane[lane]   = check_uop_t'(merge_uop_m[lane]);
+      cache_window[lane] = cache_uop_t'(merge_cache_window_m[lane]);
     end
   end
 
   // Contiguous from lane 0
-  function automatic logic contiguous(input logic [RENAME_WIDTH-1:0] valid);
-    logic [RENAME_WIDTH:0] extended;
+  function automatic logic contiguous(input logic [UOP_CACHE_PATH_WIDTH-1:0] valid);
+    logic [UOP_CACHE_PATH_WIDTH:0] extended;
     extended = {1'b0, valid};
     return (extended & (extended + 1'b1)) == '0;
   endfunction
+
+  // Cache-path lanes: only the last valid lane closes the segment, no refetch or end-only lane
+  logic cache_lanes_ok;
+
+  always_comb begin
+    cache_lanes_ok = 1'b1;
+    for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
+      if (ucache_deliver_valid[lane]) begin
+        if (ucache_deliver_uop[lane].refetch || ucache_deliver_uop[lane].segment_end_only)
+          cache_lanes_ok = 1'b0;
+        if (ucache_deliver_uop[lane].segment_last
+            != (lane == UOP_CACHE_PATH_WIDTH - 1 || !ucache_deliver_valid[lane+1]))
+          cache_lanes_ok = 1'b0;
+      end
+    end
+  end
 
   // Delivery queue writes and the lanes they take
   logic delivery_write;
@@ -115,11 +161,11 @@ module kh_deliver_checker
     end
   end
 
-  // Shadow of the order queue with FTQ indices
+  // Shadow of the order queue with paths and FTQ indices
+  segment_path_e [ORDER_QUEUE_DEPTH-1:0] token_path_q;
   logic [ORDER_QUEUE_DEPTH-1:0][FTQ_INDEX_WIDTH-1:0] token_index_q;
   int unsigned token_head_q;
   int unsigned token_count_q;
-  logic token_index_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +176,7 @@ module kh_deliver_checker
       token_count_q <= 0;
     end else begin
       if (order_write && token_count_q < ORDER_QUEUE_DEPTH) begin
+        token_path_q[(token_head_q+token_count_q)%ORDER_QUEUE_DEPTH] <= fetch_deliver_token.path;
         token_index_q[(token_head_q+token_count_q)%ORDER_QUEUE_DEPTH] <= fetch_deliver_token.ftq_index;
       end
       token_head_q  <= (token_head_q + order_pop_count) % ORDER_QUEUE_DEPTH;
@@ -137,26 +184,98 @@ module kh_deliver_checker
     end
   end
 
-  // Merged uops carry the FTQ index of their token
+  // Walk the tokens in order and take from the queue each one names, 6 entries at most
+  int unsigned walk_decode_taken;
+  int unsigned walk_cache_taken;
+  int unsigned walk_closes;
+  int unsigned walk_lanes;
+  logic walk_index_mismatch;
+  logic walk_payload_mismatch;
+
   always_comb begin
-    int unsigned segment;
-    segment = 0;
-    token_index_mismatch = 1'b0;
-    if (merge_fire_m) begin
-      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-        if (merge_take_m[slot]) begin
-          if (segment >= token_count_q) begin
-            token_index_mismatch = 1'b1;
-          end else if (!merge_decode_window_m[slot].segment_end_only
-              && merge_decode_window_m[slot].uop.ftq_index
-                 != token_index_q[(token_head_q+segment)%ORDER_QUEUE_DEPTH]) begin
-            token_index_mismatch = 1'b1;
-          end
-          if (merge_decode_window_m[slot].segment_end_only
-              || merge_decode_window_m[slot].segment_last) begin
-            segment++;
+    int unsigned slots;
+    logic closed;
+    logic entry_close;
+    check_uop_t expected;
+    logic [FTQ_INDEX_WIDTH-1:0] index;
+    expected              = '0;
+    entry_close           = 1'b0;
+    index                 = '0;
+    walk_decode_taken     = 0;
+    walk_cache_taken      = 0;
+    walk_closes           = 0;
+    walk_lanes            = 0;
+    walk_index_mismatch   = 1'b0;
+    walk_payload_mismatch = 1'b0;
+    slots                 = 0;
+    closed                = 1'b1;
+    for (int token = 0; token < MERGE_SEGMENTS; token++) begin
+      if (closed && token < token_count_q) begin
+        closed = 1'b0;
+        index  = token_index_q[(token_head_q+token)%ORDER_QUEUE_DEPTH];
+        for (int step = 0; step < RENAME_WIDTH; step++) begin
+          if (!closed && slots < RENAME_WIDTH) begin
+            expected    = '0;
+            entry_close = 1'b0;
+            if (token_path_q[(token_head_q+token)%ORDER_QUEUE_DEPTH] == PATH_DECODE) begin
+              if (walk_decode_taken < decode_count) begin
+                expected = '{
+                    path: PATH_DECODE,
+                    refetch: merge_decode_window_m[walk_decode_taken].refetch,
+                    next_pc: merge_decode_window_m[walk_decode_taken].next_pc,
+                    uop: merge_decode_window_m[walk_decode_taken].uop
+                };
+                entry_close = merge_decode_window_m[walk_decode_taken].segment_last
+                    || merge_decode_window_m[walk_decode_taken].segment_end_only;
+                if (!merge_decode_window_m[walk_decode_taken].segment_end_only) begin
+                  if (expected.uop.ftq_index != index) walk_index_mismatch = 1'b1;
+                  if (walk_lanes >= RENAME_WIDTH || merge_lane[walk_lanes] != expected)
+                    walk_payload_mismatch = 1'b1;
+                  walk_lanes++;
+                end
+                walk_decode_taken++;
+                slots++;
+                closed = entry_close;
+              end else begin
+                slots = RENAME_WIDTH;
+              end
+            end else begin
+              if (walk_cache_taken < cache_count) begin
+                expected = '{
+                    path: PATH_UOP_CACHE,
+                    refetch: 1'b0,
+                    next_pc: cache_window[walk_cache_taken].next_pc,
+                    uop: cache_window[walk_cache_taken].uop
+                };
+                if (expected.uop.ftq_index != index) walk_index_mismatch = 1'b1;
+                if (walk_lanes >= RENAME_WIDTH || merge_lane[walk_lanes] != expected)
+                  walk_payload_mismatch = 1'b1;
+                walk_lanes++;
+                closed = cache_window[walk_cache_taken].segment_last;
+                walk_cache_taken++;
+                slots++;
+              end else begin
+                slots = RENAME_WIDTH;
+              end
+            end
           end
         end
+        if (closed) walk_closes++;
+      end
+    end
+  end
+
+  // Counter steps by path
+  logic [31:0] decode_written;
+  logic [31:0] cache_written;
+
+  always_comb begin
+    decode_written = 0;
+    cache_written  = 0;
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (check_fire_c && check_accept_c[lane]) begin
+        if (check_lane[lane].path == PATH_UOP_CACHE) cache_written++;
+        else decode_written++;
       end
     end
   end
@@ -177,7 +296,7 @@ module kh_deliver_checker
   // Quiet in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
-      !deliver_decode_ready && !deliver_fetch_token_ready
+      !deliver_decode_ready && !deliver_ucache_ready && !deliver_fetch_token_ready
       && !deliver_ftq_redirect_valid && ifu_rename_valid == '0);
 
   // No X on valids and readies
@@ -185,6 +304,7 @@ module kh_deliver_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         deliver_decode_ready,
+        deliver_ucache_ready,
         deliver_fetch_token_ready,
         deliver_ftq_redirect_valid,
         ifu_rename_valid
@@ -194,6 +314,8 @@ module kh_deliver_checker
   // Occupancy bounds
   a_decode_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) decode_count <= DECODE_QUEUE_DEPTH);
+  a_cache_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_count <= CACHE_QUEUE_DEPTH);
   a_order_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= ORDER_QUEUE_DEPTH);
   a_delivery_count_bound :
@@ -205,6 +327,14 @@ module kh_deliver_checker
       decode_write |-> decode_count + decode_write_count <= DECODE_QUEUE_DEPTH);
   a_decode_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) decode_pop_count <= decode_count);
+  a_cache_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_write |-> cache_count + cache_write_count <= CACHE_QUEUE_DEPTH);
+  a_cache_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_pop_count <= cache_count);
+  a_cache_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deliver_ucache_ready |-> cache_count + UOP_CACHE_PATH_WIDTH <= CACHE_QUEUE_DEPTH);
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       order_write |-> order_count < ORDER_QUEUE_DEPTH);
@@ -219,24 +349,71 @@ module kh_deliver_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       deliver_decode_ready |-> decode_count + DECODE_WIDTH <= DECODE_QUEUE_DEPTH);
 
-  // Token path
-  a_token_path_decode :
+  // Merge follows the tokens
+  a_merge_takes_in_token_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_deliver_token_valid |-> fetch_deliver_token.path == PATH_DECODE);
+      merge_fire_m |-> merge_decode_take_m == RENAME_WIDTH'((1 << walk_decode_taken) - 1)
+      && merge_cache_take_m == RENAME_WIDTH'((1 << walk_cache_taken) - 1));
+  a_merge_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire_m |-> decode_pop_count == walk_decode_taken
+      && cache_pop_count == walk_cache_taken && order_pop_count == walk_closes);
+  a_merge_idle_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !merge_fire_m |-> decode_pop_count == 0 && cache_pop_count == 0 && order_pop_count == 0);
+  a_merge_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_fire_m |-> !walk_payload_mismatch
+      && merge_valid_m == RENAME_WIDTH'((1 << walk_lanes) - 1));
+  a_merge_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_free_c && !path_blocked && !ftq_squash.valid
+      && walk_decode_taken + walk_cache_taken > 0 |-> merge_fire_m);
   a_token_index :
-  assert property (@(posedge clk) disable iff (!rst_n) !token_index_mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n) merge_fire_m |-> !walk_index_mismatch);
+
+  // Cache path lanes
+  a_cache_lanes_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) contiguous(ucache_deliver_valid));
+  a_cache_lanes_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_lanes_ok);
+
+  // Counters step by the uops each path writes into the delivery queue, one cycle late
+  a_decode_counter_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deliver_regs_decode_count == PERF_COUNTER_WIDTH'($past(
+      deliver_regs_decode_count
+  ) + $past(
+      decode_written, 2
+  )));
+  a_cache_counter_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deliver_regs_cache_count == PERF_COUNTER_WIDTH'($past(
+      deliver_regs_cache_count
+  ) + $past(
+      cache_written, 2
+  )));
+  a_counters_reset :
+  assert property (@(posedge clk) !rst_n |->
+      deliver_regs_decode_count == '0 && deliver_regs_cache_count == '0);
 
   // Lanes contiguous
   a_decode_lanes_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) contiguous(
-      RENAME_WIDTH'(decode_deliver_valid)
+      UOP_CACHE_PATH_WIDTH'(decode_deliver_valid)
   ));
   a_check_lanes_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) contiguous(check_valid_c));
+  assert property (@(posedge clk) disable iff (!rst_n) contiguous(
+      UOP_CACHE_PATH_WIDTH'(check_valid_c)
+  ));
   a_accept_lanes_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) contiguous(check_accept_c));
+  assert property (@(posedge clk) disable iff (!rst_n) contiguous(
+      UOP_CACHE_PATH_WIDTH'(check_accept_c)
+  ));
   a_rename_lanes_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) contiguous(ifu_rename_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) contiguous(
+      UOP_CACHE_PATH_WIDTH'(ifu_rename_valid)
+  ));
   a_rename_valid_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       ifu_rename_valid
@@ -276,7 +453,7 @@ module kh_deliver_checker
   a_no_check_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       deliver_ftq_redirect_valid |-> !check_fire_c && !merge_fire_m
-      && !decode_write && !order_write);
+      && !decode_write && !cache_write && !order_write);
 
   // Nothing after a trap until the squash
   a_no_delivery_after_trap :

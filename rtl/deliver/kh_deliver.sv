@@ -4,8 +4,10 @@ module kh_deliver
   import kh_pkg::*;
 #(
     parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
+    parameter int unsigned CACHE_QUEUE_DEPTH    = 24,
     parameter int unsigned ORDER_QUEUE_DEPTH    = 16,
-    parameter int unsigned DELIVERY_QUEUE_DEPTH = 12
+    parameter int unsigned DELIVERY_QUEUE_DEPTH = 12,
+    parameter int unsigned MERGE_SEGMENTS       = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,13 @@ module kh_deliver
     input  decode_uop_t [DECODE_WIDTH-1:0] decode_deliver_uop,
     output logic                           deliver_decode_ready,
 
+    input  logic        [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid,
+    input  decode_uop_t [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop,
+    output logic                                   deliver_ucache_ready,
+
+    output logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count,
+    output logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count,
+
     output logic                             deliver_ftq_redirect_valid,
     output decoder_redirect_t                deliver_ftq_redirect,
     output logic              [PC_WIDTH-1:0] deliver_resume_pc,
@@ -33,20 +42,32 @@ module kh_deliver
 
   localparam int unsigned DECODE_POINTER_WIDTH = $clog2(DECODE_QUEUE_DEPTH);
   localparam int unsigned DECODE_COUNT_WIDTH = $clog2(DECODE_QUEUE_DEPTH + 1);
+  localparam int unsigned CACHE_POINTER_WIDTH = $clog2(CACHE_QUEUE_DEPTH);
+  localparam int unsigned CACHE_COUNT_WIDTH = $clog2(CACHE_QUEUE_DEPTH + 1);
   localparam int unsigned ORDER_POINTER_WIDTH = $clog2(ORDER_QUEUE_DEPTH);
   localparam int unsigned ORDER_COUNT_WIDTH = $clog2(ORDER_QUEUE_DEPTH + 1);
   localparam int unsigned DELIVERY_POINTER_WIDTH = $clog2(DELIVERY_QUEUE_DEPTH);
   localparam int unsigned DELIVERY_COUNT_WIDTH = $clog2(DELIVERY_QUEUE_DEPTH + 1);
   localparam int unsigned DECODE_LANE_INDEX_WIDTH = $clog2(DECODE_WIDTH);
   localparam int unsigned DECODE_LANE_COUNT_WIDTH = $clog2(DECODE_WIDTH + 1);
+  localparam int unsigned CACHE_LANE_INDEX_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH);
+  localparam int unsigned CACHE_LANE_COUNT_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH + 1);
   localparam int unsigned LANE_INDEX_WIDTH = $clog2(RENAME_WIDTH);
   localparam int unsigned LANE_COUNT_WIDTH = $clog2(RENAME_WIDTH + 1);
-  // Segments closed by one merge step, enough for 6 uops a cycle over blocks of 6 or more
-  localparam int unsigned MERGE_SEGMENTS = 2;
   localparam int unsigned MERGE_SEGMENT_COUNT_WIDTH = $clog2(MERGE_SEGMENTS + 1);
+  // Slots used by the segments ahead of a token, from both windows, up to twice RENAME_WIDTH
+  localparam int unsigned MERGE_SLOT_SUM_WIDTH = $clog2(2 * RENAME_WIDTH + 1);
+
+  // Uop as held in the cache-path queue
+  typedef struct packed {
+    logic                segment_last;
+    logic [PC_WIDTH-1:0] next_pc;
+    uop_t                uop;
+  } cache_uop_t;
 
   // Uop as held from the merge onwards
   typedef struct packed {
+    segment_path_e       path;
     logic                refetch;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
@@ -59,6 +80,14 @@ module kh_deliver
     sum = int'(pointer) + step;
     if (sum >= DECODE_QUEUE_DEPTH) sum = sum - DECODE_QUEUE_DEPTH;
     return DECODE_POINTER_WIDTH'(sum);
+  endfunction
+
+  function automatic logic [CACHE_POINTER_WIDTH-1:0] cache_pointer_add(
+      input logic [CACHE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
+    int unsigned sum;
+    sum = int'(pointer) + step;
+    if (sum >= CACHE_QUEUE_DEPTH) sum = sum - CACHE_QUEUE_DEPTH;
+    return CACHE_POINTER_WIDTH'(sum);
   endfunction
 
   function automatic logic [ORDER_POINTER_WIDTH-1:0] order_pointer_add(
@@ -161,6 +190,85 @@ module kh_deliver
     end
   end
 
+  // Micro-op cache path queue
+  cache_uop_t [CACHE_QUEUE_DEPTH-1:0] cache_queue_q;
+  logic [CACHE_POINTER_WIDTH-1:0] cache_head_q;
+  logic [CACHE_POINTER_WIDTH-1:0] cache_tail_q;
+  logic [CACHE_COUNT_WIDTH-1:0] cache_count_q;
+  logic [CACHE_COUNT_WIDTH-1:0] cache_free;
+  logic cache_write;
+  logic [CACHE_LANE_COUNT_WIDTH-1:0] cache_write_count;
+  logic [CACHE_QUEUE_DEPTH-1:0] cache_entry_write;
+  logic [CACHE_QUEUE_DEPTH-1:0][CACHE_LANE_INDEX_WIDTH-1:0] cache_entry_lane;
+  logic [LANE_COUNT_WIDTH-1:0] cache_pop_count;
+
+  assign cache_free = CACHE_COUNT_WIDTH'(CACHE_QUEUE_DEPTH) - cache_count_q;
+  assign deliver_ucache_ready = active_q & (cache_free >= CACHE_COUNT_WIDTH'(UOP_CACHE_PATH_WIDTH));
+  assign cache_write = deliver_ucache_ready & ucache_deliver_valid[0] & input_accept;
+
+  // The cache path never carries a refetch or a segment_end_only lane
+  logic unused_cache_flags;
+
+  always_comb begin
+    unused_cache_flags = 1'b0;
+    for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
+      unused_cache_flags ^= ucache_deliver_uop[lane].refetch
+          ^ ucache_deliver_uop[lane].segment_end_only;
+    end
+  end
+
+  // Count the lanes, contiguous from lane 0
+  always_comb begin
+    cache_write_count = '0;
+    for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
+      cache_write_count += CACHE_LANE_COUNT_WIDTH'(ucache_deliver_valid[lane]);
+    end
+  end
+
+  // Pick the lane for each entry
+  always_comb begin
+    cache_entry_write = '0;
+    cache_entry_lane  = '0;
+    for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
+      if (cache_write && ucache_deliver_valid[lane]) begin
+        cache_entry_write[cache_pointer_add(cache_tail_q, lane)] = 1'b1;
+        cache_entry_lane[cache_pointer_add(cache_tail_q, lane)]  = CACHE_LANE_INDEX_WIDTH'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < CACHE_QUEUE_DEPTH; entry++) begin
+      if (cache_entry_write[entry]) begin
+        cache_queue_q[entry] <= '{
+            segment_last: ucache_deliver_uop[cache_entry_lane[entry]].segment_last,
+            next_pc: ucache_deliver_uop[cache_entry_lane[entry]].next_pc,
+            uop: ucache_deliver_uop[cache_entry_lane[entry]].uop
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_head_q  <= '0;
+      cache_tail_q  <= '0;
+      cache_count_q <= '0;
+    end else if (ftq_squash.valid) begin
+      cache_head_q  <= '0;
+      cache_tail_q  <= '0;
+      cache_count_q <= '0;
+    end else begin
+      cache_head_q <= cache_pointer_add(cache_head_q, int'(cache_pop_count));
+      if (cache_write) begin
+        cache_tail_q <= cache_pointer_add(cache_tail_q, int'(cache_write_count));
+      end
+      cache_count_q <= cache_count_q
+          + (cache_write ? CACHE_COUNT_WIDTH'(cache_write_count) : '0)
+          - CACHE_COUNT_WIDTH'(cache_pop_count);
+    end
+  end
+
   // Segment order queue
   segment_path_e [ORDER_QUEUE_DEPTH-1:0] order_path_q;
   logic [ORDER_POINTER_WIDTH-1:0] order_head_q;
@@ -204,12 +312,36 @@ module kh_deliver
   end
 
   // Merge stage
-  logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_segment_limit_m;
+  logic [MERGE_SEGMENTS-1:0] merge_token_present_m;
+  logic [MERGE_SEGMENTS-1:0] merge_token_cache_m;
+  logic [MERGE_SEGMENTS-1:0][MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_token_decode_before_m;
+  logic [MERGE_SEGMENTS-1:0][MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_token_cache_before_m;
   decode_uop_t [RENAME_WIDTH-1:0] merge_decode_window_m;
   logic [RENAME_WIDTH-1:0] merge_decode_present_m;
-  logic [RENAME_WIDTH-1:0] merge_take_m;
-  logic [RENAME_WIDTH-1:0] merge_keep_m;
-  logic [LANE_COUNT_WIDTH-1:0] merge_take_count_m;
+  logic [RENAME_WIDTH-1:0] merge_decode_close_m;
+  logic [RENAME_WIDTH-1:0] merge_decode_end_only_m;
+  cache_uop_t [RENAME_WIDTH-1:0] merge_cache_window_m;
+  logic [RENAME_WIDTH-1:0] merge_cache_present_m;
+  logic [RENAME_WIDTH-1:0] merge_cache_close_m;
+  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_decode_segment_m;
+  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_decode_end_only_before_m;
+  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_cache_segment_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_decode_closes_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_cache_closes_m;
+  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_decode_end_m;
+  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_decode_kept_end_m;
+  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_cache_end_m;
+  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_decode_base_m;
+  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_decode_kept_base_m;
+  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_cache_base_m;
+  logic [MERGE_SEGMENTS-1:0] merge_token_started_m;
+  logic [MERGE_SEGMENTS-1:0] merge_token_close_m;
+  logic [RENAME_WIDTH-1:0] merge_decode_take_m;
+  logic [RENAME_WIDTH-1:0] merge_cache_take_m;
+  logic [RENAME_WIDTH-1:0][MERGE_SLOT_SUM_WIDTH-1:0] merge_decode_lane_m;
+  logic [RENAME_WIDTH-1:0][MERGE_SLOT_SUM_WIDTH-1:0] merge_cache_lane_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_decode_take_count_m;
+  logic [LANE_COUNT_WIDTH-1:0] merge_cache_take_count_m;
   logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_close_count_m;
   check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
   logic [RENAME_WIDTH-1:0] merge_valid_m;
@@ -217,77 +349,186 @@ module kh_deliver
   logic merge_fire_m;
   logic check_free_c;
 
-  // Count the leading decode-path tokens
+  // Read the order queue head and count the tokens of each path ahead of every token
   always_comb begin
-    logic run;
-    merge_segment_limit_m = '0;
-    run = 1'b1;
+    logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] decode_tokens;
+    logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] cache_tokens;
+    decode_tokens = '0;
+    cache_tokens  = '0;
     for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
-      if (run && order_count_q > ORDER_COUNT_WIDTH'(segment) && order_path_q[order_pointer_add(
-              order_head_q, segment
-          )] == PATH_DECODE) begin
-        merge_segment_limit_m = MERGE_SEGMENT_COUNT_WIDTH'(segment + 1);
-      end else begin
-        run = 1'b0;
-      end
+      merge_token_present_m[segment] = order_count_q > ORDER_COUNT_WIDTH'(segment);
+      merge_token_cache_m[segment] = order_path_q[order_pointer_add(order_head_q, segment)] ==
+          PATH_UOP_CACHE;
+      merge_token_decode_before_m[segment] = decode_tokens;
+      merge_token_cache_before_m[segment] = cache_tokens;
+      decode_tokens += MERGE_SEGMENT_COUNT_WIDTH'(!merge_token_cache_m[segment]);
+      cache_tokens += MERGE_SEGMENT_COUNT_WIDTH'(merge_token_cache_m[segment]);
     end
   end
 
-  // Read the decode path head
+  // Read both path queue heads
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      merge_decode_window_m[slot]  = decode_queue_q[decode_pointer_add(decode_head_q, slot)];
+      merge_decode_window_m[slot] = decode_queue_q[decode_pointer_add(decode_head_q, slot)];
       merge_decode_present_m[slot] = decode_count_q > DECODE_COUNT_WIDTH'(slot);
+      merge_decode_close_m[slot]    = merge_decode_present_m[slot] &
+          (merge_decode_window_m[slot].segment_last | merge_decode_window_m[slot].segment_end_only);
+      merge_decode_end_only_m[slot] = merge_decode_present_m[slot] &
+          merge_decode_window_m[slot].segment_end_only;
+      merge_cache_window_m[slot] = cache_queue_q[cache_pointer_add(cache_head_q, slot)];
+      merge_cache_present_m[slot] = cache_count_q > CACHE_COUNT_WIDTH'(slot);
+      merge_cache_close_m[slot]     = merge_cache_present_m[slot] &
+          merge_cache_window_m[slot].segment_last;
     end
   end
 
-  // Take entries up to the close of the last token in reach
+  // Number every entry by the segments closed ahead of it in its own queue
   always_comb begin
-    logic stop;
-    merge_take_m        = '0;
-    merge_keep_m        = '0;
-    merge_take_count_m  = '0;
-    merge_close_count_m = '0;
-    stop                = (merge_segment_limit_m == '0);
+    logic [LANE_COUNT_WIDTH-1:0] decode_closes;
+    logic [LANE_COUNT_WIDTH-1:0] cache_closes;
+    logic [LANE_COUNT_WIDTH-1:0] end_only;
+    decode_closes = '0;
+    cache_closes  = '0;
+    end_only      = '0;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      if (!stop && merge_decode_present_m[slot]) begin
-        merge_take_m[slot] = 1'b1;
-        merge_keep_m[slot] = ~merge_decode_window_m[slot].segment_end_only;
-        merge_take_count_m = merge_take_count_m + 1'b1;
-        if (merge_decode_window_m[slot].segment_end_only
-            || merge_decode_window_m[slot].segment_last) begin
-          merge_close_count_m = merge_close_count_m + 1'b1;
-          stop = (merge_close_count_m == merge_segment_limit_m);
+      merge_decode_segment_m[slot] = decode_closes;
+      merge_decode_end_only_before_m[slot] = end_only;
+      merge_cache_segment_m[slot] = cache_closes;
+      decode_closes += LANE_COUNT_WIDTH'(merge_decode_close_m[slot]);
+      cache_closes += LANE_COUNT_WIDTH'(merge_cache_close_m[slot]);
+      end_only += LANE_COUNT_WIDTH'(merge_decode_end_only_m[slot]);
+    end
+    merge_decode_closes_m = decode_closes;
+    merge_cache_closes_m  = cache_closes;
+  end
+
+  // Count the entries of the first n segments of each queue
+  always_comb begin
+    for (int segment = 0; segment <= MERGE_SEGMENTS; segment++) begin
+      merge_decode_end_m[segment]      = '0;
+      merge_decode_kept_end_m[segment] = '0;
+      merge_cache_end_m[segment]       = '0;
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (merge_decode_present_m[slot] && int'(merge_decode_segment_m[slot]) < segment) begin
+          merge_decode_end_m[segment] += 1'b1;
+          merge_decode_kept_end_m[segment] += LANE_COUNT_WIDTH'(!merge_decode_end_only_m[slot]);
         end
-      end else begin
-        stop = 1'b1;
+        if (merge_cache_present_m[slot] && int'(merge_cache_segment_m[slot]) < segment) begin
+          merge_cache_end_m[segment] += 1'b1;
+        end
       end
     end
   end
 
-  // Squeeze out the segment_end_only entries
+  // Start a token when every token ahead of it closes in this step and leaves a slot
   always_comb begin
-    logic [LANE_COUNT_WIDTH-1:0] position;
-    merge_uop_m   = '0;
-    merge_valid_m = '0;
-    position      = '0;
-    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      if (merge_keep_m[slot]) begin
-        merge_uop_m[position[LANE_INDEX_WIDTH-1:0]] = '{
-            refetch: merge_decode_window_m[slot].refetch,
-            next_pc: merge_decode_window_m[slot].next_pc,
-            uop: merge_decode_window_m[slot].uop
-        };
-        merge_valid_m[position[LANE_INDEX_WIDTH-1:0]] = 1'b1;
-        position = position + 1'b1;
+    logic [MERGE_SLOT_SUM_WIDTH-1:0] decode_end;
+    logic [MERGE_SLOT_SUM_WIDTH-1:0] cache_end;
+    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
+      merge_token_decode_base_m[segment] = merge_decode_end_m[merge_token_decode_before_m[segment]];
+      merge_token_decode_kept_base_m[segment] =
+          merge_decode_kept_end_m[merge_token_decode_before_m[segment]];
+      merge_token_cache_base_m[segment] = merge_cache_end_m[merge_token_cache_before_m[segment]];
+      merge_token_started_m[segment] = merge_token_present_m[segment]
+          && merge_decode_closes_m >= LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])
+          && merge_cache_closes_m >= LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])
+          && MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment])
+             + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment])
+             < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
+      decode_end = MERGE_SLOT_SUM_WIDTH'(
+          merge_decode_end_m[merge_token_decode_before_m[segment]+1'b1])
+          + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment]);
+      cache_end = MERGE_SLOT_SUM_WIDTH'(
+          merge_cache_end_m[merge_token_cache_before_m[segment]+1'b1])
+          + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment]);
+      if (merge_token_cache_m[segment]) begin
+        merge_token_close_m[segment] = merge_token_started_m[segment]
+            && merge_cache_closes_m > LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])
+            && cache_end <= MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
+      end else begin
+        merge_token_close_m[segment] = merge_token_started_m[segment]
+            && merge_decode_closes_m > LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])
+            && decode_end <= MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
       end
     end
-    merge_count_m = position;
   end
 
-  assign merge_fire_m     = check_free_c & ~path_blocked & ~ftq_squash.valid & (|merge_take_m);
-  assign decode_pop_count = merge_fire_m ? merge_take_count_m : '0;
-  assign order_pop_count  = merge_fire_m ? merge_close_count_m : '0;
+  // Take the entries of started tokens that fall within the slots, and place them
+  always_comb begin
+    merge_decode_take_m = '0;
+    merge_cache_take_m  = '0;
+    merge_decode_lane_m = '0;
+    merge_cache_lane_m  = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
+        if (merge_token_started_m[segment] && !merge_token_cache_m[segment]
+            && merge_decode_segment_m[slot]
+               == LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])) begin
+          merge_decode_take_m[slot] |= merge_decode_present_m[slot]
+              && MERGE_SLOT_SUM_WIDTH'(slot) + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment])
+                 < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
+          merge_decode_lane_m[slot] |= MERGE_SLOT_SUM_WIDTH'(slot)
+              - MERGE_SLOT_SUM_WIDTH'(merge_decode_end_only_before_m[slot])
+              + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment]);
+        end
+        if (merge_token_started_m[segment] && merge_token_cache_m[segment]
+            && merge_cache_segment_m[slot]
+               == LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])) begin
+          merge_cache_take_m[slot] |= merge_cache_present_m[slot]
+              && MERGE_SLOT_SUM_WIDTH'(slot) + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment])
+                 < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
+          merge_cache_lane_m[slot] |= MERGE_SLOT_SUM_WIDTH'(slot)
+              + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_kept_base_m[segment]);
+        end
+      end
+    end
+  end
+
+  // Load the check lanes, segment_end_only entries left out
+  always_comb begin
+    merge_uop_m = '0;
+    merge_decode_take_count_m = '0;
+    merge_cache_take_count_m = '0;
+    merge_close_count_m = '0;
+    merge_count_m = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      merge_decode_take_count_m += LANE_COUNT_WIDTH'(merge_decode_take_m[slot]);
+      merge_cache_take_count_m += LANE_COUNT_WIDTH'(merge_cache_take_m[slot]);
+      merge_count_m += LANE_COUNT_WIDTH'(merge_decode_take_m[slot] && !merge_decode_end_only_m[slot]);
+      merge_count_m += LANE_COUNT_WIDTH'(merge_cache_take_m[slot]);
+    end
+    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
+      merge_close_count_m += MERGE_SEGMENT_COUNT_WIDTH'(merge_token_close_m[segment]);
+    end
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (merge_decode_take_m[slot] && !merge_decode_end_only_m[slot]
+            && merge_decode_lane_m[slot] == MERGE_SLOT_SUM_WIDTH'(lane)) begin
+          merge_uop_m[lane] |= check_uop_t'{
+              path: PATH_DECODE,
+              refetch: merge_decode_window_m[slot].refetch,
+              next_pc: merge_decode_window_m[slot].next_pc,
+              uop: merge_decode_window_m[slot].uop
+          };
+        end
+        if (merge_cache_take_m[slot] && merge_cache_lane_m[slot] == MERGE_SLOT_SUM_WIDTH'(lane)) begin
+          merge_uop_m[lane] |= check_uop_t'{
+              path: PATH_UOP_CACHE,
+              refetch: 1'b0,
+              next_pc: merge_cache_window_m[slot].next_pc,
+              uop: merge_cache_window_m[slot].uop
+          };
+        end
+      end
+      merge_valid_m[lane] = merge_count_m > LANE_COUNT_WIDTH'(lane);
+    end
+  end
+
+  assign merge_fire_m = check_free_c & ~path_blocked & ~ftq_squash.valid &
+      (merge_decode_take_m[0] | merge_cache_take_m[0]);
+  assign decode_pop_count = merge_fire_m ? merge_decode_take_count_m : '0;
+  assign cache_pop_count = merge_fire_m ? merge_cache_take_count_m : '0;
+  assign order_pop_count = merge_fire_m ? merge_close_count_m : '0;
 
   // Check stage
   check_uop_t [RENAME_WIDTH-1:0] check_uop_c;
@@ -480,5 +721,45 @@ module kh_deliver
           - DELIVERY_COUNT_WIDTH'(delivery_pop_count);
     end
   end
+
+  // Count the uops entering the delivery queue by path
+  logic [  LANE_COUNT_WIDTH-1:0] delivery_decode_uops;
+  logic [  LANE_COUNT_WIDTH-1:0] delivery_cache_uops;
+  logic [  LANE_COUNT_WIDTH-1:0] delivery_decode_uops_q;
+  logic [  LANE_COUNT_WIDTH-1:0] delivery_cache_uops_q;
+  logic [PERF_COUNTER_WIDTH-1:0] decode_uop_count_q;
+  logic [PERF_COUNTER_WIDTH-1:0] cache_uop_count_q;
+
+  always_comb begin
+    delivery_decode_uops = '0;
+    delivery_cache_uops  = '0;
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      if (check_fire_c && check_accept_c[lane]) begin
+        if (check_uop_c[lane].path == PATH_UOP_CACHE) begin
+          delivery_cache_uops += 1'b1;
+        end else begin
+          delivery_decode_uops += 1'b1;
+        end
+      end
+    end
+  end
+
+  // Add one cycle later to keep the adders off the check path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivery_decode_uops_q <= '0;
+      delivery_cache_uops_q  <= '0;
+      decode_uop_count_q     <= '0;
+      cache_uop_count_q      <= '0;
+    end else begin
+      delivery_decode_uops_q <= delivery_decode_uops;
+      delivery_cache_uops_q  <= delivery_cache_uops;
+      decode_uop_count_q     <= decode_uop_count_q + PERF_COUNTER_WIDTH'(delivery_decode_uops_q);
+      cache_uop_count_q      <= cache_uop_count_q + PERF_COUNTER_WIDTH'(delivery_cache_uops_q);
+    end
+  end
+
+  assign deliver_regs_decode_count = decode_uop_count_q;
+  assign deliver_regs_cache_count  = cache_uop_count_q;
 
 endmodule
