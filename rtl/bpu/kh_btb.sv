@@ -8,10 +8,10 @@ module kh_btb
     input logic rst_n,
 
     // Lookup launched in P0, ways returned in P1
-    input  logic                                bpu_btb_lookup_valid_p0,
-    input  logic     [      PC_WIDTH-1:0]       bpu_btb_lookup_pc_p0,
-    input  logic                                bpu_btb_hold_p1,
-    output btb_way_t [ BTB_READ_WAYS-1:0]       btb_bpu_ways_p1,
+    input  logic                         bpu_btb_lookup_valid_p0,
+    input  logic     [     PC_WIDTH-1:0] bpu_btb_lookup_pc_p0,
+    input  logic                         bpu_btb_hold_p1,
+    output btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
 
     // Training write
     input  logic        bpu_btb_update_valid,

@@ -8,12 +8,12 @@ module kh_itc
     input logic rst_n,
 
     // Lookup launched in P0, result in P2
-    input  logic                bpu_itc_lookup_valid_p0,
-    input  logic [PC_WIDTH-1:0] bpu_itc_lookup_pc_p0,
-    input  ghist_t              bpu_itc_lookup_ghist_p0,
-    input  logic                bpu_itc_hold_p1,
-    input  logic                bpu_itc_advance_p1,
-    output itc_result_t         itc_bpu_result_p2,
+    input  logic                       bpu_itc_lookup_valid_p0,
+    input  logic        [PC_WIDTH-1:0] bpu_itc_lookup_pc_p0,
+    input  ghist_t                     bpu_itc_lookup_ghist_p0,
+    input  logic                       bpu_itc_hold_p1,
+    input  logic                       bpu_itc_advance_p1,
+    output itc_result_t                itc_bpu_result_p2,
 
     // Training write
     input  logic        bpu_itc_update_valid,

@@ -8,17 +8,17 @@ module kh_tage
     input logic rst_n,
 
     // Lookup launched in P0
-    input logic                bpu_tage_lookup_valid_p0,
-    input logic [PC_WIDTH-1:0] bpu_tage_lookup_pc_p0,
-    input ghist_t              bpu_tage_lookup_ghist_p0,
-    input logic                bpu_tage_hold_p1,
-    input logic                bpu_tage_advance_p1,
+    input logic                  bpu_tage_lookup_valid_p0,
+    input logic   [PC_WIDTH-1:0] bpu_tage_lookup_pc_p0,
+    input ghist_t                bpu_tage_lookup_ghist_p0,
+    input logic                  bpu_tage_hold_p1,
+    input logic                  bpu_tage_advance_p1,
 
     // Bimodal directions in P1
     output bimodal_result_t [BRANCH_SLOTS-1:0] tage_bpu_bimodal_p1,
 
     // Final directions and the slots read, in P2
-    output tage_direction_t [BRANCH_SLOTS-1:0]                  tage_bpu_direction_p2,
+    output tage_direction_t [BRANCH_SLOTS-1:0]                   tage_bpu_direction_p2,
     output tage_slot_data_t [ TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_bpu_slots_p2,
 
     // Bimodal training write

@@ -8,9 +8,9 @@ module kh_ubtb
     input logic rst_n,
 
     // Lookup in P0
-    input  logic                bpu_ubtb_lookup_valid_p0,
-    input  logic [PC_WIDTH-1:0] bpu_ubtb_lookup_pc_p0,
-    output ubtb_guess_t         ubtb_bpu_guess_p0,
+    input  logic                       bpu_ubtb_lookup_valid_p0,
+    input  logic        [PC_WIDTH-1:0] bpu_ubtb_lookup_pc_p0,
+    output ubtb_guess_t                ubtb_bpu_guess_p0,
 
     // Write from P3
     input logic        bpu_ubtb_write_valid_p3,

@@ -2,6 +2,7 @@
 
 module kh_bpu_checker
   import kh_pkg::*;
+  import kh_bpu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -10,19 +11,30 @@ module kh_bpu_checker
     input logic         [PC_WIDTH-1:0] soc_bpu_boot_pc,
     input logic                        ftq_bpu_restart_valid,
     input bpu_restart_t                ftq_bpu_restart,
+    input bpu_repair_t                 ftq_bpu_repair,
     input logic                        bpu_ftq_write_valid_p3,
     input ftq_block_t                  bpu_ftq_block_p3,
+    input bpu_meta_t                   bpu_ftq_meta_p3,
     input logic                        ftq_bpu_ready,
+    input logic                        ftq_bpu_btb_update_valid,
+    input btb_update_t                 ftq_bpu_btb_update,
+    input logic                        bpu_ftq_btb_update_ready,
 
     // Stage registers
-    input logic                      valid_p0,
-    input logic       [PC_WIDTH-1:0] pc_p0,
-    input logic                      valid_p1,
-    input logic                      valid_p2,
-    input ftq_block_t                block_p1,
-    input ftq_block_t                block_p2,
-    input logic                      sequential_p1,
-    input logic                      sequential_p2
+    input logic                valid_p0,
+    input logic [PC_WIDTH-1:0] pc_p0,
+    input logic                valid_p1,
+    input logic                valid_p2,
+    input logic                sequential_p1,
+    input logic                sequential_p2,
+    input logic                sequential_p3,
+    input logic                pipeline_advance,
+    input logic                force_hold,
+    input logic                override_p1,
+    input logic                override_p2,
+    input logic                ras_update_p2,
+    input logic                ras_push_p2,
+    input logic                ras_pop_p2
 );
 
   default clocking checker_clock @(posedge clk);
@@ -35,6 +47,8 @@ module kh_bpu_checker
   logic          [PC_WIDTH-1:0] expected_start_pc;
   logic                         expected_retry;
   target_fault_e                expected_target_fault;
+  logic                         expected_ghist_known;
+  ghist_t                       expected_ghist;
 
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
 
@@ -46,10 +60,13 @@ module kh_bpu_checker
   assert property (!$isunknown({valid_p0, valid_p1, valid_p2, bpu_ftq_write_valid_p3}));
 
   inputs_known :
-  assert property (!$isunknown({ftq_bpu_ready, ftq_bpu_restart_valid}));
+  assert property (!$isunknown({ftq_bpu_ready, ftq_bpu_restart_valid, ftq_bpu_btb_update_valid}));
 
   write_block_known :
   assert property (bpu_ftq_write_valid_p3 |-> !$isunknown(bpu_ftq_block_p3));
+
+  overrides_known :
+  assert property (!$isunknown({override_p1, override_p2, force_hold}));
 
   // Check the inputs
   boot_pc_aligned :
@@ -58,11 +75,22 @@ module kh_bpu_checker
   restart_pc_aligned :
   assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc[0] == 1'b0);
 
+  btb_update_held_until_ready :
+  assert property (ftq_bpu_btb_update_valid && !bpu_ftq_btb_update_ready |=>
+                   ftq_bpu_btb_update_valid &&
+                   $stable(
+      ftq_bpu_btb_update.set
+  ) && $stable(
+      ftq_bpu_btb_update.ways
+  ));
+
   // Check the write handshake
   write_held_until_ready :
   assert property (bpu_ftq_write_valid_p3 && !ftq_bpu_ready && !ftq_bpu_restart_valid |=>
                    bpu_ftq_write_valid_p3 && $stable(
       bpu_ftq_block_p3
+  ) && $stable(
+      bpu_ftq_meta_p3
   ));
 
   pipeline_held_while_stalled :
@@ -74,9 +102,10 @@ module kh_bpu_checker
       valid_p2
   ));
 
-  // Expect one block a cycle once P0 runs
+  // Expect one block a cycle while nothing makes a bubble
   full_rate :
-  assert property ((valid_p0 && !ftq_bpu_restart_valid) [* 3] |=> bpu_ftq_write_valid_p3);
+  assert property ((valid_p0 && pipeline_advance && !ftq_bpu_restart_valid && !override_p1 &&
+                    !override_p2 && !force_hold) [* 3] |=> bpu_ftq_write_valid_p3);
 
   // Check the restart
   restart_clears_pipeline :
@@ -84,48 +113,110 @@ module kh_bpu_checker
       ftq_bpu_restart.pc
   ) && !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
 
-  // Check sequential blocks
-  function automatic logic sequential_block_ok(input ftq_block_t block);
+  // Check the overrides and the forced write
+  p1_override_squashes_p0 :
+  assert property (override_p1 && pipeline_advance && !ftq_bpu_restart_valid |=> !valid_p1);
+
+  p2_override_squashes_p0_p1 :
+  assert property (override_p2 && pipeline_advance && !ftq_bpu_restart_valid |=>
+                   !valid_p1 && !valid_p2);
+
+  force_holds_p0 :
+  assert property (force_hold && pipeline_advance && !ftq_bpu_restart_valid && !override_p1 &&
+                   !override_p2 |=> $stable(
+      pc_p0
+  ) && !valid_p1);
+
+  sequential_never_overridden :
+  assert property ((sequential_p1 |-> !override_p1) and(sequential_p2 |-> !override_p2));
+
+  ras_push_or_pop :
+  assert property (ras_update_p2 |-> !(ras_push_p2 && ras_pop_p2));
+
+  // Check the shape of every written block
+  function automatic logic block_ok(input ftq_block_t block);
     logic [PC_WIDTH-1:0] length;
+    logic [PC_WIDTH-1:0] base;
+    logic                ok;
+    logic [         1:0] last_slot;
+    base = window_base(block.start_pc);
     length = block.end_pc - block.start_pc;
-    return block.start_pc[0] == 1'b0 && block.end_pc == window_base(
-        block.start_pc
-    ) + PC_WIDTH'(WINDOW_BYTES) && length != '0 && length <= PC_WIDTH'(WINDOW_BYTES) &&
-        block.end_kind == END_WINDOW && block.end_cfi == CFI_NONE &&
+    ok = block.start_pc[0] == 1'b0 && block.end_pc[0] == 1'b0 && length != '0 &&
+        length <= PC_WIDTH'(WINDOW_BYTES);
+    if (block.end_kind == END_WINDOW) begin
+      ok &= block.end_pc == base + PC_WIDTH'(WINDOW_BYTES);
+    end
+    if (block.end_kind != END_TAKEN) ok &= block.next_pc == block.end_pc;
+    if (block.end_kind == END_TAKEN) ok &= block.end_cfi != CFI_NONE;
+    if (block.branch_valid[1]) begin
+      ok &= block.branch_valid[0] && block.branch_offset[0] < block.branch_offset[1];
+    end
+    last_slot = block.branch_valid[1] ? 2'b10 : (block.branch_valid[0] ? 2'b01 : 2'b00);
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (block.branch_valid[slot]) begin
+        ok &= base + PC_WIDTH'({block.branch_offset[slot], 1'b0}) >= block.start_pc &&
+            base + PC_WIDTH'({block.branch_offset[slot], 1'b0}) < block.end_pc;
+      end
+      if (block.branch_taken[slot]) begin
+        ok &= last_slot[slot] && block.end_kind == END_TAKEN && block.end_cfi == CFI_BRANCH;
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic sequential_block_ok(input ftq_block_t block);
+    return block.end_kind == END_WINDOW && block.end_cfi == CFI_NONE &&
+        block.end_pc == window_base(block.start_pc) + PC_WIDTH'(WINDOW_BYTES) &&
         block.next_pc == block.end_pc && block.branch_valid == '0;
   endfunction
 
+  write_block_well_formed :
+  assert property (bpu_ftq_write_valid_p3 |-> block_ok(bpu_ftq_block_p3));
+
   write_block_sequential :
-  assert property (bpu_ftq_write_valid_p3 |-> sequential_block_ok(bpu_ftq_block_p3));
+  assert property (bpu_ftq_write_valid_p3 && sequential_p3 |-> sequential_block_ok(
+      bpu_ftq_block_p3
+  ));
 
-  restart_block_sequential_p1 :
-  assert property (valid_p1 && sequential_p1 |-> sequential_block_ok(block_p1));
+  // History after a block, from its slots
+  function automatic ghist_t ghist_after(input ghist_t ghist, input ftq_block_t block);
+    ghist_t shifted;
+    shifted = ghist;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (block.branch_valid[slot]) shifted = {shifted[GHIST_LENGTH-2:0], block.branch_taken[slot]};
+    end
+    return shifted;
+  endfunction
 
-  restart_block_sequential_p2 :
-  assert property (valid_p2 && sequential_p2 |-> sequential_block_ok(block_p2));
-
-
-  // Track the expected start of the next written block
+  // Track the expected start and history of the next written block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       boot_seen             <= 1'b0;
       expected_start_pc     <= '0;
       expected_retry        <= 1'b0;
       expected_target_fault <= TARGET_FAULT_NONE;
+      expected_ghist_known  <= 1'b0;
+      expected_ghist        <= '0;
     end else begin
       boot_seen <= 1'b1;
       if (ftq_bpu_restart_valid) begin
         expected_start_pc     <= ftq_bpu_restart.pc;
         expected_retry        <= ftq_bpu_restart.retry;
         expected_target_fault <= ftq_bpu_restart.target_fault;
+        expected_ghist_known  <= ftq_bpu_repair.restore;
+        expected_ghist        <= ftq_bpu_repair.ghist;
       end else if (!boot_seen) begin
         expected_start_pc     <= soc_bpu_boot_pc;
         expected_retry        <= 1'b0;
         expected_target_fault <= TARGET_FAULT_NONE;
+        expected_ghist_known  <= 1'b1;
+        expected_ghist        <= '0;
       end else if (write_fire) begin
         expected_start_pc     <= bpu_ftq_block_p3.next_pc;
         expected_retry        <= 1'b0;
         expected_target_fault <= TARGET_FAULT_NONE;
+        expected_ghist_known  <= 1'b1;
+        expected_ghist        <= ghist_after(bpu_ftq_meta_p3.ghist, bpu_ftq_block_p3);
       end
     end
   end
@@ -138,10 +229,14 @@ module kh_bpu_checker
                    bpu_ftq_block_p3.retry == expected_retry &&
                    bpu_ftq_block_p3.target_fault == expected_target_fault);
 
+  write_history_follows_previous :
+  assert property (write_fire && boot_seen && expected_ghist_known |->
+                   bpu_ftq_meta_p3.ghist == expected_ghist);
+
   write_only_after_start :
   assert property (bpu_ftq_write_valid_p3 |-> boot_seen);
 
-  // Cover stalls and restarts
+  // Cover stalls, restarts, overrides and block kinds
   stall_seen :
   cover property (bpu_ftq_write_valid_p3 && !ftq_bpu_ready);
 
@@ -150,5 +245,31 @@ module kh_bpu_checker
 
   restart_with_fault :
   cover property (write_fire && bpu_ftq_block_p3.target_fault != TARGET_FAULT_NONE);
+
+  p1_override_seen :
+  cover property (override_p1 && pipeline_advance && !ftq_bpu_restart_valid);
+
+  p2_override_seen :
+  cover property (override_p2 && pipeline_advance && !ftq_bpu_restart_valid);
+
+  both_overrides_seen :
+  cover property (override_p1 && override_p2 && pipeline_advance);
+
+  force_hold_seen :
+  cover property (force_hold && pipeline_advance);
+
+  taken_block_seen :
+  cover property (write_fire && bpu_ftq_block_p3.end_kind == END_TAKEN);
+
+  second_branch_block_seen :
+  cover property (write_fire && bpu_ftq_block_p3.end_kind == END_SECOND_BRANCH &&
+                  bpu_ftq_block_p3.branch_valid == 2'b11);
+
+  two_window_block_seen :
+  cover property (write_fire && window_base(
+      bpu_ftq_block_p3.end_pc - 2
+  ) != window_base(
+      bpu_ftq_block_p3.start_pc
+  ));
 
 endmodule

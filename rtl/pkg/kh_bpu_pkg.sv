@@ -92,8 +92,8 @@ package kh_bpu_pkg;
   } btb_way_t;
 
   typedef struct packed {
-    logic                     force_write;
-    logic [BTB_SET_WIDTH-1:0] set;
+    logic                      force_write;
+    logic [BTB_SET_WIDTH-1:0]  set;
     btb_entry_t [BTB_WAYS-1:0] ways;
   } btb_update_t;
 
@@ -117,8 +117,8 @@ package kh_bpu_pkg;
   } bimodal_result_t;
 
   typedef struct packed {
-    logic [BIMODAL_ROW_WIDTH-1:0]                 row;
-    bimodal_counter_t [BRANCH_SLOTS-1:0]          counters;
+    logic [BIMODAL_ROW_WIDTH-1:0]        row;
+    bimodal_counter_t [BRANCH_SLOTS-1:0] counters;
   } bimodal_update_t;
 
   // Tagged tables
@@ -160,8 +160,8 @@ package kh_bpu_pkg;
   } tage_direction_t;
 
   typedef struct packed {
-    logic [TAGE_INDEX_WIDTH-1:0]          index;
-    tage_slot_data_t [BRANCH_SLOTS-1:0]   slots;
+    logic [TAGE_INDEX_WIDTH-1:0]        index;
+    tage_slot_data_t [BRANCH_SLOTS-1:0] slots;
   } tage_update_t;
 
   // Indirect target cache
@@ -227,14 +227,14 @@ package kh_bpu_pkg;
 
   // Training record stored in the FTQ entry at P3
   typedef struct packed {
-    ghist_t                                               ghist;
-    ras_checkpoint_t                                      ras;
-    logic [BTB_READ_WAYS-1:0]                             btb_hit;
-    btb_entry_t [BTB_READ_WAYS-1:0]                       btb_ways;
-    bimodal_counter_t [BRANCH_SLOTS-1:0]                  bimodal_counters;
-    tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0]  tage_slots;
-    tage_direction_t [BRANCH_SLOTS-1:0]                   tage_directions;
-    itc_result_t                                          itc;
+    ghist_t                                              ghist;
+    ras_checkpoint_t                                     ras;
+    logic [BTB_READ_WAYS-1:0]                            btb_hit;
+    btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
+    bimodal_counter_t [BRANCH_SLOTS-1:0]                 bimodal_counters;
+    tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_slots;
+    tage_direction_t [BRANCH_SLOTS-1:0]                  tage_directions;
+    itc_result_t                                         itc;
   } bpu_meta_t;
 
   // Source of a decoder redirect: the uop whose successor failed the check
@@ -285,12 +285,10 @@ package kh_bpu_pkg;
   endfunction
 
   // Tagged-table row and tag: bit 0 of the row is the bank
-  function automatic logic [TAGE_INDEX_WIDTH-1:0] tage_index(logic [PC_WIDTH-1:0] pc,
-                                                             ghist_t ghist,
+  function automatic logic [TAGE_INDEX_WIDTH-1:0] tage_index(logic [PC_WIDTH-1:0] pc, ghist_t ghist,
                                                              int unsigned table_number);
-    return pc[9:1] ^ pc[18:10] ^ TAGE_INDEX_WIDTH'(ghist_fold(
-        ghist, tage_history_length(table_number), TAGE_INDEX_WIDTH
-    ));
+    return pc[9:1] ^ pc[18:10] ^
+        TAGE_INDEX_WIDTH'(ghist_fold(ghist, tage_history_length(table_number), TAGE_INDEX_WIDTH));
   endfunction
 
   function automatic logic [TAGE_TAG_WIDTH-1:0] tage_tag(logic [PC_WIDTH-1:0] pc, ghist_t ghist,
@@ -298,15 +296,13 @@ package kh_bpu_pkg;
     logic [TAGE_TAG_WIDTH-1:0] wide;
     logic [TAGE_TAG_WIDTH-1:0] narrow;
     wide = TAGE_TAG_WIDTH'(ghist_fold(ghist, tage_history_length(table_number), TAGE_TAG_WIDTH));
-    narrow = TAGE_TAG_WIDTH'(ghist_fold(
-        ghist, tage_history_length(table_number), TAGE_TAG_WIDTH - 1
-    ));
+    narrow =
+        TAGE_TAG_WIDTH'(ghist_fold(ghist, tage_history_length(table_number), TAGE_TAG_WIDTH - 1));
     return pc[10:1] ^ pc[28:19] ^ wide ^ {narrow[TAGE_TAG_WIDTH-2:0], 1'b0};
   endfunction
 
   // Indirect target cache row and tag: bit 0 of the row is the bank
-  function automatic logic [ITC_INDEX_WIDTH-1:0] itc_index(logic [PC_WIDTH-1:0] pc,
-                                                           ghist_t ghist);
+  function automatic logic [ITC_INDEX_WIDTH-1:0] itc_index(logic [PC_WIDTH-1:0] pc, ghist_t ghist);
     return pc[8:1] ^ ITC_INDEX_WIDTH'(ghist_fold(ghist, ITC_HISTORY_LENGTH, ITC_INDEX_WIDTH));
   endfunction
 
