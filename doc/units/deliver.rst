@@ -1,17 +1,17 @@
 Delivery unit
 =============
 
-``kh_deliver`` takes decoded uops from the decode path, puts them back in program order with the
-segment tokens that the router writes, checks that every uop follows the one before it, and hands
-up to 6 uops a cycle to rename. It has three stages:
+``kh_deliver`` takes uops from the decode path and from the micro-op cache, puts them back in
+program order with the segment tokens that the router writes, checks that every uop follows the one
+before it, and hands up to 6 uops a cycle to rename. It has three stages:
 
-1. The path queues and the segment order queue are written from their inputs.
-2. The merge stage reads the head of the order queue and the decode-path queue, removes the
+1. The two path queues and the segment order queue are written from their inputs.
+2. The merge stage reads the head of the order queue and of both path queues, removes the
    ``segment_end_only`` entries and loads up to 6 uops into the check register.
 3. The check stage compares the uops with the resume PC and writes those that pass into the
    delivery queue, which presents them to rename.
 
-A uop that the decode unit hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
+A uop that either path hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
 its own stage so that the merge's selection and the check's compares are not in one cycle at
 400 MHz.
 
@@ -28,9 +28,16 @@ Parameters
    * - ``DECODE_QUEUE_DEPTH``
      - 8
      - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 6.
+   * - ``CACHE_QUEUE_DEPTH``
+     - 24
+     - Entries of the micro-op cache path queue. At least 24, so that a transfer of 12 can enter
+       while the merge still holds up to 12 of the one before.
    * - ``ORDER_QUEUE_DEPTH``
      - 16
-     - Segment tokens held, one per FTQ entry
+     - Segment tokens held, one or two per FTQ entry
+   * - ``MERGE_SEGMENTS``
+     - 4
+     - Segments that one merge step can close, across both paths. At most 6.
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
      - Uops held for rename. At least 12, so that 6 uops a cycle can enter while 6 leave.
@@ -53,11 +60,18 @@ Ports
      - Squash broadcast from the FTQ
    * - ``fetch_deliver_token_valid``, ``fetch_deliver_token``, ``deliver_fetch_token_ready``
      - in, in, out
-     - One segment token per fetch block, in program order. Ready while the order queue has a free
+     - One segment token per segment, in program order. Ready while the order queue has a free
        entry.
    * - ``decode_deliver_valid``, ``decode_deliver_uop``, ``deliver_decode_ready``
      - in, in, out
      - Up to 4 lanes, contiguous from lane 0. Ready while the decode-path queue has room for 4.
+   * - ``ucache_deliver_valid``, ``ucache_deliver_uop``, ``deliver_ucache_ready``
+     - in, in, out
+     - Up to 12 lanes of one cache segment, contiguous from lane 0, taken all together. Ready while
+       the cache-path queue has room for 12.
+   * - ``deliver_regs_decode_count``, ``deliver_regs_cache_count``
+     - out
+     - Uops that entered the delivery queue from each path (32 bits, wrapping)
    * - ``deliver_ftq_redirect_valid``, ``deliver_ftq_redirect``
      - out
      - Decoder redirect, from a register, held until the squash arrives
@@ -73,20 +87,33 @@ Every ready and valid output is low while ``rst_n`` is low and in the first cycl
 Merge
 -----
 
-The merge follows the head of the order queue. While the head token names the decode path, it takes
-entries from the head of the decode-path queue up to and including the entry that closes the segment
-(``segment_last`` or ``segment_end_only``) and then pops the token. If the segment is not closed
-within the entries present, it takes what is there and keeps the token. A merge step reads at most 6
-entries and closes at most two segments, so 6 uops a cycle are reached whenever the blocks hold 6
-uops or more. Uops wait in the queue until their token arrives.
+The merge follows the order queue. A token for the decode path takes entries from the head of the
+decode-path queue up to and including the entry that closes the segment (``segment_last`` or
+``segment_end_only``). A token for the micro-op cache path takes entries from the head of the
+cache-path queue up to and including the uop with ``segment_last``. The token is popped when its
+segment closes. If the segment is not closed within the entries present, or within the slots left in
+the step, the merge takes what fits and keeps the token, and the next step goes on from there. Uops
+wait in their queue until their token arrives.
 
-``segment_end_only`` entries close a segment and are then dropped, and the remaining uops are packed
-into the check register from lane 0. A token for the micro-op cache path cannot arrive yet. If one
-does, the merge stops at it and the checker reports it.
+A merge step has 6 slots and looks at the first ``MERGE_SEGMENTS`` tokens and the first 6 entries of
+each path queue. The tokens are served in order, and each token starts in the slot after the last
+entry of the token before it, whichever path that token names. A step therefore closes up to
+``MERGE_SEGMENTS`` segments, and it switches between the paths as often as the tokens do. It ends at
+the sixth slot, at a token that has not arrived, or after a token whose segment is not yet complete
+in its queue.
+``segment_end_only`` entries use a slot, close their segment and are then dropped, and the remaining
+uops are packed into the check register from lane 0, in token order.
 
-The micro-op cache path queue plugs in at the merge. The count of leading decode-path tokens then
-becomes a run of tokens of either path, and each of the two segments of a step selects its lanes
-from the queue that its token names.
+To keep the step within one cycle at 400 MHz, the merge does not follow the tokens one after
+another. It numbers every entry of a path queue by the count of segments closed ahead of it in that
+queue, so the entries of the *n*-th segment of a path carry the number *n*. For every token it counts
+the tokens of each path ahead of it, which gives the segment number that the token owns in its queue,
+and the entries of both paths that come before it in the step. A token starts when every token ahead
+of it is complete and leaves a slot free, and an entry is taken when its token has started and its
+slot is below 6. Every token and entry is decided in parallel from these counts.
+
+The micro-op cache never hands over a ``refetch`` or a ``segment_end_only`` lane, so the cache-path
+queue does not store those flags.
 
 Branch and continuity check
 ---------------------------
@@ -105,8 +132,8 @@ queue has room for every lane in the check register, so an accepted lane is neve
 
 The decoder redirect is raised from a register in the next cycle and held until ``ftq_squash``
 arrives. From the cycle the redirect is raised, and from the cycle after a trap uop is accepted,
-every token and decode group is accepted and dropped, the merge stops and the check register is
-emptied, until a squash.
+every token, decode group and cache transfer is accepted and dropped, the merge stops and the check
+register is emptied, until a squash.
 
 Resume PC
 ---------
@@ -117,10 +144,22 @@ advanced to the ``next_pc`` of the last uop that enters the delivery queue in a 
 trap uop carries ``next_pc`` zero, so the resume PC reads zero behind an accepted trap until the
 next squash.
 
+Uop counters
+------------
+
+``deliver_regs_decode_count`` and ``deliver_regs_cache_count`` count the uops that enter the delivery
+queue from the decode path and from the micro-op cache path. Each uop carries its path from the
+merge through the check register for this purpose. Uops that the check rejects, and
+``segment_end_only`` entries, are not counted. The counters reset to zero, wrap at 32 bits and are not
+cleared by a squash.
+
+The counters are updated one cycle after the uops enter the delivery queue, so that the adders stay
+off the check path. A read therefore lags the delivery queue by two cycles.
+
 Squash
 ------
 
-In a cycle with ``ftq_squash.valid``, the unit drops the path queues, the order queue, the check
+In a cycle with ``ftq_squash.valid``, the unit drops both path queues, the order queue, the check
 register, the halt and the pending decoder redirect at the clock edge, and it drops the inputs
 presented in that cycle. When ``ftq_squash.from_backend`` is set it also clears the delivery queue.
 A transfer to rename in the same cycle still takes place, and the back end drops it.
@@ -139,10 +178,21 @@ Checker
    * - Reset
      - Readies, valids and the redirect are low while ``rst_n`` is low, and none is X afterwards
    * - Queues
-     - Counts within their depths, no write without room, no pop past the count, decode ready only
-       with room for 4
-   * - Tokens
-     - Every token names the decode path, and every merged uop has the FTQ index of its token
+     - Counts of the decode-path, cache-path, order and delivery queues within their depths, no
+       write without room, no pop past the count, decode ready only with room for 4 and cache ready
+       only with room for 12
+   * - Cache lanes
+     - Lanes contiguous from lane 0, ``segment_last`` on the last valid lane only, no ``refetch`` or
+       ``segment_end_only`` lane
+   * - Merge
+     - A walk of the tokens in order, taking for each token entries from the queue that it names up
+       to the close of its segment, within 6 slots and ``MERGE_SEGMENTS`` tokens, gives exactly the
+       entries taken from each queue, the tokens popped and the uops in the check lanes, in order.
+       Every merged uop has the FTQ index of its token. The merge fires whenever that walk takes an
+       entry and the check register is free.
+   * - Counters
+     - Each counter equals its value of the cycle before plus the uops of its path that entered the
+       delivery queue two cycles before, and both are zero in reset
    * - Lanes
      - Decode input, check register, accepted lanes and rename lanes are contiguous from lane 0
    * - Redirect
