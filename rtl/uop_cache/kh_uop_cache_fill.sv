@@ -71,16 +71,23 @@ module kh_uop_cache_fill
   logic [EPOCH_WIDTH-1:0] epoch_q;
 
   // Sets named by a notice this cycle: the pair and the set before it
-  function automatic logic notice_covers(logic [SET_WIDTH-1:0] set);
+  logic [UOP_CACHE_SETS-1:0] notice_set;
+  logic [UOP_CACHE_SETS-1:0] closed_set;
+  logic [UOP_CACHE_SETS-1:0] closed_straddle;
+
+  always_comb begin
     logic [SET_WIDTH-1:0] previous_set;
     previous_set = {notice_pair, 1'b0} - 1'b1;
-    return notice_valid && ((set[SET_WIDTH-1:1] == notice_pair) || (set == previous_set));
-  endfunction
+    notice_set   = '0;
+    if (notice_valid) begin
+      notice_set[{notice_pair, 1'b0}] = 1'b1;
+      notice_set[{notice_pair, 1'b1}] = 1'b1;
+      notice_set[previous_set]        = 1'b1;
+    end
+  end
 
-  function automatic logic line_blocked(logic [SET_WIDTH-1:0] set, logic [END_WIDTH-1:0] line_end);
-    return blocked_set[set] || ((line_end > WINDOW_END) && blocked_straddle[set]) ||
-        notice_covers(set);
-  endfunction
+  assign closed_set      = blocked_set | notice_set;
+  assign closed_straddle = blocked_straddle | notice_set;
 
   // Fill epoch
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,7 +243,7 @@ module kh_uop_cache_fill
       open_dead_q  <= 1'b0;
     end else begin
       open_valid_q <= line_valid_f0;
-      open_dead_q  <= line_dead_f0 || notice_covers(line_f0.window[SET_WIDTH-1:0]);
+      open_dead_q  <= line_dead_f0 || notice_set[line_f0.window[SET_WIDTH-1:0]];
     end
   end
 
@@ -282,14 +289,15 @@ module kh_uop_cache_fill
   assign head_end_pc = {head.window, {WINDOW_OFFSET_WIDTH{1'b0}}} +
       PC_WIDTH'({head.end_halfword, 1'b0});
 
-  assign push = push_found_f0 && !push_dead_f0 && enable && !line_blocked(
-      push_line_f0.window[SET_WIDTH-1:0], push_line_f0.end_halfword
-  ) && !squash_valid && !flush_valid;
+  assign push = push_found_f0 && !push_dead_f0 && enable && !squash_valid && !flush_valid &&
+      !closed_set[push_line_f0.window[SET_WIDTH-1:0]] &&
+      !((push_line_f0.end_halfword > WINDOW_END) &&
+        closed_straddle[push_line_f0.window[SET_WIDTH-1:0]]);
 
   always_comb begin
     for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
       queue_keep[entry] = queue_valid_q[entry] &&
-          !notice_covers(queue_line_q[entry].window[SET_WIDTH-1:0]);
+          !notice_set[queue_line_q[entry].window[SET_WIDTH-1:0]];
     end
     if (pop) queue_keep[0] = 1'b0;
   end
@@ -360,9 +368,9 @@ module kh_uop_cache_fill
   assign way = (engine_q == ENGINE_COMPARE) ? choice_way : chosen_way_q;
 
   // Drop a head that can no longer be written
-  assign head_drop = queue_valid_q[0] && (!enable || (head.epoch != epoch_q) || line_blocked(
-      head_set, head.end_halfword
-  ));
+  assign head_drop = queue_valid_q[0] &&
+      (!enable || (head.epoch != epoch_q) || closed_set[head_set] ||
+       ((head.end_halfword > WINDOW_END) && closed_straddle[head_set]));
 
   assign write_valid = queue_valid_q[0] && !head_drop && !flush_valid &&
       (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]];
