@@ -251,9 +251,9 @@ Eviction notices
 ~~~~~~~~~~~~~~~~
 
 The L1I sends an eviction notice for every 64-byte line it evicts or invalidates. The block keeps
-the micro-op cache inclusive of the L1I: once it takes a notice, no uop decoded from that line before
-the notice is delivered from the micro-op cache, until the line has been fetched through the L1I
-again. The block takes at most one notice a cycle and keeps ``ifu_l1i_evict_ready`` low while
+the micro-op cache inclusive of the L1I: once it takes a notice, no later micro-op cache lookup is
+served from uops decoded from that line before the notice. Uops that a lookup read before the notice
+can still be delivered, as can uops already in the unit's queues. The block takes at most one notice a cycle and keeps ``ifu_l1i_evict_ready`` low while
 ``rst_n`` is low. A notice has no other visible effect: uops from the decode path are never held
 back by it.
 
