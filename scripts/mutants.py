@@ -352,9 +352,11 @@ def run_row(row):
     if problem:
         return row, "gone", problem
     make = ["make", "-s", "-C", str(copy)]
-    build = subprocess.run(make + ["compile-test", f"TEST={row['test']}"], capture_output=True, text=True)
-    if build.returncode != 0:
-        return row, "no build", "does not build"
+    # A mutant builds when the simulator compiles it and the shipped build still passes slang
+    for target in (["compile-test", f"TEST={row['test']}"], ["lint-slang"]):
+        build = subprocess.run(make + target, capture_output=True, text=True)
+        if build.returncode != 0:
+            return row, "no build", f"does not build ({target[0]})"
     try:
         subprocess.run(make + ["run-test", f"TEST={row['test']}"], capture_output=True, text=True,
                        timeout=RUN_SECONDS)
