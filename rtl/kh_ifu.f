@@ -8,6 +8,7 @@ rtl/bpu/kh_btb.sv
 rtl/bpu/kh_tage.sv
 rtl/bpu/kh_itc.sv
 rtl/bpu/kh_ras.sv
+rtl/bpu/kh_bpu_select.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq.sv
 rtl/fetch/kh_fetch_buffer.sv

@@ -37,116 +37,6 @@ module kh_bpu
     output logic                              bpu_ftq_itc_update_ready
 );
 
-  localparam int unsigned POSITION_WIDTH = BLOCK_HALFWORD_WIDTH;
-  localparam int unsigned LIMIT_WIDTH = BLOCK_HALFWORD_WIDTH + 1;
-  localparam logic [POSITION_WIDTH-1:0] WINDOW_END_POSITION = POSITION_WIDTH'(WINDOW_HALFWORDS);
-  localparam int unsigned TARGET_HIGH_WIDTH = TARGET_WIDTH - BTB_TARGET_WIDTH;
-
-  // Block end candidate found in P1
-  typedef struct packed {
-    logic                      valid;
-    logic [POSITION_WIDTH-1:0] position;
-    logic [POSITION_WIDTH-1:0] end_halfword;
-    logic                      fits;
-    cfi_kind_e                 cfi;
-    logic [PC_WIDTH-1:0]       target;
-  } candidate_t;
-
-  // Block with its end position and history shift
-  typedef struct packed {
-    ftq_block_t                block;
-    logic [POSITION_WIDTH-1:0] end_halfword;
-    history_shift_e            history;
-  } formed_t;
-
-  // Address of a position in the block
-  function automatic logic [PC_WIDTH-1:0] position_pc(logic [PC_WIDTH-1:0] start_pc,
-                                                      logic [POSITION_WIDTH-1:0] position);
-    return window_base(start_pc) + PC_WIDTH'({position, 1'b0});
-  endfunction
-
-  // Form a block from the candidates and the directions of its two branches
-  function automatic formed_t form_block(logic [PC_WIDTH-1:0] start_pc, candidate_t first_branch,
-                                         candidate_t second_branch, candidate_t transfer,
-                                         logic first_taken, logic second_taken);
-    formed_t                      formed;
-    logic                         cut;
-    logic    [POSITION_WIDTH-1:0] cut_position;
-
-    formed                = '0;
-    formed.block.start_pc = start_pc;
-    formed.block.end_kind = END_WINDOW;
-    formed.block.end_cfi  = CFI_NONE;
-    formed.end_halfword   = WINDOW_END_POSITION;
-    formed.history        = HISTORY_NONE;
-    cut                   = 1'b0;
-    cut_position          = WINDOW_END_POSITION;
-
-    if (first_branch.valid && first_taken) begin
-      if (first_branch.fits) begin
-        formed.block.end_kind         = END_TAKEN;
-        formed.block.end_cfi          = first_branch.cfi;
-        formed.block.next_pc          = first_branch.target;
-        formed.block.branch_valid[0]  = 1'b1;
-        formed.block.branch_offset[0] = first_branch.position;
-        formed.block.branch_taken[0]  = 1'b1;
-        formed.end_halfword           = first_branch.end_halfword;
-        formed.history                = HISTORY_ONE;
-      end else begin
-        cut          = 1'b1;
-        cut_position = first_branch.position;
-      end
-    end else if (second_branch.valid) begin
-      formed.block.branch_valid[0]  = 1'b1;
-      formed.block.branch_offset[0] = first_branch.position;
-      if (second_branch.fits) begin
-        formed.block.branch_valid[1]  = 1'b1;
-        formed.block.branch_offset[1] = second_branch.position;
-        formed.block.branch_taken[1]  = second_taken;
-        formed.block.end_kind         = second_taken ? END_TAKEN : END_SECOND_BRANCH;
-        formed.block.end_cfi          = second_branch.cfi;
-        formed.block.next_pc          = second_branch.target;
-        formed.end_halfword           = second_branch.end_halfword;
-        formed.history                = second_taken ? HISTORY_ZERO_ONE : HISTORY_ZERO_ZERO;
-      end else begin
-        cut            = 1'b1;
-        cut_position   = second_branch.position;
-        formed.history = HISTORY_ZERO;
-      end
-    end else if (transfer.valid) begin
-      if (first_branch.valid) begin
-        formed.block.branch_valid[0]  = 1'b1;
-        formed.block.branch_offset[0] = first_branch.position;
-        formed.history                = HISTORY_ZERO;
-      end
-      if (transfer.fits) begin
-        formed.block.end_kind = END_TAKEN;
-        formed.block.end_cfi  = transfer.cfi;
-        formed.block.next_pc  = transfer.target;
-        formed.end_halfword   = transfer.end_halfword;
-      end else begin
-        cut          = 1'b1;
-        cut_position = transfer.position;
-      end
-    end else if (first_branch.valid && first_branch.position < WINDOW_END_POSITION) begin
-      formed.block.branch_valid[0]  = 1'b1;
-      formed.block.branch_offset[0] = first_branch.position;
-      formed.history                = HISTORY_ZERO;
-    end
-
-    // End just before a transfer that would reach past the 32 bytes
-    if (cut) begin
-      formed.end_halfword = cut_position;
-      formed.block.end_kind = (cut_position == WINDOW_END_POSITION) ? END_WINDOW :
-                                                                       END_SECOND_BRANCH;
-      formed.block.end_cfi = CFI_NONE;
-    end
-
-    formed.block.end_pc = position_pc(start_pc, formed.end_halfword);
-    if (formed.block.end_kind != END_TAKEN) formed.block.next_pc = formed.block.end_pc;
-    return formed;
-  endfunction
-
   // Stage control
 
   logic pipeline_advance;
@@ -188,7 +78,7 @@ module kh_bpu
     guess_p0 = ubtb_guess_p0;
     if (!ubtb_guess_p0.hit || sequential_p0) begin
       guess_p0.hit          = 1'b0;
-      guess_p0.end_halfword = WINDOW_END_POSITION;
+      guess_p0.end_halfword = BLOCK_WINDOW_END;
       guess_p0.history      = HISTORY_NONE;
       guess_p0.next_pc      = window_end_p0;
     end
@@ -197,9 +87,9 @@ module kh_bpu
   // Select the next P0 state
   // P0 takes only the successor and the history shift of the P1 block
   /* verilator lint_off UNUSEDSIGNAL */
-  formed_t                      formed_p1;
+  bpu_formed_t                  formed_p1;
   /* verilator lint_on UNUSEDSIGNAL */
-  formed_t                      formed_p2;
+  bpu_formed_t                  formed_p2;
   ghist_t                       ghist_p1;
   ghist_t                       ghist_p2;
 
@@ -299,210 +189,40 @@ module kh_bpu
     end
   end
 
-  btb_way_t        [       BTB_READ_WAYS-1:0]                    btb_ways_p1;
-  bimodal_result_t [        BRANCH_SLOTS-1:0]                    bimodal_p1;
-
-  logic            [HALFWORD_INDEX_WIDTH-1:0]                    start_halfword_p1;
-  logic            [         LIMIT_WIDTH-1:0]                    limit_p1;
-  logic            [      POSITION_WIDTH-1:0]                    way_position_p1   [BTB_READ_WAYS];
-  logic            [         LIMIT_WIDTH-1:0]                    way_end_p1        [BTB_READ_WAYS];
-  logic            [            PC_WIDTH-1:0]                    way_target_p1     [BTB_READ_WAYS];
-  logic            [       BTB_READ_WAYS-1:0]                    way_hit_p1;
-  logic            [       BTB_READ_WAYS-1:0]                    way_fits_p1;
-  logic            [       BTB_READ_WAYS-1:0]                    way_branch_p1;
-  logic            [       BTB_READ_WAYS-1:0]                    way_candidate_p1;
-  logic            [       BTB_READ_WAYS-1:0][BTB_READ_WAYS-1:0] way_before_p1;
-
-  assign start_halfword_p1 = pc_p1[WINDOW_OFFSET_WIDTH-1:1];
-  assign limit_p1 = LIMIT_WIDTH'(start_halfword_p1) + LIMIT_WIDTH'(WINDOW_HALFWORDS);
-
-  // Decode each way in parallel with its tag compare
-  always_comb begin
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      logic kind_known;
-      kind_known = btb_ways_p1[way].entry.cfi inside {CFI_BRANCH, CFI_JUMP, CFI_CALL,
-                                                      CFI_INDIRECT, CFI_CALL_INDIRECT, CFI_RETURN};
-      way_position_p1[way] = {way >= BTB_WAYS, btb_ways_p1[way].entry.offset};
-      way_end_p1[way] = LIMIT_WIDTH'(way_position_p1[way]) +
-          (btb_ways_p1[way].entry.compressed ? LIMIT_WIDTH'(1) : LIMIT_WIDTH'(2));
-      way_target_p1[way] = {
-        pc_p1[PC_WIDTH-1-:TARGET_HIGH_WIDTH], btb_ways_p1[way].entry.target, 1'b0
-      };
-      way_hit_p1[way] = btb_ways_p1[way].hit && kind_known && !sequential_p1 &&
-          way_position_p1[way] >= POSITION_WIDTH'(start_halfword_p1) &&
-          LIMIT_WIDTH'(way_position_p1[way]) < limit_p1;
-      way_fits_p1[way] = way_end_p1[way] <= limit_p1;
-      way_branch_p1[way] = btb_ways_p1[way].entry.cfi == CFI_BRANCH;
-    end
-  end
-
-  // Order the ways by position, the lower way first at equal positions
-  always_comb begin
-    for (int unsigned earlier = 0; earlier < BTB_READ_WAYS; earlier++) begin
-      for (int unsigned later = 0; later < BTB_READ_WAYS; later++) begin
-        way_before_p1[earlier][later] = (way_position_p1[earlier] < way_position_p1[later]) ||
-            (way_position_p1[earlier] == way_position_p1[later] && earlier < later);
-      end
-    end
-  end
-
-  // Keep only the lowest way at each position
-  always_comb begin
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      way_candidate_p1[way] = way_hit_p1[way];
-      for (int unsigned other = 0; other < way; other++) begin
-        if (way_hit_p1[other] && way_position_p1[other] == way_position_p1[way]) begin
-          way_candidate_p1[way] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Pick the first two branches and the first other transfer
-  logic [BTB_READ_WAYS-1:0] branch_candidate_p1;
-  logic [BTB_READ_WAYS-1:0] transfer_candidate_p1;
-  logic [BTB_READ_WAYS-1:0] first_select_p1;
-  logic [BTB_READ_WAYS-1:0] second_select_p1;
-  logic [BTB_READ_WAYS-1:0] transfer_select_p1;
-
-  assign branch_candidate_p1   = way_candidate_p1 & way_branch_p1;
-  assign transfer_candidate_p1 = way_candidate_p1 & ~way_branch_p1;
-
-  always_comb begin
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      logic [BTB_READ_WAYS-1:0] earlier_branches;
-      logic [BTB_READ_WAYS-1:0] earlier_transfers;
-      for (int unsigned other = 0; other < BTB_READ_WAYS; other++) begin
-        earlier_branches[other]  = branch_candidate_p1[other] && way_before_p1[other][way];
-        earlier_transfers[other] = transfer_candidate_p1[other] && way_before_p1[other][way];
-      end
-      first_select_p1[way] = branch_candidate_p1[way] && earlier_branches == '0;
-      second_select_p1[way] = branch_candidate_p1[way] && earlier_branches != '0 &&
-          (earlier_branches & (earlier_branches - 1'b1)) == '0;
-      transfer_select_p1[way] = transfer_candidate_p1[way] && earlier_transfers == '0;
-    end
-
-    // Drop branches behind the transfer
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      for (int unsigned other = 0; other < BTB_READ_WAYS; other++) begin
-        if (transfer_select_p1[other] && way_before_p1[other][way]) begin
-          first_select_p1[way]  = 1'b0;
-          second_select_p1[way] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Gather the selected ways
-  function automatic candidate_t select_candidate(
-      logic [BTB_READ_WAYS-1:0] select, logic [POSITION_WIDTH-1:0] position[BTB_READ_WAYS],
-      logic [LIMIT_WIDTH-1:0] end_halfword[BTB_READ_WAYS], logic [BTB_READ_WAYS-1:0] fits,
-      btb_way_t [BTB_READ_WAYS-1:0] ways, logic [PC_WIDTH-1:0] target[BTB_READ_WAYS]);
-    candidate_t candidate;
-    candidate = '0;
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      if (select[way]) begin
-        candidate.valid |= 1'b1;
-        candidate.position |= position[way];
-        candidate.end_halfword |= end_halfword[way][POSITION_WIDTH-1:0];
-        candidate.fits |= fits[way];
-        candidate.cfi = cfi_kind_e'(candidate.cfi | ways[way].entry.cfi);
-        candidate.target |= target[way];
-      end
-    end
-    return candidate;
-  endfunction
-
-  candidate_t first_branch_p1;
-  candidate_t second_branch_p1;
-  candidate_t transfer_p1;
-
-  assign first_branch_p1 = select_candidate(
-      first_select_p1, way_position_p1, way_end_p1, way_fits_p1, btb_ways_p1, way_target_p1
-  );
-  assign second_branch_p1 = select_candidate(
-      second_select_p1, way_position_p1, way_end_p1, way_fits_p1, btb_ways_p1, way_target_p1
-  );
-  assign transfer_p1 = select_candidate(
-      transfer_select_p1, way_position_p1, way_end_p1, way_fits_p1, btb_ways_p1, way_target_p1
-  );
-
-  assign formed_p1 = form_block(
-      pc_p1,
-      first_branch_p1,
-      second_branch_p1,
-      transfer_p1,
-      bimodal_p1[0].taken,
-      bimodal_p1[1].taken
-  );
-
-  // Compare each way with the guess alongside the tag compare
-  logic [     PC_WIDTH-1:0] guess_end_pc_p1;
-  logic                     guess_next_is_end_p1;
-  logic [BTB_READ_WAYS-1:0] way_taken_match_p1;
-  logic [BTB_READ_WAYS-1:0] way_end_match_p1;
-  logic [BTB_READ_WAYS-1:0] way_cut_match_p1;
-
-  assign guess_end_pc_p1 = position_pc(pc_p1, guess_p1.end_halfword);
-  assign guess_next_is_end_p1 = guess_p1.next_pc == guess_end_pc_p1;
-
-  always_comb begin
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      logic end_equal;
-      end_equal = way_end_p1[way] == LIMIT_WIDTH'(guess_p1.end_halfword);
-      way_taken_match_p1[way] = end_equal && way_target_p1[way] == guess_p1.next_pc;
-      way_end_match_p1[way] = end_equal && guess_next_is_end_p1;
-      way_cut_match_p1[way] = way_position_p1[way] == guess_p1.end_halfword && guess_next_is_end_p1;
-    end
-  end
-
-  // Decide the P1 override from the match bits of the chosen case
-  logic first_taken_p1;
-  logic second_taken_p1;
-  logic guess_match_p1;
+  bimodal_result_t [ BRANCH_SLOTS-1:0] bimodal_p1;
+  btb_way_t        [BTB_READ_WAYS-1:0] btb_ways_p1;
+  bpu_candidate_t                      first_branch_p1;
+  bpu_candidate_t                      second_branch_p1;
+  bpu_candidate_t                      transfer_p1;
+  logic                                guess_match_p1;
+  logic                                btb_error_p1;
+  logic                                first_taken_p1;
+  logic                                second_taken_p1;
 
   assign first_taken_p1  = bimodal_p1[0].taken;
   assign second_taken_p1 = bimodal_p1[1].taken;
 
-  always_comb begin
-    if (first_branch_p1.valid && first_taken_p1) begin
-      guess_match_p1 = first_branch_p1.fits ?
-          (|(first_select_p1 & way_taken_match_p1)) && guess_p1.history == HISTORY_ONE :
-          (|(first_select_p1 & way_cut_match_p1)) && guess_p1.history == HISTORY_NONE;
-    end else if (second_branch_p1.valid) begin
-      if (!second_branch_p1.fits) begin
-        guess_match_p1 = (|(second_select_p1 & way_cut_match_p1)) &&
-            guess_p1.history == HISTORY_ZERO;
-      end else if (second_taken_p1) begin
-        guess_match_p1 = (|(second_select_p1 & way_taken_match_p1)) &&
-            guess_p1.history == HISTORY_ZERO_ONE;
-      end else begin
-        guess_match_p1 = (|(second_select_p1 & way_end_match_p1)) &&
-            guess_p1.history == HISTORY_ZERO_ZERO;
-      end
-    end else if (transfer_p1.valid) begin
-      guess_match_p1 = (transfer_p1.fits ? |(transfer_select_p1 & way_taken_match_p1) :
-                                           |(transfer_select_p1 & way_cut_match_p1)) &&
-          guess_p1.history == (first_branch_p1.valid ? HISTORY_ZERO : HISTORY_NONE);
-    end else begin
-      guess_match_p1 = guess_p1.end_halfword == WINDOW_END_POSITION && guess_next_is_end_p1 &&
-          guess_p1.history == ((first_branch_p1.valid &&
-                                first_branch_p1.position < WINDOW_END_POSITION) ?
-                               HISTORY_ZERO : HISTORY_NONE);
-    end
-  end
+  // Pick the candidates and compare with the guess
+  kh_bpu_select u_select (
+      .bpu_select_pc_p1           (pc_p1),
+      .bpu_select_sequential_p1   (sequential_p1),
+      .bpu_select_guess_end_p1    (guess_p1.end_halfword),
+      .bpu_select_guess_history_p1(guess_p1.history),
+      .bpu_select_guess_next_pc_p1(guess_p1.next_pc),
+      .bpu_select_ways_p1         (btb_ways_p1),
+      .bpu_select_taken_p1        ({second_taken_p1, first_taken_p1}),
+      .select_bpu_first_branch_p1 (first_branch_p1),
+      .select_bpu_second_branch_p1(second_branch_p1),
+      .select_bpu_transfer_p1     (transfer_p1),
+      .select_bpu_guess_match_p1  (guess_match_p1),
+      .select_bpu_error_p1        (btb_error_p1)
+  );
+
+  assign formed_p1 = form_block(
+      pc_p1, first_branch_p1, second_branch_p1, transfer_p1, first_taken_p1, second_taken_p1
+  );
 
   assign override_p1 = valid_p1 && !sequential_p1 && !guess_match_p1;
-
-  // A way that hit with a check error cancels the BTB prediction in P2
-  logic btb_error_p1;
-
-  always_comb begin
-    btb_error_p1 = 1'b0;
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      btb_error_p1 |= way_hit_p1[way] && btb_ways_p1[way].error;
-    end
-  end
 
   // P2: TAGE directions, indirect and return targets, return stack
 
@@ -511,9 +231,9 @@ module kh_bpu
   logic                                 sequential_p2;
   target_fault_e                        target_fault_p2;
   ubtb_guess_t                          guess_p2;
-  candidate_t                           first_branch_p2;
-  candidate_t                           second_branch_p2;
-  candidate_t                           transfer_p2;
+  bpu_candidate_t                       first_branch_p2;
+  bpu_candidate_t                       second_branch_p2;
+  bpu_candidate_t                       transfer_p2;
   logic                                 first_taken_bimodal_p2;
   logic                                 second_taken_bimodal_p2;
   logic                                 btb_error_p2;
@@ -556,7 +276,7 @@ module kh_bpu
   logic                                                 use_return_p2;
   logic                                                 use_indirect_p2;
   logic            [    PC_WIDTH-1:0]                   transfer_target_p2;
-  candidate_t                                           transfer_final_p2;
+  bpu_candidate_t                                       transfer_final_p2;
 
   assign first_taken_p2 = tage_direction_p2[0].taken;
   assign second_taken_p2 = tage_direction_p2[1].taken;
@@ -593,7 +313,7 @@ module kh_bpu
       (btb_error_p2 || direction_changed_p2 || target_changed_p2);
 
   // Form the final block, or the window-end block after a BTB error
-  candidate_t no_candidate;
+  bpu_candidate_t no_candidate;
 
   assign no_candidate = '0;
 
@@ -621,7 +341,7 @@ module kh_bpu
 
   // P3: FTQ write and uBTB training
 
-  formed_t     formed_p3;
+  bpu_formed_t formed_p3;
   ubtb_guess_t guess_p3;
   logic        sequential_p3;
   bpu_meta_t   meta_p3;
@@ -654,7 +374,7 @@ module kh_bpu
   ubtb_write_t ubtb_write_p3;
 
   assign write_fire_p3 = valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
-  assign plain_p3 = formed_p3.end_halfword == WINDOW_END_POSITION &&
+  assign plain_p3 = formed_p3.end_halfword == BLOCK_WINDOW_END &&
       formed_p3.history == HISTORY_NONE && formed_p3.block.next_pc == formed_p3.block.end_pc;
   assign guess_differs_p3 = guess_p3.hit ?
       (guess_p3.end_halfword != formed_p3.end_halfword ||

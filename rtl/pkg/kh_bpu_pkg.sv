@@ -267,6 +267,113 @@ package kh_bpu_pkg;
     return folded;
   endfunction
 
+  // Block positions count halfwords from the start window's base
+  localparam logic [BLOCK_HALFWORD_WIDTH-1:0] BLOCK_WINDOW_END = BLOCK_HALFWORD_WIDTH'(WINDOW_HALFWORDS);
+
+  // Block end candidate found in P1
+  typedef struct packed {
+    logic                            valid;
+    logic [BLOCK_HALFWORD_WIDTH-1:0] position;
+    logic [BLOCK_HALFWORD_WIDTH-1:0] end_halfword;
+    logic                            fits;
+    cfi_kind_e                       cfi;
+    logic [PC_WIDTH-1:0]             target;
+  } bpu_candidate_t;
+
+  // Block with its end position and history shift
+  typedef struct packed {
+    ftq_block_t                      block;
+    logic [BLOCK_HALFWORD_WIDTH-1:0] end_halfword;
+    history_shift_e                  history;
+  } bpu_formed_t;
+
+  // Address of a position in the block
+  function automatic logic [PC_WIDTH-1:0] block_position_pc(
+      logic [PC_WIDTH-1:0] start_pc, logic [BLOCK_HALFWORD_WIDTH-1:0] position);
+    return window_base(start_pc) + PC_WIDTH'({position, 1'b0});
+  endfunction
+
+  // Form a block from the candidates and the directions of its two branches
+  function automatic bpu_formed_t form_block(
+      logic [PC_WIDTH-1:0] start_pc, bpu_candidate_t first_branch, bpu_candidate_t second_branch,
+      bpu_candidate_t transfer, logic first_taken, logic second_taken);
+    bpu_formed_t                            formed;
+    logic                                   cut;
+    logic        [BLOCK_HALFWORD_WIDTH-1:0] cut_position;
+
+    formed                = '0;
+    formed.block.start_pc = start_pc;
+    formed.block.end_kind = END_WINDOW;
+    formed.block.end_cfi  = CFI_NONE;
+    formed.end_halfword   = BLOCK_WINDOW_END;
+    formed.history        = HISTORY_NONE;
+    cut                   = 1'b0;
+    cut_position          = BLOCK_WINDOW_END;
+
+    if (first_branch.valid && first_taken) begin
+      if (first_branch.fits) begin
+        formed.block.end_kind         = END_TAKEN;
+        formed.block.end_cfi          = first_branch.cfi;
+        formed.block.next_pc          = first_branch.target;
+        formed.block.branch_valid[0]  = 1'b1;
+        formed.block.branch_offset[0] = first_branch.position;
+        formed.block.branch_taken[0]  = 1'b1;
+        formed.end_halfword           = first_branch.end_halfword;
+        formed.history                = HISTORY_ONE;
+      end else begin
+        cut          = 1'b1;
+        cut_position = first_branch.position;
+      end
+    end else if (second_branch.valid) begin
+      formed.block.branch_valid[0]  = 1'b1;
+      formed.block.branch_offset[0] = first_branch.position;
+      if (second_branch.fits) begin
+        formed.block.branch_valid[1]  = 1'b1;
+        formed.block.branch_offset[1] = second_branch.position;
+        formed.block.branch_taken[1]  = second_taken;
+        formed.block.end_kind         = second_taken ? END_TAKEN : END_SECOND_BRANCH;
+        formed.block.end_cfi          = second_branch.cfi;
+        formed.block.next_pc          = second_branch.target;
+        formed.end_halfword           = second_branch.end_halfword;
+        formed.history                = second_taken ? HISTORY_ZERO_ONE : HISTORY_ZERO_ZERO;
+      end else begin
+        cut            = 1'b1;
+        cut_position   = second_branch.position;
+        formed.history = HISTORY_ZERO;
+      end
+    end else if (transfer.valid) begin
+      if (first_branch.valid) begin
+        formed.block.branch_valid[0]  = 1'b1;
+        formed.block.branch_offset[0] = first_branch.position;
+        formed.history                = HISTORY_ZERO;
+      end
+      if (transfer.fits) begin
+        formed.block.end_kind = END_TAKEN;
+        formed.block.end_cfi  = transfer.cfi;
+        formed.block.next_pc  = transfer.target;
+        formed.end_halfword   = transfer.end_halfword;
+      end else begin
+        cut          = 1'b1;
+        cut_position = transfer.position;
+      end
+    end else if (first_branch.valid && first_branch.position < BLOCK_WINDOW_END) begin
+      formed.block.branch_valid[0]  = 1'b1;
+      formed.block.branch_offset[0] = first_branch.position;
+      formed.history                = HISTORY_ZERO;
+    end
+
+    // End just before a transfer that would reach past the 32 bytes
+    if (cut) begin
+      formed.end_halfword   = cut_position;
+      formed.block.end_kind = (cut_position == BLOCK_WINDOW_END) ? END_WINDOW : END_SECOND_BRANCH;
+      formed.block.end_cfi  = CFI_NONE;
+    end
+
+    formed.block.end_pc = block_position_pc(start_pc, formed.end_halfword);
+    if (formed.block.end_kind != END_TAKEN) formed.block.next_pc = formed.block.end_pc;
+    return formed;
+  endfunction
+
   // Each hash reads only some bits of the PC and the history it is given
   /* verilator lint_off UNUSEDSIGNAL */
 
