@@ -4,47 +4,19 @@ Prediction pipeline and fetch target queue
 The prediction pipeline (``kh_bpu``) produces one fetch block a cycle and writes it into the fetch
 target queue (``kh_ftq``). The FTQ hands the blocks to the router in order, keeps each one until the
 back end commits it, and turns every redirect into a squash of the units behind it and a restart of the
-pipeline. Without predictors every block is sequential: it starts at the predicted PC and ends at the end of
-its 32-byte window. The stage registers are already split so that the branch target buffer and the
-direction predictors can replace the block in P1 and P2.
+pipeline.
 
 Prediction pipeline
 -------------------
 
-The pipeline has four register stages. Each stage has its own valid bit, and its registers carry the
-stage as a suffix (``block_p1``, ``valid_p2``).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 50
-
-   * - Stage
-     - Registers
-     - Work
-   * - P0
-     - ``valid_p0``, ``pc_p0``, ``retry_p0``, ``sequential_p0``, ``target_fault_p0``
-     - Holds the PC and forms the sequential block: ``end_pc`` = ``next_pc`` = window base + 32,
-       ``END_WINDOW``, no branch slots. Advances to ``next_pc`` whenever the pipeline moves
-   * - P1
-     - ``valid_p1``, ``block_p1``, ``sequential_p1``
-     - Register stage
-   * - P2
-     - ``valid_p2``, ``block_p2``, ``sequential_p2``
-     - Register stage
-   * - P3
-     - ``valid_p3``, ``block_p3``
-     - Drives ``bpu_ftq_write_valid_p3`` and ``bpu_ftq_block_p3``
-
-In the first cycle after reset P0 loads ``soc_bpu_boot_pc``, so the first block reaches the FTQ four
-cycles after reset release. When P3 holds a block and ``ftq_bpu_ready`` is low, every stage holds, and
-the block in P3 stays on the write port unchanged. Otherwise every stage moves, so the pipeline writes
-one block a cycle while the FTQ has room.
-
-When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared and P0 loads ``ftq_bpu_restart``: its PC,
-``retry``, ``target_fault`` and ``sequential``. The first block after the restart carries ``retry`` and
-``target_fault``, and every later block has them clear. ``sequential`` travels with the block through
-P1 and P2, where a predictor must ignore its hits for that block and keep it a window-end block.
-The restart takes priority over a stall, and a block in P3 at a restart is discarded.
+The stages, the predictors, block formation, overrides, the history and return-stack checkpoints and
+the training interface are described in ``doc/units/prediction.rst``. The points that the FTQ relies
+on are these. In the first cycle after reset P0 loads ``soc_bpu_boot_pc``. When P3 holds a block and
+``ftq_bpu_ready`` is low, every stage holds, and the block and its metadata stay on the write port
+unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared and P0 loads
+``ftq_bpu_restart`` and ``ftq_bpu_repair``. The first block after the restart carries ``retry`` and
+``target_fault``, and a block flagged ``sequential`` is formed as a window-end block. The restart
+takes priority over a stall and over every override, and a block in P3 at a restart is discarded.
 
 Fetch target queue
 ------------------
@@ -180,14 +152,18 @@ Checkers
    * - Checker
      - Properties
    * - ``kh_bpu_checker``
-     - No valid is unknown after reset, and no block is written during reset. A stalled block stays
-       on the write port unchanged, and the whole pipeline holds with it. Three cycles after P0 runs
-       without a restart, a block is written every cycle. A restart empties P1 to P3 and loads P0.
-       Every written block, and every block flagged sequential in P1 and P2, is a well-formed
-       window-end block (``start_pc`` < ``end_pc`` <= ``start_pc`` + 32 with wrap-around,
-       ``next_pc`` = ``end_pc``, no slots). Each written block starts at the previous block's
-       ``next_pc``, at the boot PC or at the restart PC, and only the first block after a restart
-       carries its ``retry`` and ``target_fault``
+     - No valid is unknown after reset, and no block is written during reset. A stalled block and
+       its metadata stay on the write port unchanged, and the whole pipeline holds with it. While no
+       restart, override or forced BTB write makes a bubble, a block is written every cycle. A restart
+       empties P1 to P3 and loads P0, a P1 override empties P1, a P2 override empties P1 and P2, and a
+       forced BTB write holds P0 and empties P1. A sequential block is never overridden and is written
+       as a window-end block. Every written block is well formed (``start_pc`` < ``end_pc`` <=
+       ``start_pc`` + 32, ``next_pc`` = ``end_pc`` for a not-taken end, slots in order inside the
+       block, only the last slot taken and only at a taken end). Each written block starts at the
+       previous block's ``next_pc``, at the boot PC or at the restart PC, only the first block after
+       a restart carries its ``retry`` and ``target_fault``, and its history is the previous block's
+       history shifted by that block's slots, or the restored history after a restart. A BTB training
+       write keeps its set and data until it is taken
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
        at most 15 entries occupied, ready is high exactly below 15, and no block is written when full.

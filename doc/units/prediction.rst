@@ -49,6 +49,10 @@ arrives in P1.
      - None
      - Writes the block, its checkpoint and its metadata into the FTQ, and trains the uBTB
 
+``kh_bpu`` holds P0, the stage registers, P2 and P3, and instantiates the five predictors.
+``kh_bpu_select`` decodes the eight BTB ways in P1, orders them by position and picks the block's
+candidates, and ``form_block`` in ``kh_bpu_pkg`` builds the block from them, in P1 and again in P2.
+
 Each stage has a valid bit and carries the block's start PC, ``retry``, ``target_fault``,
 ``sequential`` and the global history at the start of the block (``ghist_p1`` and so on). P1 also
 carries the uBTB guess, P2 the block candidates that P1 found, and P3 the final block and its
@@ -96,7 +100,8 @@ the block ends at the first of these that applies.
      - ``END_TAKEN`` at the end of ``c1``
      - ``c0`` not taken, ``c1`` taken
    * - ``c1`` and not ``d1``
-     - ``END_SECOND_BRANCH`` at the end of ``c1``, ``next_pc`` = ``end_pc``
+     - ``END_SECOND_BRANCH`` at the end of ``c1``, ``end_cfi`` = ``CFI_BRANCH``, ``next_pc`` =
+       ``end_pc``
      - ``c0`` and ``c1`` not taken
    * - ``u``
      - ``END_TAKEN`` at the end of ``u``, ``end_cfi`` its kind
@@ -107,8 +112,9 @@ the block ends at the first of these that applies.
 
 A transfer that would end the block but does not fit (a 32-bit instruction at ``s + 15``) cannot end
 it, because the router would reject the end. The block then ends just before it, with ``end_pc`` at
-its position, ``next_pc`` = ``end_pc`` and the transfer left out of the block and its slots. The kind
-is ``END_WINDOW`` when that position is 16 and ``END_SECOND_BRANCH`` otherwise. The next block starts
+its position, ``next_pc`` = ``end_pc``, ``end_cfi`` = ``CFI_NONE`` and the transfer left out of the
+block and its slots. The kind is ``END_WINDOW`` when that position is 16 and ``END_SECOND_BRANCH``
+otherwise. The next block starts
 at the transfer and can predict it.
 
 A block therefore extends into the next window only when it ends there at a predicted-taken transfer
