@@ -73,7 +73,7 @@ Positions in a block are counted in halfwords from the window base of ``start_pc
 ``s = start_pc[4:1]`` (0 to 15), the start window ends at 16, and an instruction at position ``p``
 with a length of ``l`` halfwords (1 or 2) ends at ``p + l``. The BTB entry of set A (the start window)
 has the position of its offset, and that of set B (the next window) its offset plus 16. A BTB way is a
-candidate when it hits and ``s <= p < s + 16``. A candidate *fits* when ``p + l <= s + 16``, so that its
+candidate when it hits, its ``cfi`` is a transfer kind and ``s <= p < s + 16``. A candidate *fits* when ``p + l <= s + 16``, so that its
 end lies within the 32 bytes after the start.
 
 P1 reduces the eight ways to three candidates:
@@ -114,8 +114,7 @@ A transfer that would end the block but does not fit (a 32-bit instruction at ``
 it, because the router would reject the end. The block then ends just before it, with ``end_pc`` at
 its position, ``next_pc`` = ``end_pc``, ``end_cfi`` = ``CFI_NONE`` and the transfer left out of the
 block and its slots. The kind is ``END_WINDOW`` when that position is 16 and ``END_SECOND_BRANCH``
-otherwise. The next block starts
-at the transfer and can predict it.
+otherwise. The next block starts at the transfer and can predict it.
 
 A block therefore extends into the next window only when it ends there at a predicted-taken transfer
 or at a second branch. Slot 0 is ``c0`` and slot 1 is ``c1``. A slot's ``branch_offset`` is its
@@ -247,7 +246,8 @@ Repair
 
 On a mispredict at instruction X in entry E, the FTQ sends the checkpoint of E shifted by one zero for
 each valid slot of E before X, and then X's own direction when X is a conditional branch. X's bit is
-taken from the back end's ``taken``. At most two bits are shifted. On a decoder redirect at uop X, the
+taken from the back end's ``taken``. Only a corrupt entry can have two slots before X, and X's bit is
+then left out, so at most two bits are shifted. On a decoder redirect at uop X, the
 FTQ shifts one zero for each valid slot of E before X. On a flush, ``restore`` is low and the
 pipeline keeps its own history and return stack, because no entry holds the state of the flush
 target.
@@ -661,7 +661,7 @@ kept in flops. The rest is read only at training.
      - 16
      - Per slot: direction, provider, alternate, alternate used
    * - ``itc``
-     - 40
+     - 41
      - ITC hit and target
 
 Restart
@@ -678,8 +678,10 @@ Training at commit
 The FTQ trains each committed entry once, in order, from a train pointer that follows the commit
 pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
 carries the whole row, merged from the row stored at prediction, so no array is read for training.
-A write whose row equals the stored row is skipped. The rows are recomputed from ``start_pc`` and
-``ghist`` with the package's hash functions.
+A write whose row equals the stored row is skipped. Row indices and tags are recomputed from
+``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry: when P3
+writes an entry that the train pointer has not reached, the train pointer moves past it and that
+training is lost and counted, so training costs no FTQ capacity.
 
 .. list-table::
    :header-rows: 1
@@ -690,8 +692,9 @@ A write whose row equals the stored row is skipped. The rows are recomputed from
    * - BTB
      - For a back-end mispredict at X: the set is ``btb_set`` of X's window, and X's way is the valid
        way with ``btb_tag`` of that window and ``offset`` = ``X.pc[4:1]``. A found way takes X's kind,
-       length and, when X was taken, its target. A taken X without a way is allocated in the first
-       invalid way, else in the way a 2-bit round-robin counter names
+       length and, when X was taken, its target (the truncated entry's ``next_pc``). A taken X without
+       a way is allocated in the first invalid way, else in the way a 2-bit round-robin counter names.
+       The outcome record keeps X's ``compressed`` bit from the redirect for this
    * - Bimodal
      - For each slot of the final block whose provider is the bimodal table, or whose alternate was
        the bimodal table and was used: the counter moves toward the outcome, saturating
