@@ -162,13 +162,22 @@ module kh_bpu_select
 
 
   // Compare each way with the guess alongside the tag compare
-  logic [     PC_WIDTH-1:0] guess_end_pc_p1;
-  logic                     guess_next_is_end_p1;
-  logic [BTB_READ_WAYS-1:0] way_taken_match_p1;
-  logic [BTB_READ_WAYS-1:0] way_end_match_p1;
-  logic [BTB_READ_WAYS-1:0] way_cut_match_p1;
+  logic [                  PC_WIDTH-1:0] guess_end_pc_p1;
+  logic                                  guess_next_is_end_p1;
+  logic [             BTB_READ_WAYS-1:0] way_taken_match_p1;
+  logic [             BTB_READ_WAYS-1:0] way_end_match_p1;
+  logic [             BTB_READ_WAYS-1:0] way_cut_match_p1;
 
-  assign guess_end_pc_p1 = block_position_pc(pc_p1, bpu_select_guess_end_p1);
+  // Select the guessed end's window rather than add, so the guess bits skip the carry chain
+  logic [PC_WIDTH-1:WINDOW_OFFSET_WIDTH] next_window_p1;
+
+  assign next_window_p1 = pc_p1[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+  assign guess_end_pc_p1 = {
+    bpu_select_guess_end_p1[BLOCK_HALFWORD_WIDTH-1] ? next_window_p1 :
+                                                      pc_p1[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
+    bpu_select_guess_end_p1[BLOCK_HALFWORD_WIDTH-2:0],
+    1'b0
+  };
   assign guess_next_is_end_p1 = bpu_select_guess_next_pc_p1 == guess_end_pc_p1;
 
   always_comb begin
@@ -230,5 +239,10 @@ module kh_bpu_select
   assign select_bpu_transfer_p1      = transfer_p1;
   assign select_bpu_guess_match_p1   = guess_match_p1;
   assign select_bpu_error_p1         = btb_error_p1;
+
+  // Bit 0 of a PC is always zero
+  logic unused_pc_bit;
+
+  assign unused_pc_bit = pc_p1[0];
 
 endmodule
