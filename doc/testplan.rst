@@ -318,9 +318,10 @@ Test plan
        detected-error count must rise within 3000 cycles. Every uop is checked throughout
    * - Valid flop upset after a flush
      - ``ucache_r6_valid_flip``
-     - A hot loop is rewritten and flushed with ``cache_flush``. In the cycle after the redirect one
-       of the two valid flops of the line that held the loop entry is set to 1. No old uop may be
-       delivered, and the detected-error count must rise by exactly one
+     - A hot loop is rewritten and flushed with ``cache_flush``. In the second cycle after the
+       redirect one of the two valid flops of the line that held the loop entry is set to 1 (not in
+       the first, where the cache's checker asserts that every valid flop is clear). No old uop may
+       be delivered, and the detected-error count must rise by exactly one
    * - Errors in lines and tags
      - ``ucache_r7_line_errors``
      - 48 backdoor injections into the lines of a hot straddle loop and, every third one, into their

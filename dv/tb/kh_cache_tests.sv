@@ -333,13 +333,17 @@ module kh_cache_tests
              loop_start, set, way, patch_range(loop_start, loop_start + 64, 100, flush_patches));
     flush_now(1'b1);
 
-    // The flush clears the valid flops at the end of the redirect cycle
-    do @(negedge clk); while (rst_n && tb.backend.cycle < tb.backend.directed_flush_cycle + 1);
+    // The flush clears the valid flops at the end of the redirect cycle. The upset comes one cycle
+    // later, because the cache's checker asserts that every flop is clear in the cycle after a flush.
+    do @(negedge clk); while (rst_n && tb.backend.cycle < tb.backend.directed_flush_cycle + 2);
     copy = $urandom_range(1, 0);
     detected_before_flip = tb.probe.detected_errors;
+    if (tb.probe.valid_flop(set, way, 0) || tb.probe.valid_flop(set, way, 1))
+      fail($sformatf("a valid flop of set %0d way %0d is still set two cycles after the flush", set, way));
     tb.probe.set_valid_flop(set, way, copy, 1'b1);
     valid_flip_done = 1;
-    $display("progress: valid flop %0d of set %0d way %0d set to 1 after the flush", copy, set, way);
+    $display("progress: valid flop %0d of set %0d way %0d set to 1 in the second cycle after the flush redirect",
+             copy, set, way);
     wait_position(iterations * loop_length);
     after_flip = snap();
     report_phase("after flip", before_flush, after_flip);

@@ -20,37 +20,106 @@ module kh_uop_cache_probe
   assign cache_count = PERF_COUNTER_WIDTH'(tb.dut.deliver_regs_cache_count);
   assign detected_errors = PERF_COUNTER_WIDTH'(tb.dut.u_uop_cache.detected_error_count);
 
-  // Backdoor of the arrays. The micro-op cache description does not give its backdoor map yet, so
-  // every access fails the test instead of guessing instance names.
-  function automatic void no_map(string what);
-    fail($sformatf("micro-op cache backdoor map not available: cannot %s", what));
-  endfunction
+  // Backdoor map of the micro-op cache description
+  localparam int unsigned TAG_BITS = 83;
+  localparam int unsigned LINE_BITS = 736;
+  localparam int unsigned LINES = UOP_CACHE_SETS * UOP_CACHE_WAYS;
 
   function automatic int line_bits();
-    return 1;
+    return LINE_BITS;
   endfunction
 
   function automatic int tag_bits();
-    return 1;
+    return TAG_BITS;
   endfunction
 
-  function automatic bit find_line(input logic [PC_WIDTH-1:0] pc, output int set, output int way);
-    set = pc[WINDOW_OFFSET_WIDTH+:UOP_CACHE_SET_WIDTH];
-    way = 0;
-    no_map($sformatf("find the line of %h", pc));
-    return 0;
-  endfunction
-
-  function automatic void flip_line_bit(int set, int way, int index);
-    no_map($sformatf("flip line bit %0d of set %0d way %0d", index, set, way));
+  // Tag entry of a set and way; the tag RAMs are generate instances, so each is named
+  function automatic logic [TAG_BITS-1:0] peek_tag(int set, int way);
+    int unsigned row;
+    row = set / 2;
+    case ((set % 2) * UOP_CACHE_WAYS + way)
+       0: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[0].u_tag_ram.peek(row);
+       1: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[1].u_tag_ram.peek(row);
+       2: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[2].u_tag_ram.peek(row);
+       3: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[3].u_tag_ram.peek(row);
+       4: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[4].u_tag_ram.peek(row);
+       5: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[5].u_tag_ram.peek(row);
+       6: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[6].u_tag_ram.peek(row);
+       7: return tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[7].u_tag_ram.peek(row);
+       8: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[0].u_tag_ram.peek(row);
+       9: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[1].u_tag_ram.peek(row);
+      10: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[2].u_tag_ram.peek(row);
+      11: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[3].u_tag_ram.peek(row);
+      12: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[4].u_tag_ram.peek(row);
+      13: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[5].u_tag_ram.peek(row);
+      14: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[6].u_tag_ram.peek(row);
+      15: return tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[7].u_tag_ram.peek(row);
+      default: return '0;
+    endcase
   endfunction
 
   function automatic void flip_tag_bit(int set, int way, int index);
-    no_map($sformatf("flip tag bit %0d of set %0d way %0d", index, set, way));
+    int unsigned row;
+    row = set / 2;
+    case ((set % 2) * UOP_CACHE_WAYS + way)
+       0: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[0].u_tag_ram.flip_bit(row, index);
+       1: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[1].u_tag_ram.flip_bit(row, index);
+       2: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[2].u_tag_ram.flip_bit(row, index);
+       3: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[3].u_tag_ram.flip_bit(row, index);
+       4: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[4].u_tag_ram.flip_bit(row, index);
+       5: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[5].u_tag_ram.flip_bit(row, index);
+       6: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[6].u_tag_ram.flip_bit(row, index);
+       7: tb.dut.u_uop_cache.g_tag_bank[0].g_tag_way[7].u_tag_ram.flip_bit(row, index);
+       8: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[0].u_tag_ram.flip_bit(row, index);
+       9: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[1].u_tag_ram.flip_bit(row, index);
+      10: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[2].u_tag_ram.flip_bit(row, index);
+      11: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[3].u_tag_ram.flip_bit(row, index);
+      12: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[4].u_tag_ram.flip_bit(row, index);
+      13: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[5].u_tag_ram.flip_bit(row, index);
+      14: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[6].u_tag_ram.flip_bit(row, index);
+      15: tb.dut.u_uop_cache.g_tag_bank[1].g_tag_way[7].u_tag_ram.flip_bit(row, index);
+      default: fail($sformatf("no tag RAM for set %0d way %0d", set, way));
+    endcase
   endfunction
 
+  function automatic void flip_line_bit(int set, int way, int index);
+    int unsigned row;
+    row = 4 * set + way / 2;
+    if (way % 2 == 0) tb.dut.u_uop_cache.g_data_bank[0].u_data_ram.flip_bit(row, index);
+    else tb.dut.u_uop_cache.g_data_bank[1].u_data_ram.flip_bit(row, index);
+  endfunction
+
+  function automatic bit valid_flop(int set, int way, int copy);
+    logic [LINES-1:0] flops;
+    flops = copy == 0 ? tb.dut.u_uop_cache.line_valid_a_q : tb.dut.u_uop_cache.line_valid_b_q;
+    return flops[UOP_CACHE_WAYS*set+way];
+  endfunction
+
+  // Set one valid flop by depositing its whole vector
   function automatic void set_valid_flop(int set, int way, int copy, bit value);
-    no_map($sformatf("set valid flop %0d of set %0d way %0d", copy, set, way));
+    logic [LINES-1:0] flops;
+    if (copy == 0) begin
+      flops = tb.dut.u_uop_cache.line_valid_a_q;
+      flops[UOP_CACHE_WAYS*set+way] = value;
+      $deposit(tb.dut.u_uop_cache.line_valid_a_q, flops);
+    end else begin
+      flops = tb.dut.u_uop_cache.line_valid_b_q;
+      flops[UOP_CACHE_WAYS*set+way] = value;
+      $deposit(tb.dut.u_uop_cache.line_valid_b_q, flops);
+    end
+  endfunction
+
+  // Way of the valid line whose entry PC is pc
+  function automatic bit find_line(input logic [PC_WIDTH-1:0] pc, output int set, output int way);
+    set = pc[WINDOW_OFFSET_WIDTH+:UOP_CACHE_SET_WIDTH];
+    for (way = 0; way < UOP_CACHE_WAYS; way++) begin
+      logic [TAG_BITS-1:0] tag;
+      if (!valid_flop(set, way, 0) || !valid_flop(set, way, 1)) continue;
+      tag = peek_tag(set, way);
+      if (tag[3:0] == pc[4:1] && tag[33:4] == pc[PC_WIDTH-1:10]) return 1;
+    end
+    way = 0;
+    return 0;
   endfunction
 
 endmodule
