@@ -18,4 +18,8 @@ rtl/decode/kh_rvc_expand.sv
 rtl/decode/kh_decoder.sv
 rtl/decode/kh_decode.sv
 rtl/deliver/kh_deliver.sv
+rtl/uop_cache/kh_uop_cache_pkg.sv
+rtl/uop_cache/kh_uop_cache_lookup.sv
+rtl/uop_cache/kh_uop_cache_fill.sv
+rtl/uop_cache/kh_uop_cache.sv
 rtl/kh_ifu.sv

@@ -2,6 +2,7 @@
 
 module kh_ifu
   import kh_pkg::*;
+  import kh_bpu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -134,16 +135,28 @@ module kh_ifu
   // Safe-state request pin
   logic                                         safe_request_sync;
 
+  // Prediction checkpoint, metadata and training
+  bpu_meta_t                                    bpu_ftq_meta_p3;
+  logic                                         bpu_ftq_btb_update_ready;
+  logic                                         bpu_ftq_bimodal_update_ready;
+  logic              [         TAGE_TABLES-1:0] bpu_ftq_tage_update_ready;
+  logic                                         bpu_ftq_itc_update_ready;
+
   // Prediction pipeline
   kh_bpu u_bpu (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .soc_bpu_boot_pc       (soc_ifu_boot_pc),
-      .ftq_bpu_restart_valid (ftq_bpu_restart_valid),
-      .ftq_bpu_restart       (ftq_bpu_restart),
-      .bpu_ftq_write_valid_p3(bpu_ftq_write_valid_p3),
-      .bpu_ftq_block_p3      (bpu_ftq_block_p3),
-      .ftq_bpu_ready         (ftq_bpu_ready)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .soc_bpu_boot_pc             (soc_ifu_boot_pc),
+      .ftq_bpu_restart_valid       (ftq_bpu_restart_valid),
+      .ftq_bpu_restart             (ftq_bpu_restart),
+      .bpu_ftq_write_valid_p3      (bpu_ftq_write_valid_p3),
+      .bpu_ftq_block_p3            (bpu_ftq_block_p3),
+      .ftq_bpu_ready               (ftq_bpu_ready),
+      .bpu_ftq_meta_p3             (bpu_ftq_meta_p3),
+      .bpu_ftq_btb_update_ready    (bpu_ftq_btb_update_ready),
+      .bpu_ftq_bimodal_update_ready(bpu_ftq_bimodal_update_ready),
+      .bpu_ftq_tage_update_ready   (bpu_ftq_tage_update_ready),
+      .bpu_ftq_itc_update_ready    (bpu_ftq_itc_update_ready)
   );
 
   // Fetch target queue
@@ -322,7 +335,9 @@ module kh_ifu
   assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
                            sm_ifu_fault_ready, safe_request_sync, deliver_resume_pc,
                            ucache_safety_error_valid, deliver_regs_decode_count,
-                           deliver_regs_cache_count};
+                           deliver_regs_cache_count, bpu_ftq_meta_p3, bpu_ftq_btb_update_ready,
+                           bpu_ftq_bimodal_update_ready, bpu_ftq_tage_update_ready,
+                           bpu_ftq_itc_update_ready};
 
   // No fault source is connected yet
   assign ifu_sm_fault_valid = 1'b0;

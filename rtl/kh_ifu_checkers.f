@@ -5,6 +5,7 @@ rtl/checkers/kh_align_checker.sv
 rtl/checkers/kh_decode_checker.sv
 rtl/checkers/kh_deliver_checker.sv
 rtl/checkers/kh_ifu_checker.sv
+rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_ftq_bind.sv
 rtl/checkers/kh_fetch_bind.sv
@@ -12,3 +13,4 @@ rtl/checkers/kh_align_bind.sv
 rtl/checkers/kh_decode_bind.sv
 rtl/checkers/kh_deliver_bind.sv
 rtl/checkers/kh_ifu_bind.sv
+rtl/checkers/kh_uop_cache_bind.sv

@@ -148,6 +148,13 @@ module kh_ram_1rw #(
 
     assign read_data = padded_read_data[WIDTH-1:0];
 
+    // Leave the padding columns of the last macro unread
+    if (PADDED_WIDTH > WIDTH) begin : g_padding
+      logic unused_padding;
+
+      assign unused_padding = ^padded_read_data[PADDED_WIDTH-1:WIDTH];
+    end
+
 `ifndef SYNTHESIS
     // Backdoor access to the macro models
     virtual kh_ram_storage_if #(
