@@ -99,6 +99,10 @@ module kh_bpu
   logic                         sequential_next_p0;
   target_fault_e                target_fault_next_p0;
   ghist_t                       ghist_next_p0;
+  logic                         take_p1_override;
+
+  assign take_p1_override = override_p1 && valid_p0 && pipeline_advance &&
+      !ftq_bpu_restart_valid && !override_p2;
 
   always_comb begin
     load_p0              = 1'b1;
@@ -121,11 +125,15 @@ module kh_bpu
     end else if (override_p2) begin
       pc_next_p0    = formed_p2.block.next_pc;
       ghist_next_p0 = ghist_shift(ghist_p2, formed_p2.history);
-    end else if (override_p1) begin
-      pc_next_p0    = formed_p1.block.next_pc;
-      ghist_next_p0 = ghist_shift(ghist_p1, formed_p1.history);
     end else if (force_hold) begin
       load_p0 = 1'b0;
+    end
+
+    // Take the P1 override last, because its decision arrives latest
+    if (take_p1_override) begin
+      load_p0       = 1'b1;
+      pc_next_p0    = formed_p1.block.next_pc;
+      ghist_next_p0 = ghist_shift(ghist_p1, formed_p1.history);
     end
   end
 
@@ -173,6 +181,7 @@ module kh_bpu
   // P1: block formation from the BTB and the bimodal table
 
   logic          [PC_WIDTH-1:0] pc_p1;
+  logic          [PC_WIDTH-1:0] window_end_p1;
   logic                         retry_p1;
   logic                         sequential_p1;
   target_fault_e                target_fault_p1;
@@ -181,6 +190,7 @@ module kh_bpu
   always_ff @(posedge clk) begin
     if (advance_p0) begin
       pc_p1           <= pc_p0;
+      window_end_p1   <= window_end_p0;
       retry_p1        <= retry_p0;
       sequential_p1   <= sequential_p0;
       target_fault_p1 <= target_fault_p0;
@@ -205,6 +215,7 @@ module kh_bpu
   // Pick the candidates and compare with the guess
   kh_bpu_select u_select (
       .bpu_select_pc_p1           (pc_p1),
+      .bpu_select_window_end_p1   (window_end_p1),
       .bpu_select_sequential_p1   (sequential_p1),
       .bpu_select_guess_end_p1    (guess_p1.end_halfword),
       .bpu_select_guess_history_p1(guess_p1.history),
@@ -219,7 +230,13 @@ module kh_bpu
   );
 
   assign formed_p1 = form_block(
-      pc_p1, first_branch_p1, second_branch_p1, transfer_p1, first_taken_p1, second_taken_p1
+      pc_p1,
+      window_end_p1,
+      first_branch_p1,
+      second_branch_p1,
+      transfer_p1,
+      first_taken_p1,
+      second_taken_p1
   );
 
   assign override_p1 = valid_p1 && !sequential_p1 && !guess_match_p1;
@@ -227,6 +244,7 @@ module kh_bpu
   // P2: TAGE directions, indirect and return targets, return stack
 
   logic             [     PC_WIDTH-1:0] pc_p2;
+  logic             [     PC_WIDTH-1:0] window_end_p2;
   logic                                 retry_p2;
   logic                                 sequential_p2;
   target_fault_e                        target_fault_p2;
@@ -244,6 +262,7 @@ module kh_bpu
   always_ff @(posedge clk) begin
     if (pipeline_advance) begin
       pc_p2                   <= pc_p1;
+      window_end_p2           <= window_end_p1;
       retry_p2                <= retry_p1;
       sequential_p2           <= sequential_p1;
       target_fault_p2         <= target_fault_p1;
@@ -319,10 +338,18 @@ module kh_bpu
 
   always_comb begin
     if (btb_error_p2) begin
-      formed_p2 = form_block(pc_p2, no_candidate, no_candidate, no_candidate, 1'b0, 1'b0);
+      formed_p2 =
+          form_block(pc_p2, window_end_p2, no_candidate, no_candidate, no_candidate, 1'b0, 1'b0);
     end else begin
-      formed_p2 = form_block(pc_p2, first_branch_p2, second_branch_p2, transfer_final_p2,
-                             first_taken_p2, second_taken_p2);
+      formed_p2 = form_block(
+        pc_p2,
+        window_end_p2,
+        first_branch_p2,
+        second_branch_p2,
+        transfer_final_p2,
+        first_taken_p2,
+        second_taken_p2
+      );
     end
     formed_p2.block.retry        = retry_p2;
     formed_p2.block.target_fault = target_fault_p2;

@@ -6,6 +6,7 @@ module kh_bpu_select
 (
     // Block in P1
     input logic           [            PC_WIDTH-1:0] bpu_select_pc_p1,
+    input logic           [            PC_WIDTH-1:0] bpu_select_window_end_p1,
     input logic                                      bpu_select_sequential_p1,
     input logic           [BLOCK_HALFWORD_WIDTH-1:0] bpu_select_guess_end_p1,
     input history_shift_e                            bpu_select_guess_history_p1,
@@ -115,10 +116,11 @@ module kh_bpu_select
       transfer_select_p1[way] = transfer_candidate_p1[way] && earlier_transfers == '0;
     end
 
-    // Drop branches behind the transfer
+    // Drop branches behind the transfer. Any transfer candidate ahead of a branch means the first
+    // one is ahead too, so the candidates are tested, not the later select.
     for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
       for (int unsigned other = 0; other < BTB_READ_WAYS; other++) begin
-        if (transfer_select_p1[other] && way_before_p1[other][way]) begin
+        if (transfer_candidate_p1[other] && way_before_p1[other][way]) begin
           first_select_p1[way]  = 1'b0;
           second_select_p1[way] = 1'b0;
         end
@@ -162,22 +164,15 @@ module kh_bpu_select
 
 
   // Compare each way with the guess alongside the tag compare
-  logic [                  PC_WIDTH-1:0] guess_end_pc_p1;
-  logic                                  guess_next_is_end_p1;
-  logic [             BTB_READ_WAYS-1:0] way_taken_match_p1;
-  logic [             BTB_READ_WAYS-1:0] way_end_match_p1;
-  logic [             BTB_READ_WAYS-1:0] way_cut_match_p1;
+  logic [     PC_WIDTH-1:0] guess_end_pc_p1;
+  logic                     guess_next_is_end_p1;
+  logic [BTB_READ_WAYS-1:0] way_taken_match_p1;
+  logic [BTB_READ_WAYS-1:0] way_end_match_p1;
+  logic [BTB_READ_WAYS-1:0] way_cut_match_p1;
 
-  // Select the guessed end's window rather than add, so the guess bits skip the carry chain
-  logic [PC_WIDTH-1:WINDOW_OFFSET_WIDTH] next_window_p1;
-
-  assign next_window_p1 = pc_p1[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
-  assign guess_end_pc_p1 = {
-    bpu_select_guess_end_p1[BLOCK_HALFWORD_WIDTH-1] ? next_window_p1 :
-                                                      pc_p1[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
-    bpu_select_guess_end_p1[BLOCK_HALFWORD_WIDTH-2:0],
-    1'b0
-  };
+  assign guess_end_pc_p1 = block_position_pc(
+      pc_p1, bpu_select_window_end_p1, bpu_select_guess_end_p1
+  );
   assign guess_next_is_end_p1 = bpu_select_guess_next_pc_p1 == guess_end_pc_p1;
 
   always_comb begin
@@ -190,39 +185,66 @@ module kh_bpu_select
     end
   end
 
-  // Decide the P1 override from the match bits of the chosen case
-  logic first_taken_p1;
-  logic second_taken_p1;
-  logic guess_match_p1;
+  // Decide the P1 override from the match bits of the chosen case. Each way's bit for each role
+  // is formed before the select, so only the one-hot selects and the directions arrive late.
+  logic                     first_taken_p1;
+  logic                     second_taken_p1;
+  logic                     guess_match_p1;
+  logic                     guess_none_p1;
+  logic                     guess_zero_p1;
+  logic                     guess_one_p1;
+  logic                     guess_zero_zero_p1;
+  logic                     guess_zero_one_p1;
+  logic                     window_match_p1;
+  logic [BTB_READ_WAYS-1:0] way_first_match_p1;
+  logic [BTB_READ_WAYS-1:0] way_second_match_p1;
+  logic [BTB_READ_WAYS-1:0] way_transfer_match_p1;
+  logic                     first_any_p1;
+  logic                     first_in_window_p1;
+  logic                     second_any_p1;
+  logic                     transfer_any_p1;
 
-  assign first_taken_p1  = bpu_select_taken_p1[0];
+  assign first_taken_p1 = bpu_select_taken_p1[0];
   assign second_taken_p1 = bpu_select_taken_p1[1];
 
+  assign guess_none_p1 = bpu_select_guess_history_p1 == HISTORY_NONE;
+  assign guess_zero_p1 = bpu_select_guess_history_p1 == HISTORY_ZERO;
+  assign guess_one_p1 = bpu_select_guess_history_p1 == HISTORY_ONE;
+  assign guess_zero_zero_p1 = bpu_select_guess_history_p1 == HISTORY_ZERO_ZERO;
+  assign guess_zero_one_p1 = bpu_select_guess_history_p1 == HISTORY_ZERO_ONE;
+  assign window_match_p1 = bpu_select_guess_end_p1 == BLOCK_WINDOW_END && guess_next_is_end_p1;
+
   always_comb begin
-    if (first_branch_p1.valid && first_taken_p1) begin
-      guess_match_p1 = first_branch_p1.fits ?
-          (|(first_select_p1 & way_taken_match_p1)) && bpu_select_guess_history_p1 == HISTORY_ONE :
-          (|(first_select_p1 & way_cut_match_p1)) && bpu_select_guess_history_p1 == HISTORY_NONE;
-    end else if (second_branch_p1.valid) begin
-      if (!second_branch_p1.fits) begin
-        guess_match_p1 = (|(second_select_p1 & way_cut_match_p1)) &&
-            bpu_select_guess_history_p1 == HISTORY_ZERO;
+    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
+      way_first_match_p1[way] = way_fits_p1[way] ? way_taken_match_p1[way] && guess_one_p1 :
+                                                   way_cut_match_p1[way] && guess_none_p1;
+      if (!way_fits_p1[way]) begin
+        way_second_match_p1[way] = way_cut_match_p1[way] && guess_zero_p1;
       end else if (second_taken_p1) begin
-        guess_match_p1 = (|(second_select_p1 & way_taken_match_p1)) &&
-            bpu_select_guess_history_p1 == HISTORY_ZERO_ONE;
+        way_second_match_p1[way] = way_taken_match_p1[way] && guess_zero_one_p1;
       end else begin
-        guess_match_p1 = (|(second_select_p1 & way_end_match_p1)) &&
-            bpu_select_guess_history_p1 == HISTORY_ZERO_ZERO;
+        way_second_match_p1[way] = way_end_match_p1[way] && guess_zero_zero_p1;
       end
-    end else if (transfer_p1.valid) begin
-      guess_match_p1 = (transfer_p1.fits ? |(transfer_select_p1 & way_taken_match_p1) :
-                                           |(transfer_select_p1 & way_cut_match_p1)) &&
-          bpu_select_guess_history_p1 == (first_branch_p1.valid ? HISTORY_ZERO : HISTORY_NONE);
+      way_transfer_match_p1[way] = way_fits_p1[way] ? way_taken_match_p1[way] :
+                                                      way_cut_match_p1[way];
+    end
+  end
+
+  assign first_any_p1 = |first_select_p1;
+  assign first_in_window_p1 = |first_select_p1[BTB_WAYS-1:0];
+  assign second_any_p1 = |second_select_p1;
+  assign transfer_any_p1 = |transfer_select_p1;
+
+  always_comb begin
+    if (first_any_p1 && first_taken_p1) begin
+      guess_match_p1 = |(first_select_p1 & way_first_match_p1);
+    end else if (second_any_p1) begin
+      guess_match_p1 = |(second_select_p1 & way_second_match_p1);
+    end else if (transfer_any_p1) begin
+      guess_match_p1 = |(transfer_select_p1 & way_transfer_match_p1) &&
+          (first_any_p1 ? guess_zero_p1 : guess_none_p1);
     end else begin
-      guess_match_p1 = bpu_select_guess_end_p1 == BLOCK_WINDOW_END && guess_next_is_end_p1 &&
-          bpu_select_guess_history_p1 == ((first_branch_p1.valid &&
-                                first_branch_p1.position < BLOCK_WINDOW_END) ?
-                               HISTORY_ZERO : HISTORY_NONE);
+      guess_match_p1 = window_match_p1 && (first_in_window_p1 ? guess_zero_p1 : guess_none_p1);
     end
   end
 

@@ -288,15 +288,25 @@ package kh_bpu_pkg;
   } bpu_formed_t;
 
   // Address of a position in the block
+  // The position picks the start window or the next one, so a late position needs no adder
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PC_WIDTH-1:0] block_position_pc(
-      logic [PC_WIDTH-1:0] start_pc, logic [BLOCK_HALFWORD_WIDTH-1:0] position);
-    return window_base(start_pc) + PC_WIDTH'({position, 1'b0});
+      logic [PC_WIDTH-1:0] start_pc, logic [PC_WIDTH-1:0] window_end_pc,
+      logic [BLOCK_HALFWORD_WIDTH-1:0] position);
+    return {
+      position[BLOCK_HALFWORD_WIDTH-1] ? window_end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] :
+                                         start_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
+      position[BLOCK_HALFWORD_WIDTH-2:0],
+      1'b0
+    };
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Form a block from the candidates and the directions of its two branches
   function automatic bpu_formed_t form_block(
-      logic [PC_WIDTH-1:0] start_pc, bpu_candidate_t first_branch, bpu_candidate_t second_branch,
-      bpu_candidate_t transfer, logic first_taken, logic second_taken);
+      logic [PC_WIDTH-1:0] start_pc, logic [PC_WIDTH-1:0] window_end_pc,
+      bpu_candidate_t first_branch, bpu_candidate_t second_branch, bpu_candidate_t transfer,
+      logic first_taken, logic second_taken);
     bpu_formed_t                            formed;
     logic                                   cut;
     logic        [BLOCK_HALFWORD_WIDTH-1:0] cut_position;
@@ -369,7 +379,7 @@ package kh_bpu_pkg;
       formed.block.end_cfi  = CFI_NONE;
     end
 
-    formed.block.end_pc = block_position_pc(start_pc, formed.end_halfword);
+    formed.block.end_pc = block_position_pc(start_pc, window_end_pc, formed.end_halfword);
     if (formed.block.end_kind != END_TAKEN) formed.block.next_pc = formed.block.end_pc;
     return formed;
   endfunction
