@@ -53,7 +53,8 @@ arrives in P1.
 ``kh_bpu_select`` decodes the eight BTB ways in P1, orders them by position and picks the block's
 candidates, and ``form_block`` in ``kh_bpu_pkg`` builds the block from them, in P1 and again in P2.
 
-Each stage has a valid bit and carries the block's start PC, ``retry``, ``target_fault``,
+Each stage has a valid bit and carries the block's start PC, the end of its start window,
+``retry``, ``target_fault``,
 ``sequential`` and the global history at the start of the block (``ghist_p1`` and so on). P1 also
 carries the uBTB guess, P2 the block candidates that P1 found, and P3 the final block and its
 metadata.
@@ -200,7 +201,8 @@ overrides clear ``retry``, ``target_fault`` and ``sequential`` for P0, because t
 the first block after a restart, which is already in a later stage.
 
 To keep the next-PC multiplexer short, each stage precomputes its five possible history shifts from
-its own ``ghist`` flops, and the late decision only selects one.
+its own ``ghist`` flops, and the late decision only selects one. The P1 override is the last select
+in front of the P0 registers, because it arrives latest.
 
 Global history
 --------------
@@ -760,8 +762,10 @@ Timing
 ------
 
 The paths to watch at 400 MHz are the uBTB next-PC loop (tag compare of 32 entries, one-hot select of
-``next_pc`` and the P0 multiplexer), the P1 override and P2. In P1 the tag compare, the parity-free
-per-way compares with the guess and the position compares of the eight ways run side by side, and
-only one-hot selects follow them. The SECDED check runs in parallel and is used only in P2. In P2
-every compare is between flops, the provider selection is a priority pick over four hit bits, and the
-FTQ write is a stage of its own.
+``next_pc`` and the P0 multiplexer), the P1 override and P2. In P1 the tag compare, the per-way
+compares with the guess and the position compares of the eight ways run side by side, and only
+one-hot selects and the directions follow them. A block position becomes an address by choosing
+between the start window and the window end that the stage carries, so no adder follows a late
+position. The SECDED check runs in parallel and is used only in P2. In P2 every compare is between
+flops, the provider selection is a priority pick over four hit bits, and the FTQ write is a stage of
+its own.
