@@ -353,9 +353,11 @@ Test plan
        an address without bit 39 gives wrong uops; iTLB and L1I requests with bit 39 set are required
    * - Cache traffic mixed
      - ``ucache_random_*``
-     - The ``random`` knobs and program, plus eviction notices for lines of the running code with
-       rewritten bytes, flushes with ``cache_flush`` and rewritten code during fills, and flushes at
-       path switches; the ``random_*`` seeds keep their earlier runs
+     - The ``random`` knobs, plus eviction notices for lines of the running code with rewritten
+       bytes, flushes with ``cache_flush`` and rewritten code during fills, and flushes at path
+       switches. The code is either random (2 to 6 KiB, bare or paged, branches taken 60 to 95 % of
+       the time) or the dense loops of ``ucache_long_blocks``, with the ``random`` faults. The
+       ``random_*`` tests are unchanged and keep their earlier runs
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.

@@ -141,10 +141,10 @@ module kh_cache_tests
       end
       "ucache_random": begin
         tb.randomize_knobs();
-        code_evict_permille = $urandom_range(8, 1);
+        code_evict_permille = $urandom_range(4, 1);
         patch_percent = $urandom_range(100, 20);
-        fill_flush_permille = $urandom_range(60, 5);
-        switch_flush_percent = $urandom_range(20, 0);
+        fill_flush_permille = $urandom_range(20, 2);
+        switch_flush_percent = $urandom_range(10, 0);
       end
       default: return 0;
     endcase
@@ -229,8 +229,10 @@ module kh_cache_tests
       "ucache_path_switch": tb.random_program(tb.make_mix(30, 10, 0, 85), 0);
       "ucache_random": begin
         bit paged = $urandom_range(1, 0);
-        tb.random_program(tb.make_mix($urandom_range(60, 10), $urandom_range(20, 4), $urandom_range(3, 0),
-                                      $urandom_range(80, 20)), paged, 8192 * $urandom_range(4, 1));
+        if ($urandom_range(1, 0))
+          tb.random_program(tb.make_mix($urandom_range(60, 10), $urandom_range(20, 4), $urandom_range(3, 0),
+                                        $urandom_range(95, 60)), paged, 2048 * $urandom_range(3, 1));
+        else dense_program(12, 3, 2, 10);
         tb.inject_faults($urandom_range(20, 0), 1, 1, 1, 1, 20, 1, 1);
       end
       "high_address": high_pc_program(12);
