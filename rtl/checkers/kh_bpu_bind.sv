@@ -24,6 +24,8 @@ bind kh_bpu kh_bpu_checker u_checker (
     .pipeline_advance        (pipeline_advance),
     .force_hold              (force_hold),
     .override_p1             (override_p1),
+    .formed_p1               (formed_p1),
+    .guess_p1                (guess_p1),
     .override_p2             (override_p2),
     .ras_update_p2           (ras_update_p2),
     .ras_push_p2             (ras_push_p2),

@@ -21,20 +21,22 @@ module kh_bpu_checker
     input logic                        bpu_ftq_btb_update_ready,
 
     // Stage registers
-    input logic                valid_p0,
-    input logic [PC_WIDTH-1:0] pc_p0,
-    input logic                valid_p1,
-    input logic                valid_p2,
-    input logic                sequential_p1,
-    input logic                sequential_p2,
-    input logic                sequential_p3,
-    input logic                pipeline_advance,
-    input logic                force_hold,
-    input logic                override_p1,
-    input logic                override_p2,
-    input logic                ras_update_p2,
-    input logic                ras_push_p2,
-    input logic                ras_pop_p2
+    input logic                       valid_p0,
+    input logic        [PC_WIDTH-1:0] pc_p0,
+    input logic                       valid_p1,
+    input logic                       valid_p2,
+    input logic                       sequential_p1,
+    input logic                       sequential_p2,
+    input logic                       sequential_p3,
+    input logic                       pipeline_advance,
+    input logic                       force_hold,
+    input logic                       override_p1,
+    input bpu_formed_t                formed_p1,
+    input ubtb_guess_t                guess_p1,
+    input logic                       override_p2,
+    input logic                       ras_update_p2,
+    input logic                       ras_push_p2,
+    input logic                       ras_pop_p2
 );
 
   default clocking checker_clock @(posedge clk);
@@ -126,6 +128,11 @@ module kh_bpu_checker
                    !override_p2 |=> $stable(
       pc_p0
   ) && !valid_p1);
+
+  p1_override_exact :
+  assert property (valid_p1 && !sequential_p1 |-> override_p1 == (
+      formed_p1.end_halfword != guess_p1.end_halfword ||
+      formed_p1.block.next_pc != guess_p1.next_pc || formed_p1.history != guess_p1.history));
 
   sequential_never_overridden :
   assert property ((sequential_p1 |-> !override_p1) and(sequential_p2 |-> !override_p2));
