@@ -157,8 +157,8 @@ Checkers
        restart, override or forced BTB write makes a bubble, a block is written every cycle. A restart
        empties P1 to P3 and loads P0, a P1 override empties P1, a P2 override empties P1 and P2, and a
        forced BTB write holds P0 and empties P1. P1 overrides exactly when its block's end, successor
-       or history shift differs from the uBTB guess. A sequential block is never overridden and is written
-       as a window-end block. Every written block is well formed (``start_pc`` < ``end_pc`` <=
+       or history shift differs from the uBTB guess. A sequential block is never overridden and is
+       written as a window-end block. Every written block is well formed (``start_pc`` < ``end_pc`` <=
        ``start_pc`` + 32, ``next_pc`` = ``end_pc`` for a not-taken end, slots in order inside the
        block, only the last slot taken and only at a taken end). Each written block starts at the
        previous block's ``next_pc``, at the boot PC or at the restart PC, only the first block after
