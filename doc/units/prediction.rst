@@ -74,8 +74,8 @@ Positions in a block are counted in halfwords from the window base of ``start_pc
 ``s = start_pc[4:1]`` (0 to 15), the start window ends at 16, and an instruction at position ``p``
 with a length of ``l`` halfwords (1 or 2) ends at ``p + l``. The BTB entry of set A (the start window)
 has the position of its offset, and that of set B (the next window) its offset plus 16. A BTB way is a
-candidate when it hits, its ``cfi`` is a transfer kind and ``s <= p < s + 16``. A candidate *fits* when ``p + l <= s + 16``, so that its
-end lies within the 32 bytes after the start.
+candidate when it hits, its ``cfi`` is a transfer kind and ``s <= p < s + 16``. A candidate *fits*
+when ``p + l <= s + 16``, so that its end lies within the 32 bytes after the start.
 
 P1 reduces the eight ways to three candidates:
 

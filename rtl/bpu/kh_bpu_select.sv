@@ -181,7 +181,8 @@ module kh_bpu_select
       end_equal = way_end_p1[way] == LIMIT_WIDTH'(bpu_select_guess_end_p1);
       way_taken_match_p1[way] = end_equal && way_target_p1[way] == bpu_select_guess_next_pc_p1;
       way_end_match_p1[way] = end_equal && guess_next_is_end_p1;
-      way_cut_match_p1[way] = way_position_p1[way] == bpu_select_guess_end_p1 && guess_next_is_end_p1;
+      way_cut_match_p1[way] = way_position_p1[way] == bpu_select_guess_end_p1 &&
+          guess_next_is_end_p1;
     end
   end
 

@@ -268,7 +268,8 @@ package kh_bpu_pkg;
   endfunction
 
   // Block positions count halfwords from the start window's base
-  localparam logic [BLOCK_HALFWORD_WIDTH-1:0] BLOCK_WINDOW_END = BLOCK_HALFWORD_WIDTH'(WINDOW_HALFWORDS);
+  localparam logic [BLOCK_HALFWORD_WIDTH-1:0] BLOCK_WINDOW_END =
+      BLOCK_HALFWORD_WIDTH'(WINDOW_HALFWORDS);
 
   // Block end candidate found in P1
   typedef struct packed {
