@@ -84,8 +84,8 @@ module kh_bpu
     end
   end
 
-  // Select the next P0 state
-  // P0 takes only the successor and the history shift of the P1 block
+  // Blocks that P0 follows on an override. P0 takes only the successor and the history shift of
+  // the P1 block.
   /* verilator lint_off UNUSEDSIGNAL */
   bpu_formed_t                  formed_p1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -93,6 +93,7 @@ module kh_bpu
   ghist_t                       ghist_p1;
   ghist_t                       ghist_p2;
 
+  // Select the next P0 state
   logic                         load_p0;
   logic          [PC_WIDTH-1:0] pc_next_p0;
   logic                         retry_next_p0;
