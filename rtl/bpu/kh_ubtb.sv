@@ -17,12 +17,168 @@ module kh_ubtb
     input ubtb_write_t bpu_ubtb_write_p3
 );
 
-  // Miss until the entries are built
-  assign ubtb_bpu_guess_p0 = '0;
+  // Tree nodes sit at heap positions 1 to 31, leaves at 32 to 63
+  localparam int unsigned TREE_LEVELS = UBTB_INDEX_WIDTH;
 
-  logic unused_inputs;
+  typedef logic [UBTB_ENTRIES-1:0] entry_mask_t;
+  typedef logic [UBTB_ENTRIES-1:0] tree_t;
+  typedef logic [UBTB_INDEX_WIDTH-1:0] entry_index_t;
 
-  assign unused_inputs = ^{clk, rst_n, bpu_ubtb_lookup_valid_p0, bpu_ubtb_lookup_pc_p0,
-                           bpu_ubtb_write_valid_p3, bpu_ubtb_write_p3};
+  // Point every node on the path to a leaf away from it
+  function automatic tree_t tree_touch(tree_t tree, entry_index_t index);
+    tree_t       touched;
+    int unsigned node;
+    touched = tree;
+    node    = 1;
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      touched[node] = !index[TREE_LEVELS-1-level];
+      node          = 2 * node + int'(index[TREE_LEVELS-1-level]);
+    end
+    return touched;
+  endfunction
+
+  // Follow the nodes from the root to the victim
+  function automatic entry_index_t tree_victim(tree_t tree);
+    entry_index_t victim;
+    int unsigned  node;
+    victim = '0;
+    node   = 1;
+    for (int unsigned level = 0; level < TREE_LEVELS; level++) begin
+      victim[TREE_LEVELS-1-level] = tree[node];
+      node                        = 2 * node + int'(tree[node]);
+    end
+    return victim;
+  endfunction
+
+  ubtb_entry_t                      entry_q         [UBTB_ENTRIES];
+  tree_t                            tree_q;
+
+  // Compare every entry with the lookup and the write
+  logic        [UBTB_TAG_WIDTH-1:0] lookup_tag_p0;
+  logic        [UBTB_TAG_WIDTH-1:0] write_tag_p3;
+  entry_mask_t                      entry_error;
+  entry_mask_t                      lookup_match_p0;
+  entry_mask_t                      lookup_hit_p0;
+  entry_mask_t                      write_match_p3;
+
+  assign lookup_tag_p0 = bpu_ubtb_lookup_pc_p0[UBTB_TAG_WIDTH:1];
+  assign write_tag_p3  = bpu_ubtb_write_p3.start_pc[UBTB_TAG_WIDTH:1];
+
+  for (genvar entry = 0; entry < UBTB_ENTRIES; entry++) begin : g_compare
+    assign entry_error[entry] = ^entry_q[entry];
+    assign lookup_match_p0[entry] = entry_q[entry].data.tag == lookup_tag_p0;
+    assign lookup_hit_p0[entry] = entry_q[entry].data.valid && lookup_match_p0[entry] &&
+        !entry_error[entry];
+    assign write_match_p3[entry] = entry_q[entry].data.valid &&
+        entry_q[entry].data.tag == write_tag_p3;
+  end
+
+  // Merge the hitting entries
+  // Only a corrupt tag makes two entries hit, and the OR of both is then left for P1 to correct.
+  always_comb begin
+    logic [TARGET_WIDTH-1:0] next_pc;
+    ubtb_bpu_guess_p0 = '0;
+    next_pc           = '0;
+    for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
+      if (lookup_hit_p0[entry]) begin
+        ubtb_bpu_guess_p0.index |= UBTB_INDEX_WIDTH'(entry);
+        ubtb_bpu_guess_p0.end_halfword |= entry_q[entry].data.end_halfword;
+        ubtb_bpu_guess_p0.history = history_shift_e'(ubtb_bpu_guess_p0.history |
+                                                     entry_q[entry].data.history);
+        next_pc |= entry_q[entry].data.next_pc;
+      end
+    end
+    ubtb_bpu_guess_p0.hit     = |lookup_hit_p0;
+    ubtb_bpu_guess_p0.next_pc = {next_pc, 1'b0};
+  end
+
+  // Clear an entry whose tag matched a launched lookup with a parity error
+  entry_mask_t error_clear_p0;
+
+  assign error_clear_p0 = {UBTB_ENTRIES{bpu_ubtb_lookup_valid_p0}} & lookup_match_p0 & entry_error;
+
+  // Pick the entry to write: the one holding the tag, else the tree's victim
+  logic         write_store_p3;
+  logic         write_found_p3;
+  entry_index_t write_found_index_p3;
+  entry_index_t write_index_p3;
+  entry_mask_t  write_target_p3;
+  entry_mask_t  write_clear_p3;
+  ubtb_entry_t  write_entry_p3;
+
+  always_comb begin
+    write_found_index_p3 = '0;
+    for (int entry = UBTB_ENTRIES - 1; entry >= 0; entry--) begin
+      if (write_match_p3[entry]) write_found_index_p3 = UBTB_INDEX_WIDTH'(entry);
+    end
+  end
+
+  assign write_found_p3 = |write_match_p3;
+  assign write_store_p3 = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate;
+  assign write_index_p3 = write_found_p3 ? write_found_index_p3 : tree_victim(tree_q);
+
+  always_comb begin
+    write_target_p3 = '0;
+    if (write_store_p3) write_target_p3[write_index_p3] = 1'b1;
+  end
+
+  // Clear every other entry with the tag, so a tag is never held twice
+  assign write_clear_p3 = bpu_ubtb_write_valid_p3 ? write_match_p3 & ~write_target_p3 : '0;
+
+  always_comb begin
+    write_entry_p3.data.valid        = 1'b1;
+    write_entry_p3.data.tag          = write_tag_p3;
+    write_entry_p3.data.end_halfword = bpu_ubtb_write_p3.end_halfword;
+    write_entry_p3.data.history      = bpu_ubtb_write_p3.history;
+    write_entry_p3.data.next_pc      = bpu_ubtb_write_p3.next_pc[PC_WIDTH-1:1];
+    write_entry_p3.parity            = ubtb_parity(write_entry_p3.data);
+  end
+
+  // Store the entries
+  // Reset leaves the all-zero entry, which is a clean empty one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_q[entry] <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
+        if (write_target_p3[entry]) begin
+          entry_q[entry] <= write_entry_p3;
+        end else if (write_clear_p3[entry] || error_clear_p0[entry]) begin
+          entry_q[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  // Touch the tree with the lookup hit, then with the written entry
+  logic  tree_load;
+  tree_t tree_next;
+
+  always_comb begin
+    tree_next = tree_q;
+    if (bpu_ubtb_lookup_valid_p0 && ubtb_bpu_guess_p0.hit) begin
+      tree_next = tree_touch(tree_next, ubtb_bpu_guess_p0.index);
+    end
+    if (write_store_p3) tree_next = tree_touch(tree_next, write_index_p3);
+  end
+
+  assign tree_load = (bpu_ubtb_lookup_valid_p0 && ubtb_bpu_guess_p0.hit) || write_store_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_q <= '0;
+    end else if (tree_load) begin
+      tree_q <= tree_next;
+    end
+  end
+
+  // The write finds its entry by tag, so the P0 hit and index it carries are not needed
+  logic unused_write_fields;
+
+  assign unused_write_fields = ^{bpu_ubtb_write_p3.hit, bpu_ubtb_write_p3.index,
+                                 bpu_ubtb_write_p3.next_pc[0], bpu_ubtb_write_p3.start_pc[0],
+                                 bpu_ubtb_write_p3.start_pc[PC_WIDTH-1:UBTB_TAG_WIDTH+1],
+                                 bpu_ubtb_lookup_pc_p0[0],
+                                 bpu_ubtb_lookup_pc_p0[PC_WIDTH-1:UBTB_TAG_WIDTH+1], tree_q[0]};
 
 endmodule
