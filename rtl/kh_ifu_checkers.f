@@ -1,5 +1,6 @@
 rtl/checkers/kh_bpu_checker.sv
 rtl/checkers/kh_btb_checker.sv
+rtl/checkers/kh_tage_checker.sv
 rtl/checkers/kh_ftq_checker.sv
 rtl/checkers/kh_fetch_checker.sv
 rtl/checkers/kh_align_checker.sv
@@ -9,6 +10,7 @@ rtl/checkers/kh_ifu_checker.sv
 rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
+rtl/checkers/kh_tage_bind.sv
 rtl/checkers/kh_ftq_bind.sv
 rtl/checkers/kh_fetch_bind.sv
 rtl/checkers/kh_align_bind.sv
