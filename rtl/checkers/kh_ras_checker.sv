@@ -1,0 +1,157 @@
+// Return stack checker
+
+module kh_ras_checker
+  import kh_pkg::*;
+  import kh_bpu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input ras_checkpoint_t                ras_bpu_checkpoint_p2,
+    input logic                           bpu_ras_update_valid_p2,
+    input logic                           bpu_ras_push_p2,
+    input logic                           bpu_ras_pop_p2,
+    input logic            [PC_WIDTH-1:0] bpu_ras_push_address_p2,
+    input logic                           bpu_ras_repair_valid,
+    input ras_repair_t                    bpu_ras_repair,
+
+    // Stack
+    input ras_entry_t                         entry_q  [RAS_ENTRIES],
+    input logic       [RAS_POINTER_WIDTH-1:0] pointer_q
+);
+
+  default clocking checker_clock @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic update_push;
+  logic update_pop;
+
+  assign update_push = bpu_ras_update_valid_p2 && bpu_ras_push_p2 && !bpu_ras_repair_valid;
+  assign update_pop  = bpu_ras_update_valid_p2 && bpu_ras_pop_p2 && !bpu_ras_repair_valid;
+
+  // Track the pointer and the entries written in the last cycle
+  // A testbench can flip stored bits, so the entry checks skip entries with odd parity.
+  typedef logic [RAS_POINTER_WIDTH-1:0] ras_pointer_t;
+
+  ras_pointer_t expected_pointer_q;
+  logic         pushed_q;
+  ras_pointer_t pushed_pointer_q;
+  ras_data_t    pushed_data_q;
+  logic         restored_q;
+  ras_pointer_t restored_pointer_q;
+  ras_data_t    restored_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_pointer_q <= '0;
+      pushed_q           <= 1'b0;
+      pushed_pointer_q   <= '0;
+      pushed_data_q      <= '0;
+      restored_q         <= 1'b0;
+      restored_pointer_q <= '0;
+      restored_data_q    <= '0;
+    end else begin
+      pushed_q   <= 1'b0;
+      restored_q <= 1'b0;
+      if (bpu_ras_repair_valid) begin
+        restored_q         <= 1'b1;
+        restored_pointer_q <= bpu_ras_repair.checkpoint.pointer;
+        restored_data_q    <= bpu_ras_repair.checkpoint.top;
+        if (bpu_ras_repair.push) begin
+          expected_pointer_q    <= bpu_ras_repair.checkpoint.pointer + 1'b1;
+          pushed_q              <= 1'b1;
+          pushed_pointer_q      <= bpu_ras_repair.checkpoint.pointer + 1'b1;
+          pushed_data_q.valid   <= 1'b1;
+          pushed_data_q.address <= bpu_ras_repair.push_address[PC_WIDTH-1:1];
+        end else if (bpu_ras_repair.pop) begin
+          expected_pointer_q <= bpu_ras_repair.checkpoint.pointer - 1'b1;
+        end else begin
+          expected_pointer_q <= bpu_ras_repair.checkpoint.pointer;
+        end
+      end else if (update_push) begin
+        expected_pointer_q    <= expected_pointer_q + 1'b1;
+        pushed_q              <= 1'b1;
+        pushed_pointer_q      <= expected_pointer_q + 1'b1;
+        pushed_data_q.valid   <= 1'b1;
+        pushed_data_q.address <= bpu_ras_push_address_p2[PC_WIDTH-1:1];
+      end else if (update_pop) begin
+        expected_pointer_q <= expected_pointer_q - 1'b1;
+      end
+    end
+  end
+
+  // Check reset and unknowns
+  empty_after_reset :
+  assert property (disable iff (1'b0) !rst_n |=> pointer_q == '0 &&
+                   !ras_bpu_checkpoint_p2.top.valid);
+
+  valids_known :
+  assert property (!$isunknown(
+      {bpu_ras_update_valid_p2, bpu_ras_repair_valid, pointer_q, ras_bpu_checkpoint_p2.top.valid}
+  ));
+
+  update_known :
+  assert property (bpu_ras_update_valid_p2 |-> !$isunknown(
+      {bpu_ras_push_p2, bpu_ras_pop_p2}
+  ) && (!bpu_ras_push_p2 || !$isunknown(
+      bpu_ras_push_address_p2
+  )));
+
+  repair_known :
+  assert property (bpu_ras_repair_valid |-> !$isunknown(bpu_ras_repair));
+
+  push_or_pop :
+  assert property (bpu_ras_update_valid_p2 |-> !(bpu_ras_push_p2 && bpu_ras_pop_p2));
+
+  repair_push_or_pop :
+  assert property (bpu_ras_repair_valid |-> !(bpu_ras_repair.push && bpu_ras_repair.pop));
+
+  // Check the top read
+  checkpoint_is_top :
+  assert property (ras_bpu_checkpoint_p2.pointer == pointer_q &&
+                   ras_bpu_checkpoint_p2.top.address == entry_q[pointer_q].data.address &&
+                   ras_bpu_checkpoint_p2.top.valid ==
+                   (entry_q[pointer_q].data.valid && !(^entry_q[pointer_q])));
+
+  // Check the pointer and the written entries
+  pointer_follows_updates :
+  assert property (pointer_q == expected_pointer_q);
+
+  pushed_entry_stored :
+  assert property (pushed_q && !(^entry_q[pushed_pointer_q]) |->
+                   entry_q[pushed_pointer_q].data == pushed_data_q);
+
+  restored_entry_stored :
+  assert property (restored_q && !(^entry_q[restored_pointer_q]) |->
+                   entry_q[restored_pointer_q].data == restored_data_q);
+
+  // Cover pushes, pops, wrap-around and repairs
+  push_seen :
+  cover property (update_push);
+
+  pop_seen :
+  cover property (update_pop);
+
+  wrap_up_seen :
+  cover property (update_push && pointer_q == '1);
+
+  wrap_down_seen :
+  cover property (update_pop && pointer_q == '0);
+
+  push_then_pop_seen :
+  cover property (update_push ##1 update_pop);
+
+  repair_with_push_seen :
+  cover property (bpu_ras_repair_valid && bpu_ras_repair.push);
+
+  repair_with_pop_seen :
+  cover property (bpu_ras_repair_valid && bpu_ras_repair.pop);
+
+  repair_over_update_seen :
+  cover property (bpu_ras_repair_valid && bpu_ras_update_valid_p2 &&
+                  (bpu_ras_push_p2 || bpu_ras_pop_p2));
+
+endmodule
