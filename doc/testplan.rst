@@ -372,6 +372,9 @@ field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tel
 What the testbench does not check
 ---------------------------------
 
+- Between a directed eviction notice and the back end's next redirect, the old uop of a rewritten
+  instruction is accepted whichever path delivers it, so a stale micro-op cache hit in that interval
+  passes. It is caught only if the stale line still hits after the redirect.
 - Code is rewritten only in operand fields, so the tests never change an instruction's length or
   control-transfer kind under a cached line.
 - The cache tests find lines through the backdoor map. A line that the map cannot find fails the
