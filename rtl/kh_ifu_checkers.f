@@ -1,6 +1,9 @@
 rtl/checkers/kh_bpu_checker.sv
 rtl/checkers/kh_btb_checker.sv
 rtl/checkers/kh_tage_checker.sv
+rtl/checkers/kh_ubtb_checker.sv
+rtl/checkers/kh_itc_checker.sv
+rtl/checkers/kh_ras_checker.sv
 rtl/checkers/kh_ftq_checker.sv
 rtl/checkers/kh_fetch_checker.sv
 rtl/checkers/kh_align_checker.sv
@@ -11,6 +14,9 @@ rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
 rtl/checkers/kh_tage_bind.sv
+rtl/checkers/kh_ubtb_bind.sv
+rtl/checkers/kh_itc_bind.sv
+rtl/checkers/kh_ras_bind.sv
 rtl/checkers/kh_ftq_bind.sv
 rtl/checkers/kh_fetch_bind.sv
 rtl/checkers/kh_align_bind.sv
