@@ -2,6 +2,7 @@
 
 module kh_ftq
   import kh_pkg::*;
+  import kh_bpu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -12,16 +13,35 @@ module kh_ftq
     input logic                                    be_ftq_commit_valid,
     input logic              [FTQ_INDEX_WIDTH-1:0] be_ftq_commit_index,
 
-    // Decoder redirect
-    input logic              deliver_ftq_redirect_valid,
-    input decoder_redirect_t deliver_ftq_redirect,
+    // Decoder redirect. The source inputs default to idle, so an instance that does not connect
+    // them trains nothing from decoder redirects.
+    input logic                     deliver_ftq_redirect_valid,
+    input decoder_redirect_t        deliver_ftq_redirect,
+    input logic                     deliver_ftq_redirect_source_valid = 1'b0,
+    input decoder_redirect_source_t deliver_ftq_redirect_source = '0,
 
     // Prediction pipeline
     input  logic         bpu_ftq_write_valid_p3,
     input  ftq_block_t   bpu_ftq_block_p3,
+    input  bpu_meta_t    bpu_ftq_meta_p3 = '0,
     output logic         ftq_bpu_ready,
     output logic         ftq_bpu_restart_valid,
     output bpu_restart_t ftq_bpu_restart,
+    output bpu_repair_t  ftq_bpu_repair,
+
+    // Training writes
+    output logic                              ftq_bpu_btb_update_valid,
+    output btb_update_t                       ftq_bpu_btb_update,
+    input  logic                              bpu_ftq_btb_update_ready = 1'b0,
+    output logic                              ftq_bpu_bimodal_update_valid,
+    output bimodal_update_t                   ftq_bpu_bimodal_update,
+    input  logic                              bpu_ftq_bimodal_update_ready = 1'b0,
+    output logic            [TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
+    output tage_update_t    [TAGE_TABLES-1:0] ftq_bpu_tage_update,
+    input  logic            [TAGE_TABLES-1:0] bpu_ftq_tage_update_ready = '0,
+    output logic                              ftq_bpu_itc_update_valid,
+    output itc_update_t                       ftq_bpu_itc_update,
+    input  logic                              bpu_ftq_itc_update_ready = 1'b0,
 
     // Router
     output logic                             ftq_fetch_valid,
@@ -39,33 +59,61 @@ module kh_ftq
   // One entry stays free for the first safe-state block
   localparam logic [POINTER_WIDTH-1:0] PREDICTION_LIMIT = POINTER_WIDTH'(FTQ_DEPTH - 1);
 
-  // Record a back-end mispredict for training
+  localparam int unsigned TRAIN_QUEUE_DEPTH = 4;
+  localparam int unsigned BTB_WAIT_WIDTH = 5;
+  localparam logic [BTB_WAIT_WIDTH-1:0] BTB_FORCE_WAIT = BTB_WAIT_WIDTH'(16);
+
+  // Rows read at prediction that training merges into
+  typedef struct packed {
+    btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
+    bimodal_counter_t [BRANCH_SLOTS-1:0]                 bimodal_counters;
+    tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_slots;
+    tage_direction_t [BRANCH_SLOTS-1:0]                  tage_directions;
+    itc_result_t                                         itc;
+  } train_meta_t;
+
+  // Redirect that cut the block: X's position, and for the back end its branch bit and direction
   typedef struct packed {
     logic                            valid;
-    logic [BLOCK_HALFWORD_WIDTH-1:0] offset;
-    cfi_kind_e                       cfi;
+    logic                            backend;
+    logic [BLOCK_HALFWORD_WIDTH-1:0] position;
+    logic                            branch;
     logic                            taken;
-  } outcome_t;
+  } cut_t;
 
-  logic       [  POINTER_WIDTH-1:0] enqueue_ptr;
-  logic       [  POINTER_WIDTH-1:0] route_ptr;
-  logic       [  POINTER_WIDTH-1:0] commit_ptr;
-  logic       [FTQ_INDEX_WIDTH-1:0] enqueue_index;
-  logic       [FTQ_INDEX_WIDTH-1:0] route_index;
-  logic       [FTQ_INDEX_WIDTH-1:0] commit_index;
-  logic       [  POINTER_WIDTH-1:0] occupied_count;
-  logic       [  POINTER_WIDTH-1:0] routed_count;
+  // Transfer for the BTB: X of a mispredict, or the source of a decoder redirect
+  typedef struct packed {
+    logic                valid;
+    logic [PC_WIDTH-1:0] pc;
+    logic                compressed;
+    cfi_kind_e           cfi;
+    logic                taken;
+    logic [PC_WIDTH-1:0] target;
+  } event_t;
 
-  ftq_block_t                       entry_block    [FTQ_DEPTH];
+  logic            [  POINTER_WIDTH-1:0] enqueue_ptr;
+  logic            [  POINTER_WIDTH-1:0] route_ptr;
+  logic            [  POINTER_WIDTH-1:0] commit_ptr;
+  logic            [  POINTER_WIDTH-1:0] train_ptr;
+  logic            [FTQ_INDEX_WIDTH-1:0] enqueue_index;
+  logic            [FTQ_INDEX_WIDTH-1:0] route_index;
+  logic            [FTQ_INDEX_WIDTH-1:0] commit_index;
+  logic            [FTQ_INDEX_WIDTH-1:0] train_index;
+  logic            [  POINTER_WIDTH-1:0] occupied_count;
+  logic            [  POINTER_WIDTH-1:0] routed_count;
 
-  // Kept for predictor training, which has no reader yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  outcome_t                         entry_outcome  [FTQ_DEPTH];
-  /* verilator lint_on UNUSEDSIGNAL */
+  ftq_block_t                            entry_block     [FTQ_DEPTH];
+  ghist_t                                entry_ghist     [FTQ_DEPTH];
+  ras_checkpoint_t                       entry_ras       [FTQ_DEPTH];
+  train_meta_t                           entry_meta      [FTQ_DEPTH];
+  cut_t                                  entry_cut       [FTQ_DEPTH];
+  event_t                                entry_event     [FTQ_DEPTH];
+  logic            [      FTQ_DEPTH-1:0] entry_trainable;
 
   assign enqueue_index  = enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
   assign route_index    = route_ptr[FTQ_INDEX_WIDTH-1:0];
   assign commit_index   = commit_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign train_index    = train_ptr[FTQ_INDEX_WIDTH-1:0];
   assign occupied_count = enqueue_ptr - commit_ptr;
   assign routed_count   = route_ptr - commit_ptr;
 
@@ -131,6 +179,13 @@ module kh_ftq
   assign commit_accept = be_ftq_commit_valid && POINTER_WIDTH'(commit_offset) < routed_count &&
       (!truncate || commit_offset <= truncate_offset);
 
+  // Walk the train pointer over committed entries, one a cycle
+  logic train_active;
+  logic train_take;
+
+  assign train_active = train_ptr != commit_ptr;
+  assign train_take   = train_active && entry_trainable[train_index];
+
   // Advance the pointers
   logic [POINTER_WIDTH-1:0] enqueue_ptr_next;
   logic [POINTER_WIDTH-1:0] route_ptr_next;
@@ -157,99 +212,352 @@ module kh_ftq
       enqueue_ptr <= '0;
       route_ptr   <= '0;
       commit_ptr  <= '0;
+      train_ptr   <= '0;
     end else begin
       enqueue_ptr <= enqueue_ptr_next;
       route_ptr   <= route_ptr_next;
       commit_ptr  <= commit_ptr_next;
+      train_ptr   <= train_ptr + POINTER_WIDTH'(train_active);
     end
   end
 
-  // Read the entry to truncate
-  ftq_block_t                            kept_block;
-  logic       [BLOCK_HALFWORD_WIDTH-1:0] truncate_halfword;
-
-  assign kept_block = entry_block[truncate_index];
-  assign truncate_halfword = {
-    truncate_pc[WINDOW_OFFSET_WIDTH] ^ kept_block.start_pc[WINDOW_OFFSET_WIDTH],
-    truncate_pc[WINDOW_OFFSET_WIDTH-1:1]
-  };
-
-  // End the block after X for the back end, before X for the decoder
-  logic      [PC_WIDTH-1:0] truncate_end_pc;
-  logic                     truncate_taken;
-  cfi_kind_e                truncate_cfi;
-  logic                     truncate_at_window_end;
-
-  always_comb begin
-    if (be_ftq_redirect_valid) begin
-      truncate_end_pc = be_ftq_redirect.pc + (be_ftq_redirect.compressed ? PC_WIDTH'(2)
-                                                                         : PC_WIDTH'(4));
-      truncate_taken = be_ftq_redirect.taken;
-      truncate_cfi = be_ftq_redirect.cfi;
+  // Mark committed entries for training; a flush frees the others untrained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_trainable <= '0;
     end else begin
-      truncate_end_pc = deliver_ftq_redirect.pc;
-      truncate_taken  = deliver_ftq_redirect.target != deliver_ftq_redirect.pc;
-      truncate_cfi    = CFI_NONE;
-    end
-  end
-
-  // The end lies at most 32 bytes past the start, so a zero offset in the next window is its end
-  assign truncate_at_window_end =
-      truncate_end_pc[WINDOW_OFFSET_WIDTH-1:0] == '0 &&
-      truncate_end_pc[WINDOW_OFFSET_WIDTH] != kept_block.start_pc[WINDOW_OFFSET_WIDTH];
-
-  // Rebuild the kept entry
-  ftq_block_t truncated_block;
-  outcome_t   truncate_outcome;
-
-  always_comb begin
-    truncated_block         = kept_block;
-    truncated_block.end_pc  = truncate_end_pc;
-    truncated_block.end_cfi = truncate_cfi;
-    truncated_block.next_pc = ftq_squash.target;
-    if (truncate_taken) begin
-      truncated_block.end_kind = END_TAKEN;
-    end else if (truncate_at_window_end) begin
-      truncated_block.end_kind = END_WINDOW;
-    end else begin
-      truncated_block.end_kind = END_SECOND_BRANCH;
-    end
-
-    // Drop the slots past the new end
-    for (int unsigned slot = 0; slot < 2; slot++) begin
-      if (kept_block.branch_offset[slot] > truncate_halfword ||
-          (kept_block.branch_offset[slot] == truncate_halfword && !truncate_backend)) begin
-        truncated_block.branch_valid[slot] = 1'b0;
-      end
-      if (kept_block.branch_offset[slot] == truncate_halfword && truncate_backend) begin
-        truncated_block.branch_taken[slot] = be_ftq_redirect.taken;
-      end
-    end
-
-    truncate_outcome.valid  = 1'b1;
-    truncate_outcome.offset = truncate_halfword;
-    truncate_outcome.cfi    = be_ftq_redirect.cfi;
-    truncate_outcome.taken  = be_ftq_redirect.taken;
-  end
-
-  // Write or truncate the entries
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      if (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry)) begin
-        entry_block[entry]   <= bpu_ftq_block_p3;
-        entry_outcome[entry] <= '0;
-      end else if (truncate && truncate_index == FTQ_INDEX_WIDTH'(entry)) begin
-        entry_block[entry] <= truncated_block;
-        if (truncate_backend) begin
-          entry_outcome[entry] <= truncate_outcome;
+      for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+        logic [FTQ_INDEX_WIDTH-1:0] entry_offset;
+        entry_offset = FTQ_INDEX_WIDTH'(entry) - commit_index;
+        if (commit_accept && entry_offset <= commit_offset) begin
+          entry_trainable[entry] <= 1'b1;
+        end else if ((train_take && train_index == FTQ_INDEX_WIDTH'(entry)) ||
+                     (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry))) begin
+          entry_trainable[entry] <= 1'b0;
         end
       end
     end
   end
 
-  // Only the micro-op cache uses the flush flag
-  logic unused_cache_flush;
+  // Locate X in its entry's block
+  logic                                                      kept_start_window;
+  logic [        BRANCH_SLOTS-1:0]                           kept_branch_valid;
+  logic [        BRANCH_SLOTS-1:0][BLOCK_HALFWORD_WIDTH-1:0] kept_branch_offset;
+  logic [BLOCK_HALFWORD_WIDTH-1:0]                           truncate_position;
+  logic [        BRANCH_SLOTS-1:0]                           slot_before;
+  logic                                                      truncate_branch;
 
-  assign unused_cache_flush = be_ftq_redirect.cache_flush;
+  assign kept_start_window = entry_block[truncate_index].start_pc[WINDOW_OFFSET_WIDTH];
+  assign kept_branch_valid = entry_block[truncate_index].branch_valid;
+  assign kept_branch_offset = entry_block[truncate_index].branch_offset;
+  assign truncate_position = {
+    truncate_pc[WINDOW_OFFSET_WIDTH] ^ kept_start_window, truncate_pc[WINDOW_OFFSET_WIDTH-1:1]
+  };
+  assign truncate_branch = truncate_backend && be_ftq_redirect.cfi == CFI_BRANCH;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < BRANCH_SLOTS; slot++) begin
+      slot_before[slot] = kept_branch_valid[slot] && kept_branch_offset[slot] < truncate_position;
+    end
+  end
+
+  // Shift a zero per slot before X, then X's direction; two slots before X leave X out
+  history_shift_e repair_shift;
+
+  always_comb begin
+    case (slot_before)
+      2'b00: begin
+        if (!truncate_branch) repair_shift = HISTORY_NONE;
+        else repair_shift = be_ftq_redirect.taken ? HISTORY_ONE : HISTORY_ZERO;
+      end
+      2'b11: repair_shift = HISTORY_ZERO_ZERO;
+      default: begin
+        if (!truncate_branch) repair_shift = HISTORY_ZERO;
+        else repair_shift = be_ftq_redirect.taken ? HISTORY_ZERO_ONE : HISTORY_ZERO_ZERO;
+      end
+    endcase
+  end
+
+  // Restore the entry's checkpoints, pushing or popping for a mispredicted call or return
+  always_comb begin
+    ftq_bpu_repair.restore = truncate;
+    ftq_bpu_repair.ghist = ghist_shift(entry_ghist[truncate_index], repair_shift);
+    ftq_bpu_repair.ras.checkpoint = entry_ras[truncate_index];
+    ftq_bpu_repair.ras.push = truncate_backend &&
+        be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
+    ftq_bpu_repair.ras.pop = truncate_backend && be_ftq_redirect.cfi == CFI_RETURN;
+    ftq_bpu_repair.ras.push_address =
+        instruction_end(be_ftq_redirect.pc, be_ftq_redirect.compressed);
+  end
+
+  // Record the cut and the transfer that the BTB learns. The end of the cut block is never
+  // formed here: the router has passed the entry, and training needs only X's position.
+  cut_t   truncate_cut;
+  event_t backend_event;
+
+  always_comb begin
+    truncate_cut.valid       = 1'b1;
+    truncate_cut.backend     = truncate_backend;
+    truncate_cut.position    = truncate_position;
+    truncate_cut.branch      = truncate_branch;
+    truncate_cut.taken       = truncate_backend && be_ftq_redirect.taken;
+
+    backend_event.valid      = 1'b1;
+    backend_event.pc         = be_ftq_redirect.pc;
+    backend_event.compressed = be_ftq_redirect.compressed;
+    backend_event.cfi        = be_ftq_redirect.cfi;
+    backend_event.taken      = be_ftq_redirect.taken;
+    backend_event.target     = be_ftq_redirect.target;
+  end
+
+  // Take a decoder redirect's source when it names a routed entry no younger than X's
+  decoder_redirect_source_t                       source;
+  logic                     [FTQ_INDEX_WIDTH-1:0] source_offset;
+  logic                                           source_taken;
+  logic                                           source_kind;
+  logic                                           source_accept;
+  event_t                                         source_event;
+
+  assign source = deliver_ftq_redirect_source;
+  assign source_offset = source.ftq_index - commit_index;
+  assign source_taken = deliver_ftq_redirect.target != instruction_end(
+      source.pc, source.compressed
+  );
+  assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
+      (source.cfi == CFI_BRANCH && source_taken);
+  assign source_accept = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
+      deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry && source_kind &&
+      POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset &&
+      !(entry_cut[source.ftq_index].valid && entry_cut[source.ftq_index].backend);
+
+  always_comb begin
+    source_event.valid      = 1'b1;
+    source_event.pc         = source.pc;
+    source_event.compressed = source.compressed;
+    source_event.cfi        = source.cfi;
+    source_event.taken      = source.cfi != CFI_NONE;
+    source_event.target     = deliver_ftq_redirect.target;
+  end
+
+  // Write the entries, and record cuts and transfers
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry)) begin
+        entry_block[entry]                 <= bpu_ftq_block_p3;
+        entry_ghist[entry]                 <= bpu_ftq_meta_p3.ghist;
+        entry_ras[entry]                   <= bpu_ftq_meta_p3.ras;
+        entry_meta[entry].btb_ways         <= bpu_ftq_meta_p3.btb_ways;
+        entry_meta[entry].bimodal_counters <= bpu_ftq_meta_p3.bimodal_counters;
+        entry_meta[entry].tage_slots       <= bpu_ftq_meta_p3.tage_slots;
+        entry_meta[entry].tage_directions  <= bpu_ftq_meta_p3.tage_directions;
+        entry_meta[entry].itc              <= bpu_ftq_meta_p3.itc;
+        entry_cut[entry].valid             <= 1'b0;
+        entry_event[entry].valid           <= 1'b0;
+      end
+      if (truncate && truncate_index == FTQ_INDEX_WIDTH'(entry)) begin
+        entry_cut[entry] <= truncate_cut;
+        if (truncate_backend) entry_event[entry] <= backend_event;
+      end
+      if (source_accept && source.ftq_index == FTQ_INDEX_WIDTH'(entry)) begin
+        entry_event[entry] <= source_event;
+      end
+    end
+  end
+
+  // Read the committed entry into the training stage
+  logic        train_valid;
+  ftq_block_t  train_block;
+  ghist_t      train_ghist;
+  train_meta_t train_meta;
+  cut_t        train_cut;
+  event_t      train_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_valid <= 1'b0;
+    end else begin
+      train_valid <= train_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_take) begin
+      train_block <= entry_block[train_index];
+      train_ghist <= entry_ghist[train_index];
+      train_meta  <= entry_meta[train_index];
+      train_cut   <= entry_cut[train_index];
+      train_event <= entry_event[train_index];
+    end
+  end
+
+  // Form the training rows
+  logic            [BTB_WAY_WIDTH-1:0] btb_victim;
+  logic                                train_btb_write;
+  btb_update_t                         train_btb_update;
+  logic                                train_btb_allocate;
+  logic                                train_bimodal_write;
+  bimodal_update_t                     train_bimodal_update;
+  logic            [  TAGE_TABLES-1:0] train_tage_write;
+  tage_update_t    [  TAGE_TABLES-1:0] train_tage_update;
+  logic                                train_itc_write;
+  itc_update_t                         train_itc_update;
+
+  kh_ftq_train u_train (
+      .train_valid           (train_valid),
+      .train_start_pc        (train_block.start_pc),
+      .train_ghist           (train_ghist),
+      .train_branch_valid    (train_block.branch_valid),
+      .train_branch_offset   (train_block.branch_offset),
+      .train_branch_taken    (train_block.branch_taken),
+      .train_end_kind        (train_block.end_kind),
+      .train_end_cfi         (train_block.end_cfi),
+      .train_next_pc         (train_block.next_pc),
+      .train_cut_valid       (train_cut.valid),
+      .train_cut_backend     (train_cut.backend),
+      .train_cut_position    (train_cut.position),
+      .train_cut_branch      (train_cut.branch),
+      .train_cut_taken       (train_cut.taken),
+      .train_event_valid     (train_event.valid),
+      .train_event_pc        (train_event.pc),
+      .train_event_compressed(train_event.compressed),
+      .train_event_cfi       (train_event.cfi),
+      .train_event_taken     (train_event.taken),
+      .train_event_target    (train_event.target),
+      .train_btb_ways        (train_meta.btb_ways),
+      .train_bimodal_counters(train_meta.bimodal_counters),
+      .train_tage_slots      (train_meta.tage_slots),
+      .train_tage_directions (train_meta.tage_directions),
+      .train_itc             (train_meta.itc),
+      .train_btb_victim      (btb_victim),
+      .train_btb_write       (train_btb_write),
+      .train_btb_update      (train_btb_update),
+      .train_btb_allocate    (train_btb_allocate),
+      .train_bimodal_write   (train_bimodal_write),
+      .train_bimodal_update  (train_bimodal_update),
+      .train_tage_write      (train_tage_write),
+      .train_tage_update     (train_tage_update),
+      .train_itc_write       (train_itc_write),
+      .train_itc_update      (train_itc_update)
+  );
+
+  // Replace BTB ways round robin when the set is full
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_victim <= '0;
+    end else if (train_btb_allocate) begin
+      btb_victim <= btb_victim + 1'b1;
+    end
+  end
+
+  // Queue each array's writes; the drop counters are read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count    [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  btb_update_t                          btb_queue_head;
+
+  kh_ftq_queue #(
+      .WIDTH($bits(btb_update_t)),
+      .DEPTH(TRAIN_QUEUE_DEPTH)
+  ) u_btb_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .train_queue_push_valid(train_btb_write),
+      .train_queue_push_data (train_btb_update),
+      .queue_array_valid     (ftq_bpu_btb_update_valid),
+      .queue_array_data      (btb_queue_head),
+      .array_queue_ready     (bpu_ftq_btb_update_ready),
+      .queue_drop_count      (btb_drop_count)
+  );
+
+  kh_ftq_queue #(
+      .WIDTH($bits(bimodal_update_t)),
+      .DEPTH(TRAIN_QUEUE_DEPTH)
+  ) u_bimodal_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .train_queue_push_valid(train_bimodal_write),
+      .train_queue_push_data (train_bimodal_update),
+      .queue_array_valid     (ftq_bpu_bimodal_update_valid),
+      .queue_array_data      (ftq_bpu_bimodal_update),
+      .array_queue_ready     (bpu_ftq_bimodal_update_ready),
+      .queue_drop_count      (bimodal_drop_count)
+  );
+
+  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_tage_queue
+    kh_ftq_queue #(
+        .WIDTH($bits(tage_update_t)),
+        .DEPTH(TRAIN_QUEUE_DEPTH)
+    ) u_tage_queue (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .train_queue_push_valid(train_tage_write[table_index]),
+        .train_queue_push_data (train_tage_update[table_index]),
+        .queue_array_valid     (ftq_bpu_tage_update_valid[table_index]),
+        .queue_array_data      (ftq_bpu_tage_update[table_index]),
+        .array_queue_ready     (bpu_ftq_tage_update_ready[table_index]),
+        .queue_drop_count      (tage_drop_count[table_index])
+    );
+  end
+
+  kh_ftq_queue #(
+      .WIDTH($bits(itc_update_t)),
+      .DEPTH(TRAIN_QUEUE_DEPTH)
+  ) u_itc_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .train_queue_push_valid(train_itc_write),
+      .train_queue_push_data (train_itc_update),
+      .queue_array_valid     (ftq_bpu_itc_update_valid),
+      .queue_array_data      (ftq_bpu_itc_update),
+      .array_queue_ready     (bpu_ftq_itc_update_ready),
+      .queue_drop_count      (itc_drop_count)
+  );
+
+  // Force the BTB head onto the port after 16 cycles of waiting
+  logic [BTB_WAIT_WIDTH-1:0] btb_wait_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_wait_count  <= '0;
+      btb_force_count <= '0;
+    end else begin
+      if (!ftq_bpu_btb_update_valid || bpu_ftq_btb_update_ready) begin
+        btb_wait_count <= '0;
+      end else if (btb_wait_count != BTB_FORCE_WAIT) begin
+        btb_wait_count <= btb_wait_count + 1'b1;
+      end
+      if (ftq_bpu_btb_update.force_write && bpu_ftq_btb_update_ready) begin
+        btb_force_count <= btb_force_count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ftq_bpu_btb_update = btb_queue_head;
+    ftq_bpu_btb_update.force_write = ftq_bpu_btb_update_valid && btb_wait_count == BTB_FORCE_WAIT;
+  end
+
+  // End of an instruction: a 6-bit add inside the window, the window number picked by its carry
+  function automatic logic [PC_WIDTH-1:0] instruction_end(logic [PC_WIDTH-1:0] pc,
+                                                          logic compressed);
+    logic [WINDOW_OFFSET_WIDTH:0] low;
+    logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] window;
+    low = {1'b0, pc[WINDOW_OFFSET_WIDTH-1:0]} +
+        (compressed ? (WINDOW_OFFSET_WIDTH + 1)'(2) : (WINDOW_OFFSET_WIDTH + 1)'(4));
+    window = pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+    return {low[WINDOW_OFFSET_WIDTH] ? window + 1'b1 : window, low[WINDOW_OFFSET_WIDTH-1:0]};
+  endfunction
+
+  // Collect fields that no logic here reads: training finds X's way by its tag, and the router
+  // has passed every committed entry
+  logic unused_fields;
+
+  assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.end_pc,
+                           train_block.retry, train_block.target_fault};
 
 endmodule
