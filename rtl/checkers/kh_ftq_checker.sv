@@ -2,6 +2,7 @@
 
 module kh_ftq_checker
   import kh_pkg::*;
+  import kh_bpu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,12 +24,30 @@ module kh_ftq_checker
     input logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input logic                                    fetch_ftq_ready,
     input squash_t                                 ftq_squash,
+    input bpu_meta_t                               bpu_ftq_meta_p3,
+    input bpu_repair_t                             ftq_bpu_repair,
+    input logic                                    ftq_bpu_btb_update_valid,
+    input btb_update_t                             ftq_bpu_btb_update,
+    input logic                                    bpu_ftq_btb_update_ready,
+    input logic                                    ftq_bpu_bimodal_update_valid,
+    input bimodal_update_t                         ftq_bpu_bimodal_update,
+    input logic                                    bpu_ftq_bimodal_update_ready,
+    input logic              [    TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
+    input tage_update_t      [    TAGE_TABLES-1:0] ftq_bpu_tage_update,
+    input logic              [    TAGE_TABLES-1:0] bpu_ftq_tage_update_ready,
+    input logic                                    ftq_bpu_itc_update_valid,
+    input itc_update_t                             ftq_bpu_itc_update,
+    input logic                                    bpu_ftq_itc_update_ready,
 
     // Pointers and entries
-    input logic       [FTQ_INDEX_WIDTH:0] enqueue_ptr,
-    input logic       [FTQ_INDEX_WIDTH:0] route_ptr,
-    input logic       [FTQ_INDEX_WIDTH:0] commit_ptr,
-    input ftq_block_t                     entry_block[FTQ_DEPTH]
+    input logic            [FTQ_INDEX_WIDTH:0] enqueue_ptr,
+    input logic            [FTQ_INDEX_WIDTH:0] route_ptr,
+    input logic            [FTQ_INDEX_WIDTH:0] commit_ptr,
+    input logic            [FTQ_INDEX_WIDTH:0] train_ptr,
+    input logic            [    FTQ_DEPTH-1:0] entry_trainable,
+    input ftq_block_t                          entry_block    [FTQ_DEPTH],
+    input ghist_t                              entry_ghist    [FTQ_DEPTH],
+    input ras_checkpoint_t                     entry_ras      [FTQ_DEPTH]
 );
 
   default clocking checker_clock @(posedge clk);
@@ -206,70 +225,179 @@ module kh_ftq_checker
   logic                             write_seen;
   logic       [FTQ_INDEX_WIDTH-1:0] write_index;
   ftq_block_t                       write_block;
+  bpu_meta_t                        write_meta;
   logic                             truncate_seen;
-  logic                             truncate_backend_seen;
   logic       [FTQ_INDEX_WIDTH-1:0] truncate_index;
-  logic       [       PC_WIDTH-1:0] expected_start_pc;
-  logic       [       PC_WIDTH-1:0] expected_end_pc;
-  logic       [       PC_WIDTH-1:0] expected_next_pc;
-  logic                             expected_taken;
-  cfi_kind_e                        expected_cfi;
+  ftq_block_t                       truncate_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_seen            <= 1'b0;
-      truncate_seen         <= 1'b0;
-      truncate_backend_seen <= 1'b0;
+      write_seen    <= 1'b0;
+      truncate_seen <= 1'b0;
     end else begin
-      write_seen            <= write_fire;
-      truncate_seen         <= backend_truncate || decoder_truncate;
-      truncate_backend_seen <= backend_truncate;
+      write_seen    <= write_fire;
+      truncate_seen <= backend_truncate || decoder_truncate;
     end
   end
 
   always_ff @(posedge clk) begin
     write_index <= enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
     write_block <= bpu_ftq_block_p3;
-    if (backend_truncate) begin
-      truncate_index <= be_ftq_redirect.ftq_index;
-      expected_start_pc <= entry_block[be_ftq_redirect.ftq_index].start_pc;
-      expected_end_pc   <= be_ftq_redirect.pc +
-          (be_ftq_redirect.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
-      expected_next_pc <= be_ftq_redirect.target;
-      expected_taken <= be_ftq_redirect.taken;
-      expected_cfi <= be_ftq_redirect.cfi;
+    write_meta <= bpu_ftq_meta_p3;
+    truncate_index <= backend_truncate ? be_ftq_redirect.ftq_index : deliver_ftq_redirect.ftq_index;
+    truncate_block <= entry_block[backend_truncate ? be_ftq_redirect.ftq_index
+                                                   : deliver_ftq_redirect.ftq_index];
+  end
+
+  write_stored :
+  assert property (write_seen |-> entry_block[write_index] == write_block &&
+                   entry_ghist[write_index] == write_meta.ghist &&
+                   entry_ras[write_index] == write_meta.ras);
+
+  // The cut entry keeps its block; training forms the final block from the redirect record
+  truncate_keeps_block :
+  assert property (truncate_seen |-> entry_block[truncate_index] == truncate_block);
+
+  // Rebuild the expected repair from the entry: one zero per slot before X, then X's direction
+  logic        [FTQ_INDEX_WIDTH-1:0] repair_index;
+  logic        [       PC_WIDTH-1:0] repair_pc;
+  ftq_block_t                        repair_block;
+  int unsigned                       zero_count;
+  logic                              x_bit;
+  ghist_t                            expected_ghist;
+
+  assign repair_index = backend_truncate ? be_ftq_redirect.ftq_index
+                                         : deliver_ftq_redirect.ftq_index;
+  assign repair_pc = backend_truncate ? be_ftq_redirect.pc : deliver_ftq_redirect.pc;
+  assign repair_block = entry_block[repair_index];
+
+  always_comb begin
+    logic [PC_WIDTH-1:0] window;
+    window = window_base(repair_block.start_pc);
+    zero_count = 0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (repair_block.branch_valid[slot] &&
+          window + PC_WIDTH'(2 * repair_block.branch_offset[slot]) < repair_pc) begin
+        zero_count++;
+      end
+    end
+    x_bit = backend_truncate && be_ftq_redirect.cfi == CFI_BRANCH && zero_count < 2;
+    expected_ghist = entry_ghist[repair_index];
+    for (int unsigned shift = 0; shift < zero_count; shift++) begin
+      expected_ghist = {expected_ghist[GHIST_LENGTH-2:0], 1'b0};
+    end
+    if (x_bit) expected_ghist = {expected_ghist[GHIST_LENGTH-2:0], be_ftq_redirect.taken};
+  end
+
+  restore_unless_flush :
+  assert property (ftq_bpu_restart_valid |-> ftq_bpu_repair.restore == !flush);
+
+  repair_history :
+  assert property (backend_truncate || decoder_truncate |-> ftq_bpu_repair.ghist == expected_ghist);
+
+  repair_stack_checkpoint :
+  assert property (backend_truncate || decoder_truncate |->
+                   ftq_bpu_repair.ras.checkpoint == entry_ras[repair_index]);
+
+  repair_push_pop :
+  assert property (backend_truncate || decoder_truncate |->
+                   ftq_bpu_repair.ras.push == (backend_truncate &&
+                   be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT}) &&
+                   ftq_bpu_repair.ras.pop == (backend_truncate &&
+                   be_ftq_redirect.cfi == CFI_RETURN));
+
+  repair_push_address :
+  assert property (backend_truncate && ftq_bpu_repair.ras.push |->
+                   ftq_bpu_repair.ras.push_address ==
+                   be_ftq_redirect.pc + (be_ftq_redirect.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4)));
+
+  // Check the train pointer: it trails the commit pointer, and no write overtakes it
+  logic [FTQ_INDEX_WIDTH:0] untrained_count;
+  logic                     train_take;
+
+  assign untrained_count = commit_ptr - train_ptr;
+  assign train_take = train_ptr != commit_ptr && entry_trainable[train_ptr[FTQ_INDEX_WIDTH-1:0]];
+
+  train_pointer_known :
+  assert property (!$isunknown({train_ptr, entry_trainable}));
+
+  train_behind_commit :
+  assert property ((FTQ_INDEX_WIDTH + 1)'(enqueue_ptr - train_ptr) <= (FTQ_INDEX_WIDTH + 1)'(FTQ_DEPTH)
+                   && untrained_count <= (FTQ_INDEX_WIDTH + 1)'(FTQ_DEPTH));
+
+  train_pointer_steps :
+  assert property (train_ptr != commit_ptr |=> train_ptr == $past(train_ptr) + 1'b1);
+
+  train_pointer_waits :
+  assert property (train_ptr == commit_ptr |=> $stable(train_ptr));
+
+  no_untrained_overwrite :
+  assert property (write_fire && entry_trainable[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] |->
+                   train_take && train_ptr[FTQ_INDEX_WIDTH-1:0] == enqueue_ptr[FTQ_INDEX_WIDTH-1:0]);
+
+  uncommitted_not_trainable :
+  assert property (occupied_count != 0 |-> !entry_trainable[commit_ptr[FTQ_INDEX_WIDTH-1:0]]);
+
+  // Check the training channels: known valids, and a write holds until taken
+  training_valids_known :
+  assert property (!$isunknown(
+      {
+        ftq_bpu_btb_update_valid,
+        ftq_bpu_bimodal_update_valid,
+        ftq_bpu_tage_update_valid,
+        ftq_bpu_itc_update_valid
+      }
+  ));
+
+  btb_update_held :
+  assert property (ftq_bpu_btb_update_valid && !bpu_ftq_btb_update_ready |=>
+                   ftq_bpu_btb_update_valid && $stable(
+      ftq_bpu_btb_update.set
+  ) && $stable(
+      ftq_bpu_btb_update.ways
+  ));
+
+  bimodal_update_held :
+  assert property (ftq_bpu_bimodal_update_valid && !bpu_ftq_bimodal_update_ready |=>
+                   ftq_bpu_bimodal_update_valid && $stable(
+      ftq_bpu_bimodal_update
+  ));
+
+  itc_update_held :
+  assert property (ftq_bpu_itc_update_valid && !bpu_ftq_itc_update_ready |=>
+                   ftq_bpu_itc_update_valid && $stable(
+      ftq_bpu_itc_update
+  ));
+
+  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_tage
+    tage_update_held :
+    assert property (ftq_bpu_tage_update_valid[table_index] &&
+                     !bpu_ftq_tage_update_ready[table_index] |=>
+                     ftq_bpu_tage_update_valid[table_index] &&
+                     $stable(
+        ftq_bpu_tage_update[table_index]
+    ));
+  end
+
+  // Force a BTB write exactly after 16 waiting cycles
+  int unsigned btb_waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_waited <= 0;
+    end else if (!ftq_bpu_btb_update_valid || bpu_ftq_btb_update_ready) begin
+      btb_waited <= 0;
     end else begin
-      truncate_index    <= deliver_ftq_redirect.ftq_index;
-      expected_start_pc <= entry_block[deliver_ftq_redirect.ftq_index].start_pc;
-      expected_end_pc   <= deliver_ftq_redirect.pc;
-      expected_next_pc  <= deliver_ftq_redirect.target;
-      expected_taken    <= deliver_ftq_redirect.target != deliver_ftq_redirect.pc;
-      expected_cfi      <= CFI_NONE;
+      btb_waited <= btb_waited + 1;
     end
   end
 
-  ftq_block_t written_entry;
-  ftq_block_t truncated_entry;
+  btb_force_after_wait :
+  assert property (ftq_bpu_btb_update_valid |->
+                   ftq_bpu_btb_update.force_write == (btb_waited >= 16));
 
-  assign written_entry   = entry_block[write_index];
-  assign truncated_entry = entry_block[truncate_index];
-
-  write_stored :
-  assert property (write_seen |-> written_entry == write_block);
-
-  truncate_keeps_start :
-  assert property (truncate_seen |-> truncated_entry.start_pc == expected_start_pc);
-
-  truncate_sets_end :
-  assert property (truncate_seen |->
-                   truncated_entry.end_pc == expected_end_pc &&
-                   truncated_entry.next_pc == expected_next_pc);
-
-  truncate_sets_kind :
-  assert property (truncate_seen |-> (truncated_entry.end_kind == END_TAKEN) == expected_taken);
-
-  mispredict_sets_cfi :
-  assert property (truncate_backend_seen |-> truncated_entry.end_cfi == expected_cfi);
+  btb_force_seen :
+  cover property (ftq_bpu_btb_update.force_write && bpu_ftq_btb_update_ready);
 
   // Cover full, wrap and same-cycle cases
   full_seen :
@@ -283,5 +411,8 @@ module kh_ftq_checker
 
   commit_with_mispredict :
   cover property (be_ftq_commit_valid && backend_truncate);
+
+  training_after_flush :
+  cover property (flush && commit_ptr != train_ptr);
 
 endmodule
