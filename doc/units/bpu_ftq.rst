@@ -22,7 +22,8 @@ Fetch target queue
 ------------------
 
 The FTQ has 16 entries, addressed by three pointers. Each pointer has a wrap bit above the 4-bit index,
-so a full queue and an empty one never look alike.
+so a full queue and an empty one never look alike. A fourth pointer, the train pointer, follows the
+commit pointer and trains the predictors from the committed entries.
 
 .. list-table::
    :header-rows: 1
@@ -36,108 +37,251 @@ so a full queue and an empty one never look alike.
      - Oldest entry not yet taken by the router, presented on ``ftq_fetch_*``
    * - ``commit_ptr``
      - Oldest entry not yet committed
+   * - ``train_ptr``
+     - Oldest committed entry not yet looked at for training
 
-The pointers always satisfy commit <= route <= enqueue, counted from the commit pointer. Entries from
-commit to route have been routed and wait for commit, and entries from route to enqueue wait for the
-router. ``ftq_bpu_ready`` is high while fewer than 15 entries are occupied. The sixteenth entry is
-reserved for the first block of safe-state fetch, which is added with the safety controller.
+The pointers always satisfy train <= commit <= route <= enqueue, counted from the train pointer.
+Entries from commit to route have been routed and wait for commit, and entries from route to enqueue
+wait for the router. ``ftq_bpu_ready`` is high while fewer than 15 entries are occupied. The
+sixteenth entry is reserved for the first block of safe-state fetch, which is added with the safety
+controller.
 
-Each entry holds the full ``ftq_block_t`` as P3 wrote it, and an outcome record that a back-end
-mispredict fills in for predictor training.
+Every entry is kept in flops, about 1,050 bits of them, because a redirect reads the checkpoint in
+the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 26 10 64
 
    * - Field
+     - Bits
      - Content
-   * - ``start_pc``, ``end_pc``, ``next_pc``
-     - Block range and successor. Truncation changes ``end_pc`` and ``next_pc``
-   * - ``end_kind``, ``end_cfi``
-     - How the block ends. Truncation changes both
-   * - ``branch_valid``, ``branch_offset``, ``branch_taken``
-     - Up to two conditional slots. Truncation drops the slots past its point
-   * - ``retry``, ``target_fault``
-     - Restart flags of the first block after a redirect
-   * - Outcome ``valid``, ``offset``, ``cfi``, ``taken``
-     - Set by a back-end mispredict: the halfword offset of the mispredicted instruction from the
-       block's window base, its kind and its actual direction. Cleared when the entry is written
+   * - Block
+     - 142
+     - ``ftq_block_t`` as P3 wrote it. A redirect never changes it
+   * - History checkpoint
+     - 130
+     - ``ghist`` of ``bpu_meta_t``, the history at the start of the block
+   * - Return-stack checkpoint
+     - 45
+     - ``ras`` of ``bpu_meta_t``
+   * - Training rows
+     - 637
+     - ``btb_ways``, ``bimodal_counters``, ``tage_slots``, ``tage_directions`` and ``itc`` of
+       ``bpu_meta_t``. ``btb_hit`` is not kept, because training finds X's way by its tag
+   * - Cut record
+     - 9
+     - Set by a mispredict or decoder redirect in the entry: X's position, whether the back end sent
+       it, and for the back end whether X is a conditional branch and its direction
+   * - Transfer record
+     - 86
+     - The transfer that the BTB learns: X of a mispredict, or the source of a decoder redirect. PC,
+       length, kind, direction and target
+   * - Trainable
+     - 1
+     - The entry was committed and has not been trained. Reset clears it
+
+Positions count halfwords from the window base of ``start_pc`` (0 to 31), as in block formation. X's
+position is ``{X.pc[5] ^ start_pc[5], X.pc[4:1]}``.
 
 Handshakes
 ~~~~~~~~~~
 
-A block is written when ``bpu_ftq_write_valid_p3`` and ``ftq_bpu_ready`` are both high. The router
-takes the entry at the route pointer when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high.
-``ftq_fetch_valid``, ``ftq_fetch_index`` and ``ftq_fetch_block`` stay unchanged until then, unless a
-squash intervenes. In a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
+A block and its metadata are written when ``bpu_ftq_write_valid_p3`` and ``ftq_bpu_ready`` are both
+high. The write clears the entry's cut and transfer records. The router takes the entry at the route
+pointer when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. ``ftq_fetch_valid``,
+``ftq_fetch_index`` and ``ftq_fetch_block`` stay unchanged until then, unless a squash intervenes. In
+a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
 
 Commit
 ~~~~~~
 
 ``be_ftq_commit_valid`` with ``be_ftq_commit_index`` frees every entry from the commit pointer up to and
-including the named one, so the commit pointer moves to the entry after it. The FTQ accepts only an
-index in the routed range (commit pointer up to, not including, the route pointer), and, when a
-mispredict or decoder redirect arrives in the same cycle, only an index no younger than the redirect's
-entry. Any other index is ignored, and the checker reports it. A commit in the same cycle as a redirect
-is applied together with it.
+including the named one, so the commit pointer moves to the entry after it, and marks those entries
+trainable. The FTQ accepts only an index in the routed range (commit pointer up to, not including, the
+route pointer), and, when a mispredict or decoder redirect arrives in the same cycle, only an index no
+younger than the redirect's entry. Any other index is ignored, and the checker reports it. A commit in
+the same cycle as a redirect is applied together with it.
 
 Redirects
 ---------
 
-``ftq_squash`` and ``ftq_bpu_restart`` are combinational from the redirect inputs, so every unit sees a
-redirect in the cycle it arrives. A back-end redirect wins over a decoder redirect in the same cycle,
-and the decoder redirect is then dropped.
+``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
+so every unit sees a redirect in the cycle it arrives. A back-end redirect wins over a decoder
+redirect in the same cycle, and the decoder redirect is then dropped.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 48
+   :widths: 20 26 26 28
 
    * - Redirect
      - Pointers
      - Restart
+     - Repair
    * - Back-end mispredict at X
      - Enqueue and route move to X's entry + 1
      - ``target``, ``target_fault`` from the back end, ``retry`` = 0, ``sequential`` = 0
+     - ``restore`` = 1, history and return stack of X's entry as below
    * - Back-end flush
      - Commit and route move to the enqueue pointer, freeing every entry
      - ``target``, ``target_fault`` from the back end, ``retry`` = 0, ``sequential`` = 0
+     - ``restore`` = 0
    * - Decoder redirect at uop X
      - Enqueue and route move to X's entry + 1
      - ``target``, ``retry`` from the redirect, ``sequential`` = 1, no target fault
+     - ``restore`` = 1, history and return stack of X's entry as below
 
 ``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
-restart PC. A mispredict and a decoder redirect must name a routed entry.
+restart PC. A mispredict and a decoder redirect must name a routed entry. Entries that a flush frees
+without a commit are never trained.
 
-A mispredict or decoder redirect keeps X's entry and truncates it. The FTQ reads the entry, rewrites
-the fields below and writes it back in the same cycle.
+Repair
+~~~~~~
+
+The repaired history is the checkpoint of X's entry with bits shifted in, newest last: one zero for
+each valid slot of the entry whose position is below X's, and then, for a mispredict at a conditional
+branch, X's actual direction (``taken``). An entry with two slots before X is corrupt, and X's bit is
+then left out. A decoder redirect shifts only the zeros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 26 24
+
+   * - Slots before X
+     - Mispredict at a branch
+     - Mispredict at another kind
+     - Decoder redirect
+   * - None
+     - ``HISTORY_ONE`` or ``HISTORY_ZERO``
+     - ``HISTORY_NONE``
+     - ``HISTORY_NONE``
+   * - One
+     - ``HISTORY_ZERO_ONE`` or ``HISTORY_ZERO_ZERO``
+     - ``HISTORY_ZERO``
+     - ``HISTORY_ZERO``
+   * - Two
+     - ``HISTORY_ZERO_ZERO``
+     - ``HISTORY_ZERO_ZERO``
+     - ``HISTORY_ZERO_ZERO``
+
+``ftq_bpu_repair.ras`` carries the return-stack checkpoint of X's entry. A mispredict at a call or an
+indirect call sets ``push`` with ``push_address`` = X's PC + 2 (compressed) or + 4, and a mispredict
+at a return sets ``pop``. A decoder redirect neither pushes nor pops.
+
+The push address is formed by a 6-bit add of the low PC bits, whose carry picks the incremented or the
+unchanged window number. This keeps the redirect input's path to the return stack short.
+
+Cut entries
+~~~~~~~~~~~
+
+A mispredict or decoder redirect keeps X's entry and records the cut in it. The block itself is not
+rewritten, because the router has already taken the entry and only training reads it again. Training
+forms the final block from the block and the cut.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 42 42
 
-   * - Field
+   * - Final block
      - Mispredict at X
      - Decoder redirect at X
-   * - ``end_pc``
-     - X's PC + 2 (compressed) or + 4, so X stays in the block
-     - X's PC, so X leaves the block
-   * - ``next_pc``
-     - The back end's ``target``
-     - The redirect's ``target``
-   * - ``end_cfi``
-     - X's ``cfi``
-     - ``CFI_NONE``
-   * - ``end_kind``
-     - ``END_TAKEN`` if X was taken
-     - ``END_TAKEN`` if ``target`` differs from X's PC
-   * - Branch slots
-     - Slots after X are dropped; a slot at X takes X's actual direction
-     - Slots at or after X are dropped
+   * - Range
+     - Ends after X, so X stays in the block
+     - Ends at X, so X leaves the block
+   * - Slots
+     - Slots before X, not taken. X joins as the next slot when it is a conditional branch and
+       fewer than two slots lie before it, with its actual direction
+     - Slots before X, not taken
+   * - End
+     - Taken at X when X was taken, with X's kind and ``target``
+     - Not taken
 
-A truncated block that is not taken gets ``END_WINDOW`` when its new end is the end of its start
-window, and ``END_SECOND_BRANCH`` (a not-taken end with ``next_pc`` = ``end_pc``) otherwise. A decoder
-redirect at the first uop of an entry leaves that entry empty (``end_pc`` = ``start_pc``), and the back
-end frees it by its commit rule.
+A mispredict also writes the transfer record of X's entry from ``pc``, ``compressed``, ``cfi``,
+``taken`` and ``target``.
+
+Training from decoder redirects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source of a decoder redirect is the uop S whose successor failed the check. It arrives on
+``deliver_ftq_redirect_source`` (``decoder_redirect_source_t``), valid with
+``deliver_ftq_redirect_source_valid`` and ``deliver_ftq_redirect_valid``. Both inputs default to
+idle. The FTQ writes the transfer record of S's entry when all of these hold:
+
+- the redirect is not a retry and no back-end redirect arrives in the same cycle,
+- S's entry is routed and no younger than X's entry,
+- S's entry has no cut from a mispredict, whose record takes precedence,
+- S is a jump or a call, a conditional branch whose redirect ``target`` differs from its fall-through
+  (the decoder followed it taken), or not a transfer.
+
+For a transfer the record is taken, with the redirect's ``target``. For a non-transfer the BTB way at
+S is cleared, because it predicted a taken end at an instruction that is not a transfer.
+
+Training
+--------
+
+Training runs in two stages. In the first, when the train pointer differs from the commit pointer,
+the entry at the train pointer is read into the training registers if it is trainable, and the train
+pointer moves on by one in either case. In the second, ``kh_ftq_train`` forms every array's row from
+the registered entry and hands each row that differs from the row stored at prediction to that
+array's queue. The array rules are those of the prediction specification (Training at commit). Row
+indices and tags come from the package's hash functions of ``start_pc`` and the history checkpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Array
+     - Row written
+   * - BTB
+     - For a valid transfer record: the row of the transfer's window (set A or set B of the stored
+       ways), with the way that holds the transfer's tag and offset corrected (kind, length, and the
+       target when taken), or cleared when the transfer's kind is ``CFI_NONE``. A taken transfer
+       without a way takes the first invalid way, else the way named by a 2-bit round-robin counter,
+       which advances on each such write
+   * - Bimodal
+     - The stored counters, moved for each final slot whose provider was the bimodal table or whose
+       alternate was the bimodal table and was used
+   * - Tagged tables
+     - The stored slots of each table, with the provider's counter and ``useful`` bit trained, and
+       allocation or ``useful`` clearing above the provider on a wrong final direction
+   * - ITC
+     - For a final block that ends taken at an indirect jump or indirect call, its target, unless the
+       ITC hit with that target
+
+The train pointer moves one entry a cycle and P3 writes at most one entry a cycle, at the enqueue
+pointer, so a committed entry is always read before P3 overwrites it. No training
+is lost to a reused entry, and none is counted.
+
+Each array has its own queue of four writes: BTB, bimodal, each tagged table and ITC. The head of a
+queue is presented on the array's channel until ``ready``. A write that finds its queue full is
+dropped and counted, because the contents are hints. The BTB queue counts the cycles its head has
+waited and sets ``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the
+write takes its bank in that cycle.
+
+.. list-table:: Training counters (32 bits, reset to zero, wrapping)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Net in ``u_ftq``
+     - Counts
+   * - ``btb_drop_count``
+     - BTB writes dropped on a full queue
+   * - ``bimodal_drop_count``
+     - Bimodal writes dropped on a full queue
+   * - ``tage_drop_count[0]`` to ``[3]``
+     - Writes to tagged tables 1 to 4 dropped on a full queue
+   * - ``itc_drop_count``
+     - ITC writes dropped on a full queue
+   * - ``btb_force_count``
+     - BTB writes taken with ``force_write`` set
+
+Timing
+~~~~~~
+
+No adder lies between the redirect inputs and the entries. The cut record takes X's position from PC
+bits and one bit of the stored start PC, and the transfer record stores X's PC and length as they
+arrive. The repair reads the checkpoint through a 16-to-1 select by the redirect's index and shifts
+it by at most two bits. Training reads the entry in one cycle and forms the rows in the next.
 
 Checkers
 --------
@@ -171,5 +315,19 @@ Checkers
        The route port follows the pointers and holds until taken. The squash and restart outputs
        equal the winning redirect with the flags above. Commit and redirect indices lie in the routed
        range. Every write, pop, commit, flush and truncation moves the pointers as described, a written
-       block is stored unchanged, and a truncated entry keeps its start and takes the expected end,
-       successor and kind
+       block and its checkpoints are stored unchanged, and a cut leaves the block unchanged. The
+       repair restores exactly when no flush arrives, carries the entry's return-stack checkpoint and
+       the push or pop of X's kind with X's end as the push address, and its history is the
+       checkpoint shifted by one zero per slot before X and X's bit. The train pointer trails the
+       commit pointer by at most 16 and steps one entry a cycle while behind it, an uncommitted entry
+       is never trainable, and no write overwrites an entry that waits for training. Every training
+       channel holds its write until ``ready``, and ``force_write`` is set exactly after 16 cycles
+       of waiting
+
+The history repair has its own unit test, ``dv/unit/history_repair`` (``make test-history_repair``).
+It writes a block through the FTQ's ports and redirects at X for every combination of no, one or two
+slots, their predicted directions, X's place against the slots (before, at a slot, between or after
+them), X being a conditional branch or another kind, and X's direction, six times each with random
+positions, histories and PCs, for mispredicts, decoder redirects and flushes. A reference history in
+the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
+the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
