@@ -230,6 +230,16 @@ module tb;
       .redirect_valid(be_ifu_redirect_valid)
   );
 
+  kh_predict_tests predict_tests (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rename_valid  (ifu_rename_valid),
+      .rename_uop    (ifu_rename_uop),
+      .rename_ready  (rename_ifu_ready),
+      .redirect_valid(be_ifu_redirect_valid),
+      .redirect      (be_ifu_redirect)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -434,7 +444,9 @@ module tb;
         randomize_knobs();
         trace_length = 8000;
       end
-      default: if (!cache_tests.set_knobs(test_name)) fail($sformatf("unknown test %s", test_name));
+      default:
+        if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name))
+          fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
     void'($value$plusargs("length=%d", trace_length));
@@ -468,6 +480,8 @@ module tb;
       "ucache_r1_straddle_loop", "ucache_r6_valid_flip", "ucache_r7_line_errors", "ucache_flush_during_fill", "ucache_evict_during_fill", "ucache_long_blocks", "ucache_path_switch",
       "ucache_random", "high_address":
         cache_tests.build(test_name);
+      "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "ras_leaf_calls", "loop7_offsets", "throughput":
+        predict_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -515,7 +529,10 @@ module tb;
         require(apb_accesses > 0, "APB accesses completed");
         require(safety.toggles > 0, "safe-state pin toggled");
       end
-      default: cache_tests.final_checks(test_name);
+      default: begin
+        cache_tests.final_checks(test_name);
+        predict_tests.final_checks(test_name);
+      end
     endcase
   endfunction
 
@@ -549,6 +566,7 @@ module tb;
                  real'(probe.cache_count) / (real'(probe.decode_count) + real'(probe.cache_count)) : 0.0);
     $display("detected micro-op cache errors: %0d", probe.detected_errors);
     cache_tests.report();
+    predict_tests.report();
   endfunction
 
   initial begin
@@ -577,6 +595,7 @@ module tb;
       apply_reset(5);
       fork
         cache_tests.run_events(test_name);
+        predict_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
