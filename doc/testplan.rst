@@ -43,6 +43,10 @@ later fetch.
      - Performance counters, detected-error count and backdoor access to the micro-op cache
    * - ``dv/tb/kh_cache_tests.sv``
      - Programs, mid-run events and end checks of the micro-op cache tests
+   * - ``dv/tb/kh_predict_tests.sv``
+     - Programs, planted BTB entries, measurements and end checks of the prediction tests
+   * - ``dv/tb/kh_ram_registry.sv``
+     - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_tb.f``
      - File list of the testbench, after ``rtl/kh_ifu.f`` and ``rtl/kh_ifu_checkers.f``
 
@@ -217,6 +221,40 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
      - 20000, 1
      - Watchdog limit and failures before the test stops
 
+Prediction tests
+~~~~~~~~~~~~~~~~
+
+``kh_ram_registry.sv`` binds a small module into every ``kh_ram_1rw``. It records the instance's
+path and shape and gives the tests ``peek`` and ``poke`` on it, so the testbench compiles whether or
+not an array exists yet, and a test that needs a missing array fails at run time with a list of the
+arrays found. The prediction tests reach the BTB banks (``u_bpu.u_btb.g_bank[s % 4].u_ram``) and the
+bimodal banks (``u_bpu.u_tage.g_bimodal_bank[r % 2].u_ram``) at the places their backdoor maps give.
+
+A planted BTB way is a clean ``btb_entry_t`` with its check bits from ``kh_ecc_pkg::secded_encode``,
+its tag from ``btb_tag`` of the window and a target inside the code. The plants are bogus by
+construction, and the instruction starts that decide where they lie come from the reference model,
+walked forward from a committed PC:
+
+- a not-taken second branch: two branch ways, the second starting inside a 32-bit instruction or
+  starting at one as a 16-bit branch, so that its end falls inside it, with both bimodal counters of
+  the window set to strongly not taken,
+- an end inside an instruction: a transfer of any kind inside a 32-bit instruction, or a 16-bit one
+  at its start,
+- a wrong kind: a transfer kind that differs from the instruction's own, at an instruction start,
+- a wrong target: the instruction's own kind and length with another target,
+- a 2-byte jump at halfword 15 of a window in which a 32-bit instruction starts there.
+
+The map is checked against the ways that the design trained: every clean valid way that does not
+carry a planted target must name, through its bank, row, tag and offset, a real transfer of its kind
+and length in the code. A test that plants must find at least one such way and at most one contrary
+way in four. Every uop is checked by the scoreboard throughout, and the watchdog
+(``+watchdog_cycles``, 5000 in these tests) fails a unit that stops delivering.
+
+The measurements take committed uops over cycles between two trace positions, and the rise of
+``deliver_regs_decode_count`` and ``deliver_regs_cache_count`` over the same cycles, printed as
+``measure:`` lines. The throughput and return-stack tests also count the back end's mispredict
+redirects by transfer kind after their warm-up.
+
 Program generator
 -----------------
 
@@ -358,9 +396,57 @@ Test plan
        switches. The code is either random (2 to 6 KiB, bare or paged, branches taken 60 to 95 % of
        the time) or the dense loops of ``ucache_long_blocks``, with the ``random`` faults. The
        ``random_*`` tests are unchanged and keep their earlier runs
+   * - Bogus BTB entries in real code
+     - ``btb_bogus_kernel_*``
+     - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
+       where the layout allows, are planted every 50 to 400 cycles in the window of the next
+       expected PC and the window after it. Every uop must match the reference, the unit must never
+       stop delivering, and every kind must be planted, at least 20 entries in all, with a planted
+       target followed by a uop at least once
+   * - Bogus BTB entries in random code
+     - ``btb_bogus_random_*``
+     - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time
+   * - 2-byte jump at a straddle
+     - ``btb_straddle_jump``
+     - A loop of eight windows, each ending with a 32-bit instruction at halfword 15, 900 passes. Every
+       50 to 400 cycles each window gets a planted 2-byte jump at halfword 15, or one time in four a
+       not-taken second branch pair. The unit must deliver every instruction and never loop; at least
+       20 jumps must be planted
+   * - Return stack
+     - ``ras_leaf_calls``
+     - A loop of 200 rounds with 12 call sites that call straight into one-block leaves (some twice in
+       a row, links x1 and x5, 16-bit and 32-bit returns) and nested chains of depth 2 to 5. After 10
+       rounds of warm-up no return may be mispredicted, and more than 100 returns must commit
+   * - Short loops at every offset
+     - ``loop7_offsets``
+     - A loop of 7 uops in 22 bytes (three 16-bit and three 32-bit instructions and a backward branch)
+       at each of the 16 start offsets of a window, 300 passes each, with rename always ready. The
+       log gives uops per cycle over passes 100 to 290 of each offset. Only correctness is checked;
+       the budget is 6 uops a cycle for a loop of up to 32 bytes and 6 or more uops with perfect
+       prediction
+   * - Kernel throughput
+     - ``throughput_*``
+     - One kernel with rename always ready, mispredict redirects 1 to 20 cycles late, commit latency
+       6, L1I latency 1 to 2 cycles and iTLB latency 1 cycle, both always ready. The log gives uops per
+       cycle and the cache share after a warm-up of the first quarter of the trace, and the
+       mispredicts by kind. Only correctness is checked
+   * - Commit latency
+     - ``commit_sweep_*``
+     - As ``throughput_quicksort`` at a commit latency of 2, 4, 7, 10, 14 and 20 cycles
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.
+
+Throughput report
+~~~~~~~~~~~~~~~~~
+
+``make throughput`` runs the ``throughput`` test on the four kernels at a commit latency of 6 cycles
+and at 2, 4, 7, 10, 14 and 20 cycles, and ``scripts/throughput_report.py`` writes
+``build/throughput/report.txt``: uops per cycle and the cache share of each kernel and of the four
+together (the sums of committed uops and of cycles), a table of the sweep, and the mispredicts by
+kind. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
+and the report says for each whether it was met or missed. The figures are not compared in CI. The
+target fails only when a run fails or a figure is missing from a log.
 
 Test list
 ~~~~~~~~~
@@ -382,6 +468,12 @@ What the testbench does not check
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.
+- FTQ-full stalls are not observable at the ports, and no net is documented for the FTQ's dropped
+  training writes or its forced BTB writes, so the throughput report gives neither.
+- A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
+  lookup read is seen from the next lookup of another set on.
+- Only the bimodal counters of the second-branch plants are set. The other plants take the
+  directions the tables hold, so a planted branch is predicted taken or not taken as they say.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
   and stalls, so their figures are not the unit's throughput.
 - Safety-manager events, the safe-state entry and the APB registers are checked only for the values
