@@ -46,6 +46,7 @@ help:
 	@echo "make run-test TEST=NAME   one test by its name in the summary"
 	@echo "make mutants        every row of the mutant table; make mutants-ci: joined units only"
 	@echo "make mutants-draw UNITS='...'   add rows for units to the mutant table"
+	@echo "make throughput     the four kernels at a fixed commit latency and a sweep, report in build/throughput"
 	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
 	@echo "make clean          remove what these targets built"
@@ -151,6 +152,29 @@ compile-test: $(TEST_DIR)/top.f
 	  unit_*) $(call sim_compile,dv/unit/$(TEST:unit_%=%)/$(TEST:unit_%=%).f,tb) ;; \
 	  *) $(call sim_compile,$(TEST_DIR)/top.f,tb) ;; \
 	esac
+
+# Throughput: the four kernels into a back end that never stalls, at a fixed commit latency and in a
+# sweep of commit latencies. The report gives the figures and does not compare them in CI; it fails
+# only when a run fails or a figure is missing.
+THROUGHPUT_DIR     := $(BUILD)/throughput
+THROUGHPUT_KERNELS := conv_int8 fir quicksort kalman
+THROUGHPUT_LATENCY := 6
+THROUGHPUT_SWEEP   := 2 4 7 10 14 20
+THROUGHPUT_RUNS    := $(foreach kernel,$(THROUGHPUT_KERNELS),$(foreach latency,$(sort $(THROUGHPUT_LATENCY) \
+                        $(THROUGHPUT_SWEEP)),$(THROUGHPUT_DIR)/$(kernel)_commit$(latency).result))
+
+.PHONY: throughput
+
+$(THROUGHPUT_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@kernel=$$(echo '$*' | sed 's/_commit[0-9]*$$//'); latency=$$(echo '$*' | sed 's/.*_commit//'); \
+	scripts/run_test.sh $* $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=throughput +kernel=$$kernel +commit_latency=$$latency)
+
+throughput: $(THROUGHPUT_RUNS)
+	@status=0; \
+	python3 scripts/throughput_report.py --dir $(THROUGHPUT_DIR) --kernels '$(THROUGHPUT_KERNELS)' \
+	  --latency $(THROUGHPUT_LATENCY) --sweep '$(THROUGHPUT_SWEEP)' > $(THROUGHPUT_DIR)/report.txt || status=$$?; \
+	cat $(THROUGHPUT_DIR)/report.txt; exit $$status
 
 # Mutants: deliberate test bugs applied to copies of rtl/ in build/mutants
 MUTANT_TABLE := dv/mutants/table.csv

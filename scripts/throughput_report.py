@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Collect the throughput runs of the four kernels into one report."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+UOPS_TARGET = 4.0
+SHARE_TARGET = 0.85
+
+MEASURE = re.compile(
+    r"^measure: kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) positions=\S+ "
+    r"uops=(?P<uops>\d+) cycles=(?P<cycles>\d+) upc=\S+ decode=(?P<decode>\d+) "
+    r"cache=(?P<cache>\d+) share=\S+$")
+MISPREDICTS = re.compile(r"^mispredicts after the warm-up: (?P<text>.*)$")
+NOTES = ("ftq full stalls:", "training counters:")
+
+
+def read_run(directory, kernel, latency):
+    """Figures of one run, or the reason they are missing."""
+    name = f"{kernel}_commit{latency}"
+    result = directory / f"{name}.result"
+    log = directory / f"{name}.log"
+    verdict = result.read_text().strip() if result.exists() else "FAIL no result"
+    run = {"name": name, "verdict": verdict, "notes": []}
+    if not log.exists():
+        run["verdict"] = "FAIL no log"
+        return run
+    for line in log.read_text(errors="replace").splitlines():
+        match = MEASURE.match(line)
+        if match and match["kernel"] == kernel and int(match["latency"]) == latency:
+            for key in ("uops", "cycles", "decode", "cache"):
+                run[key] = int(match[key])
+        match = MISPREDICTS.match(line)
+        if match:
+            run["mispredicts"] = match["text"]
+        if line.startswith(NOTES):
+            run["notes"].append(line)
+    if "uops" not in run and verdict == "PASS":
+        run["verdict"] = "FAIL no measure line in the log"
+    return run
+
+
+def rate(uops, cycles):
+    return uops / cycles if cycles else 0.0
+
+
+def share(cache, decode):
+    return cache / (cache + decode) if cache + decode else 0.0
+
+
+def verdict_word(value, target):
+    return "met" if value >= target else "missed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", type=Path, required=True, help="folder of the runs")
+    parser.add_argument("--kernels", required=True, help="kernel names, space separated")
+    parser.add_argument("--latency", type=int, required=True, help="fixed commit latency of the main table")
+    parser.add_argument("--sweep", required=True, help="commit latencies of the sweep, space separated")
+    args = parser.parse_args()
+
+    kernels = args.kernels.split()
+    latencies = sorted({args.latency, *(int(value) for value in args.sweep.split())})
+    runs = {(kernel, latency): read_run(args.dir, kernel, latency) for kernel in kernels for latency in latencies}
+
+    lines = ["Throughput of the four kernels (make throughput)", ""]
+    lines.append("Back end: rename always ready, mispredict redirects 1 to 20 cycles after the wrong")
+    lines.append("successor, no flushes. L1I latency 1 to 2 cycles and iTLB latency 1 cycle, both always")
+    lines.append("ready. Each figure covers the committed path after a warm-up of the first quarter of the")
+    lines.append("trace: committed uops over cycles, and deliver_regs_cache_count over both counters.")
+    lines.append("")
+    lines.append(f"Fixed commit latency: {args.latency} cycles")
+    lines.append("")
+    lines.append(f"{'kernel':12} {'uops':>8} {'cycles':>8} {'uops/cycle':>11} {'cache share':>12}")
+    total_uops = total_cycles = total_decode = total_cache = 0
+    complete = True
+    for kernel in kernels:
+        run = runs[(kernel, args.latency)]
+        if run["verdict"] != "PASS":
+            lines.append(f"{kernel:12} {run['verdict']}")
+            complete = False
+            continue
+        total_uops += run["uops"]
+        total_cycles += run["cycles"]
+        total_decode += run["decode"]
+        total_cache += run["cache"]
+        lines.append(f"{kernel:12} {run['uops']:8} {run['cycles']:8} {rate(run['uops'], run['cycles']):11.3f} "
+                     f"{share(run['cache'], run['decode']):12.3f}")
+    if complete:
+        together = rate(total_uops, total_cycles)
+        together_share = share(total_cache, total_decode)
+        lines.append(f"{'all four':12} {total_uops:8} {total_cycles:8} {together:11.3f} {together_share:12.3f}")
+        lines.append("")
+        lines.append(f"Target of {UOPS_TARGET:.1f} uops a cycle: {verdict_word(together, UOPS_TARGET)} "
+                     f"({together:.3f})")
+        lines.append(f"Target of {SHARE_TARGET:.0%} from the micro-op cache: "
+                     f"{verdict_word(together_share, SHARE_TARGET)} ({together_share:.1%})")
+    else:
+        lines.append("")
+        lines.append("The figures for all four are missing, because a run failed")
+
+    lines.append("")
+    lines.append(f"Commit-latency sweep: uops per cycle (cache share)")
+    lines.append(f"{'latency':8} " + " ".join(f"{kernel:>15}" for kernel in kernels) + f" {'all four':>15}")
+    for latency in latencies:
+        cells = []
+        sums = [0, 0, 0, 0]
+        ok = True
+        for kernel in kernels:
+            run = runs[(kernel, latency)]
+            if run["verdict"] != "PASS":
+                cells.append(f"{'failed':>15}")
+                ok = False
+                continue
+            sums = [sums[0] + run["uops"], sums[1] + run["cycles"], sums[2] + run["decode"], sums[3] + run["cache"]]
+            cells.append(f"{rate(run['uops'], run['cycles']):7.3f} ({share(run['cache'], run['decode']):5.3f})")
+        together = f"{rate(sums[0], sums[1]):7.3f} ({share(sums[3], sums[2]):5.3f})" if ok else "missing"
+        lines.append(f"{latency:<8} " + " ".join(cells) + f" {together:>15}")
+
+    lines.append("")
+    lines.append("Mispredict redirects after the warm-up, by kind")
+    for kernel in kernels:
+        run = runs[(kernel, args.latency)]
+        lines.append(f"  {kernel}: {run.get('mispredicts', 'missing')}")
+    notes = sorted({note for run in runs.values() for note in run["notes"]})
+    lines.append("")
+    lines.append("Not measured")
+    if notes:
+        lines.extend(f"  {note}" for note in notes)
+    else:
+        lines.append("  missing: no run printed its notes on FTQ-full stalls and training counters")
+        complete = False
+
+    failed = [run for run in runs.values() if run["verdict"] != "PASS"]
+    lines.append("")
+    lines.append(f"Runs: {len(runs) - len(failed)} passed, {len(failed)} failed")
+    lines.extend(f"  {run['name']}: {run['verdict']}" for run in failed)
+    print("\n".join(lines))
+    return 1 if failed or not complete else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
