@@ -39,6 +39,14 @@ module kh_deliver_checker
     input logic        [            31:0]                     cache_count,
     input logic        [            31:0]                     order_count,
     input logic        [            31:0]                     delivery_count,
+    input logic        [            31:0]                     decode_head,
+    input logic        [            31:0]                     decode_tail,
+    input logic        [            31:0]                     cache_head,
+    input logic        [            31:0]                     cache_tail,
+    input logic        [            31:0]                     order_head,
+    input logic        [            31:0]                     order_tail,
+    input logic        [            31:0]                     delivery_head,
+    input logic        [            31:0]                     delivery_tail,
     input logic                                               decode_write,
     input logic        [            31:0]                     decode_write_count,
     input logic        [            31:0]                     decode_pop_count,
@@ -63,7 +71,7 @@ module kh_deliver_checker
     input logic                                               check_redirect_c
 );
 
-  // Same layouts as the cache-path queue and the check stage register
+  // Same layouts as the cache-path read of the merge and the check stage register
   typedef struct packed {
     logic                segment_last;
     logic [PC_WIDTH-1:0] next_pc;
@@ -83,7 +91,7 @@ module kh_deliver_checker
 
   initial begin
     if ($bits(check_uop_t) != CHECK_UOP_BITS) $error("check stage layout differs");
-    if ($bits(cache_uop_t) != CACHE_UOP_BITS) $error("cache-path queue layout differs");
+    if ($bits(cache_uop_t) != CACHE_UOP_BITS) $error("cache-path read layout differs");
   end
 
   always_comb begin
@@ -320,6 +328,20 @@ module kh_deliver_checker
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= ORDER_QUEUE_DEPTH);
   a_delivery_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) delivery_count <= DELIVERY_QUEUE_DEPTH);
+
+  // Pointers inside their queues, so that every read of a queue entry is in range
+  a_decode_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_head < DECODE_QUEUE_DEPTH && decode_tail < DECODE_QUEUE_DEPTH);
+  a_cache_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_head < CACHE_QUEUE_DEPTH && cache_tail < CACHE_QUEUE_DEPTH);
+  a_order_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_head < ORDER_QUEUE_DEPTH && order_tail < ORDER_QUEUE_DEPTH);
+  a_delivery_pointer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delivery_head < DELIVERY_QUEUE_DEPTH && delivery_tail < DELIVERY_QUEUE_DEPTH);
 
   // No overflow or underflow
   a_decode_no_overflow :

@@ -55,15 +55,6 @@ module kh_deliver
   localparam int unsigned LANE_INDEX_WIDTH = $clog2(RENAME_WIDTH);
   localparam int unsigned LANE_COUNT_WIDTH = $clog2(RENAME_WIDTH + 1);
   localparam int unsigned MERGE_SEGMENT_COUNT_WIDTH = $clog2(MERGE_SEGMENTS + 1);
-  // Slots used by the segments ahead of a token, from both windows, up to twice RENAME_WIDTH
-  localparam int unsigned MERGE_SLOT_SUM_WIDTH = $clog2(2 * RENAME_WIDTH + 1);
-
-  // Uop as held in the cache-path queue
-  typedef struct packed {
-    logic                segment_last;
-    logic [PC_WIDTH-1:0] next_pc;
-    uop_t                uop;
-  } cache_uop_t;
 
   // Uop as held from the merge onwards
   typedef struct packed {
@@ -190,8 +181,10 @@ module kh_deliver
     end
   end
 
-  // Micro-op cache path queue
-  cache_uop_t [CACHE_QUEUE_DEPTH-1:0] cache_queue_q;
+  // Micro-op cache path queue, by field
+  logic [CACHE_QUEUE_DEPTH-1:0] cache_segment_last_q;
+  logic [CACHE_QUEUE_DEPTH-1:0][PC_WIDTH-1:0] cache_next_pc_q;
+  uop_t [CACHE_QUEUE_DEPTH-1:0] cache_uop_q;
   logic [CACHE_POINTER_WIDTH-1:0] cache_head_q;
   logic [CACHE_POINTER_WIDTH-1:0] cache_tail_q;
   logic [CACHE_COUNT_WIDTH-1:0] cache_count_q;
@@ -237,14 +230,16 @@ module kh_deliver
     end
   end
 
+  // Write each entry from its lane. The lane test always passes, and shows synthesis that the
+  // read stays within the 12 lanes.
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < CACHE_QUEUE_DEPTH; entry++) begin
       if (cache_entry_write[entry]) begin
-        cache_queue_q[entry] <= '{
-            segment_last: ucache_deliver_uop[cache_entry_lane[entry]].segment_last,
-            next_pc: ucache_deliver_uop[cache_entry_lane[entry]].next_pc,
-            uop: ucache_deliver_uop[cache_entry_lane[entry]].uop
-        };
+        if (cache_entry_lane[entry] < CACHE_LANE_INDEX_WIDTH'(UOP_CACHE_PATH_WIDTH)) begin
+          cache_segment_last_q[entry] <= ucache_deliver_uop[cache_entry_lane[entry]].segment_last;
+          cache_next_pc_q[entry] <= ucache_deliver_uop[cache_entry_lane[entry]].next_pc;
+          cache_uop_q[entry] <= ucache_deliver_uop[cache_entry_lane[entry]].uop;
+        end
       end
     end
   end
@@ -312,223 +307,60 @@ module kh_deliver
   end
 
   // Merge stage
-  logic [MERGE_SEGMENTS-1:0] merge_token_present_m;
-  logic [MERGE_SEGMENTS-1:0] merge_token_cache_m;
-  logic [MERGE_SEGMENTS-1:0][MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_token_decode_before_m;
-  logic [MERGE_SEGMENTS-1:0][MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_token_cache_before_m;
-  decode_uop_t [RENAME_WIDTH-1:0] merge_decode_window_m;
-  logic [RENAME_WIDTH-1:0] merge_decode_present_m;
-  logic [RENAME_WIDTH-1:0] merge_decode_close_m;
-  logic [RENAME_WIDTH-1:0] merge_decode_end_only_m;
-  cache_uop_t [RENAME_WIDTH-1:0] merge_cache_window_m;
-  logic [RENAME_WIDTH-1:0] merge_cache_present_m;
-  logic [RENAME_WIDTH-1:0] merge_cache_close_m;
-  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_decode_segment_m;
-  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_decode_end_only_before_m;
-  logic [RENAME_WIDTH-1:0][LANE_COUNT_WIDTH-1:0] merge_cache_segment_m;
-  logic [LANE_COUNT_WIDTH-1:0] merge_decode_closes_m;
-  logic [LANE_COUNT_WIDTH-1:0] merge_cache_closes_m;
-  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_decode_end_m;
-  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_decode_kept_end_m;
-  logic [MERGE_SEGMENTS:0][LANE_COUNT_WIDTH-1:0] merge_cache_end_m;
-  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_decode_base_m;
-  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_decode_kept_base_m;
-  logic [MERGE_SEGMENTS-1:0][LANE_COUNT_WIDTH-1:0] merge_token_cache_base_m;
-  logic [MERGE_SEGMENTS-1:0] merge_token_started_m;
-  logic [MERGE_SEGMENTS-1:0] merge_token_close_m;
-  logic [RENAME_WIDTH-1:0] merge_decode_take_m;
-  logic [RENAME_WIDTH-1:0] merge_cache_take_m;
-  logic [RENAME_WIDTH-1:0][MERGE_SLOT_SUM_WIDTH-1:0] merge_decode_lane_m;
-  logic [RENAME_WIDTH-1:0][MERGE_SLOT_SUM_WIDTH-1:0] merge_cache_lane_m;
-  logic [LANE_COUNT_WIDTH-1:0] merge_decode_take_count_m;
-  logic [LANE_COUNT_WIDTH-1:0] merge_cache_take_count_m;
-  logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] merge_close_count_m;
-  check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
+  logic merge_ready_m;
+  logic merge_fire_m;
   logic [RENAME_WIDTH-1:0] merge_valid_m;
   logic [LANE_COUNT_WIDTH-1:0] merge_count_m;
-  logic merge_fire_m;
+  segment_path_e [RENAME_WIDTH-1:0] merge_path_m;
+  logic [RENAME_WIDTH-1:0] merge_refetch_m;
+  logic [RENAME_WIDTH-1:0][PC_WIDTH-1:0] merge_next_pc_m;
+  uop_t [RENAME_WIDTH-1:0] merge_lane_uop_m;
+  check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
   logic check_free_c;
 
-  // Read the order queue head and count the tokens of each path ahead of every token
-  always_comb begin
-    logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] decode_tokens;
-    logic [MERGE_SEGMENT_COUNT_WIDTH-1:0] cache_tokens;
-    decode_tokens = '0;
-    cache_tokens  = '0;
-    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
-      merge_token_present_m[segment] = order_count_q > ORDER_COUNT_WIDTH'(segment);
-      merge_token_cache_m[segment] = order_path_q[order_pointer_add(order_head_q, segment)] ==
-          PATH_UOP_CACHE;
-      merge_token_decode_before_m[segment] = decode_tokens;
-      merge_token_cache_before_m[segment] = cache_tokens;
-      decode_tokens += MERGE_SEGMENT_COUNT_WIDTH'(!merge_token_cache_m[segment]);
-      cache_tokens += MERGE_SEGMENT_COUNT_WIDTH'(merge_token_cache_m[segment]);
-    end
-  end
+  assign merge_ready_m = check_free_c & ~path_blocked & ~ftq_squash.valid;
 
-  // Read both path queue heads
-  always_comb begin
-    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      merge_decode_window_m[slot] = decode_queue_q[decode_pointer_add(decode_head_q, slot)];
-      merge_decode_present_m[slot] = decode_count_q > DECODE_COUNT_WIDTH'(slot);
-      merge_decode_close_m[slot]    = merge_decode_present_m[slot] &
-          (merge_decode_window_m[slot].segment_last | merge_decode_window_m[slot].segment_end_only);
-      merge_decode_end_only_m[slot] = merge_decode_present_m[slot] &
-          merge_decode_window_m[slot].segment_end_only;
-      merge_cache_window_m[slot] = cache_queue_q[cache_pointer_add(cache_head_q, slot)];
-      merge_cache_present_m[slot] = cache_count_q > CACHE_COUNT_WIDTH'(slot);
-      merge_cache_close_m[slot]     = merge_cache_present_m[slot] &
-          merge_cache_window_m[slot].segment_last;
-    end
-  end
+  kh_deliver_merge #(
+      .DECODE_QUEUE_DEPTH(DECODE_QUEUE_DEPTH),
+      .CACHE_QUEUE_DEPTH (CACHE_QUEUE_DEPTH),
+      .ORDER_QUEUE_DEPTH (ORDER_QUEUE_DEPTH),
+      .MERGE_SEGMENTS    (MERGE_SEGMENTS)
+  ) u_merge (
+      .decode_queue      (decode_queue_q),
+      .decode_head       (decode_head_q),
+      .decode_count      (decode_count_q),
+      .decode_pop_count  (decode_pop_count),
+      .cache_segment_last(cache_segment_last_q),
+      .cache_next_pc     (cache_next_pc_q),
+      .cache_uop         (cache_uop_q),
+      .cache_head        (cache_head_q),
+      .cache_count       (cache_count_q),
+      .cache_pop_count   (cache_pop_count),
+      .order_path        (order_path_q),
+      .order_head        (order_head_q),
+      .order_count       (order_count_q),
+      .order_pop_count   (order_pop_count),
+      .merge_ready       (merge_ready_m),
+      .merge_fire        (merge_fire_m),
+      .merge_valid       (merge_valid_m),
+      .merge_count       (merge_count_m),
+      .merge_path        (merge_path_m),
+      .merge_refetch     (merge_refetch_m),
+      .merge_next_pc     (merge_next_pc_m),
+      .merge_uop         (merge_lane_uop_m)
+  );
 
-  // Number every entry by the segments closed ahead of it in its own queue
+  // Join the lane fields for the check register
   always_comb begin
-    logic [LANE_COUNT_WIDTH-1:0] decode_closes;
-    logic [LANE_COUNT_WIDTH-1:0] cache_closes;
-    logic [LANE_COUNT_WIDTH-1:0] end_only;
-    decode_closes = '0;
-    cache_closes  = '0;
-    end_only      = '0;
-    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      merge_decode_segment_m[slot] = decode_closes;
-      merge_decode_end_only_before_m[slot] = end_only;
-      merge_cache_segment_m[slot] = cache_closes;
-      decode_closes += LANE_COUNT_WIDTH'(merge_decode_close_m[slot]);
-      cache_closes += LANE_COUNT_WIDTH'(merge_cache_close_m[slot]);
-      end_only += LANE_COUNT_WIDTH'(merge_decode_end_only_m[slot]);
-    end
-    merge_decode_closes_m = decode_closes;
-    merge_cache_closes_m  = cache_closes;
-  end
-
-  // Count the entries of the first n segments of each queue
-  always_comb begin
-    for (int segment = 0; segment <= MERGE_SEGMENTS; segment++) begin
-      merge_decode_end_m[segment]      = '0;
-      merge_decode_kept_end_m[segment] = '0;
-      merge_cache_end_m[segment]       = '0;
-      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-        if (merge_decode_present_m[slot] && int'(merge_decode_segment_m[slot]) < segment) begin
-          merge_decode_end_m[segment] += 1'b1;
-          merge_decode_kept_end_m[segment] += LANE_COUNT_WIDTH'(!merge_decode_end_only_m[slot]);
-        end
-        if (merge_cache_present_m[slot] && int'(merge_cache_segment_m[slot]) < segment) begin
-          merge_cache_end_m[segment] += 1'b1;
-        end
-      end
-    end
-  end
-
-  // Start a token when every token ahead of it closes in this step and leaves a slot
-  always_comb begin
-    logic [MERGE_SLOT_SUM_WIDTH-1:0] decode_end;
-    logic [MERGE_SLOT_SUM_WIDTH-1:0] cache_end;
-    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
-      merge_token_decode_base_m[segment] = merge_decode_end_m[merge_token_decode_before_m[segment]];
-      merge_token_decode_kept_base_m[segment] =
-          merge_decode_kept_end_m[merge_token_decode_before_m[segment]];
-      merge_token_cache_base_m[segment] = merge_cache_end_m[merge_token_cache_before_m[segment]];
-      merge_token_started_m[segment] = merge_token_present_m[segment]
-          && merge_decode_closes_m >= LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])
-          && merge_cache_closes_m >= LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])
-          && MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment])
-             + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment])
-             < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
-      decode_end = MERGE_SLOT_SUM_WIDTH'(
-          merge_decode_end_m[merge_token_decode_before_m[segment]+1'b1])
-          + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment]);
-      cache_end = MERGE_SLOT_SUM_WIDTH'(
-          merge_cache_end_m[merge_token_cache_before_m[segment]+1'b1])
-          + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment]);
-      if (merge_token_cache_m[segment]) begin
-        merge_token_close_m[segment] = merge_token_started_m[segment]
-            && merge_cache_closes_m > LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])
-            && cache_end <= MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
-      end else begin
-        merge_token_close_m[segment] = merge_token_started_m[segment]
-            && merge_decode_closes_m > LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])
-            && decode_end <= MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
-      end
-    end
-  end
-
-  // Take the entries of started tokens that fall within the slots, and place them
-  always_comb begin
-    merge_decode_take_m = '0;
-    merge_cache_take_m  = '0;
-    merge_decode_lane_m = '0;
-    merge_cache_lane_m  = '0;
-    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
-        if (merge_token_started_m[segment] && !merge_token_cache_m[segment]
-            && merge_decode_segment_m[slot]
-               == LANE_COUNT_WIDTH'(merge_token_decode_before_m[segment])) begin
-          merge_decode_take_m[slot] |= merge_decode_present_m[slot]
-              && MERGE_SLOT_SUM_WIDTH'(slot) + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment])
-                 < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
-          merge_decode_lane_m[slot] |= MERGE_SLOT_SUM_WIDTH'(slot)
-              - MERGE_SLOT_SUM_WIDTH'(merge_decode_end_only_before_m[slot])
-              + MERGE_SLOT_SUM_WIDTH'(merge_token_cache_base_m[segment]);
-        end
-        if (merge_token_started_m[segment] && merge_token_cache_m[segment]
-            && merge_cache_segment_m[slot]
-               == LANE_COUNT_WIDTH'(merge_token_cache_before_m[segment])) begin
-          merge_cache_take_m[slot] |= merge_cache_present_m[slot]
-              && MERGE_SLOT_SUM_WIDTH'(slot) + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_base_m[segment])
-                 < MERGE_SLOT_SUM_WIDTH'(RENAME_WIDTH);
-          merge_cache_lane_m[slot] |= MERGE_SLOT_SUM_WIDTH'(slot)
-              + MERGE_SLOT_SUM_WIDTH'(merge_token_decode_kept_base_m[segment]);
-        end
-      end
-    end
-  end
-
-  // Load the check lanes, segment_end_only entries left out
-  always_comb begin
-    merge_uop_m = '0;
-    merge_decode_take_count_m = '0;
-    merge_cache_take_count_m = '0;
-    merge_close_count_m = '0;
-    merge_count_m = '0;
-    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      merge_decode_take_count_m += LANE_COUNT_WIDTH'(merge_decode_take_m[slot]);
-      merge_cache_take_count_m += LANE_COUNT_WIDTH'(merge_cache_take_m[slot]);
-      merge_count_m += LANE_COUNT_WIDTH'(merge_decode_take_m[slot] && !merge_decode_end_only_m[slot]);
-      merge_count_m += LANE_COUNT_WIDTH'(merge_cache_take_m[slot]);
-    end
-    for (int segment = 0; segment < MERGE_SEGMENTS; segment++) begin
-      merge_close_count_m += MERGE_SEGMENT_COUNT_WIDTH'(merge_token_close_m[segment]);
-    end
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-        if (merge_decode_take_m[slot] && !merge_decode_end_only_m[slot]
-            && merge_decode_lane_m[slot] == MERGE_SLOT_SUM_WIDTH'(lane)) begin
-          merge_uop_m[lane] |= check_uop_t'{
-              path: PATH_DECODE,
-              refetch: merge_decode_window_m[slot].refetch,
-              next_pc: merge_decode_window_m[slot].next_pc,
-              uop: merge_decode_window_m[slot].uop
-          };
-        end
-        if (merge_cache_take_m[slot] && merge_cache_lane_m[slot] == MERGE_SLOT_SUM_WIDTH'(lane)) begin
-          merge_uop_m[lane] |= check_uop_t'{
-              path: PATH_UOP_CACHE,
-              refetch: 1'b0,
-              next_pc: merge_cache_window_m[slot].next_pc,
-              uop: merge_cache_window_m[slot].uop
-          };
-        end
-      end
-      merge_valid_m[lane] = merge_count_m > LANE_COUNT_WIDTH'(lane);
+      merge_uop_m[lane] = '{
+          path: merge_path_m[lane],
+          refetch: merge_refetch_m[lane],
+          next_pc: merge_next_pc_m[lane],
+          uop: merge_lane_uop_m[lane]
+      };
     end
   end
-
-  assign merge_fire_m = check_free_c & ~path_blocked & ~ftq_squash.valid &
-      (merge_decode_take_m[0] | merge_cache_take_m[0]);
-  assign decode_pop_count = merge_fire_m ? merge_decode_take_count_m : '0;
-  assign cache_pop_count = merge_fire_m ? merge_cache_take_count_m : '0;
-  assign order_pop_count = merge_fire_m ? merge_close_count_m : '0;
 
   // Check stage
   check_uop_t [RENAME_WIDTH-1:0] check_uop_c;
@@ -680,19 +512,29 @@ module kh_deliver
     end
   end
 
+  // Write each entry from its lane. The lane test always passes, and shows synthesis that the
+  // read stays within the 6 lanes.
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < DELIVERY_QUEUE_DEPTH; entry++) begin
       if (delivery_entry_write[entry]) begin
-        delivery_queue_q[entry] <= check_uop_c[delivery_entry_lane[entry]].uop;
+        if (delivery_entry_lane[entry] < LANE_INDEX_WIDTH'(RENAME_WIDTH)) begin
+          delivery_queue_q[entry] <= check_uop_c[delivery_entry_lane[entry]].uop;
+        end
       end
     end
   end
 
-  // Present the head to rename
+  // Present the head to rename. The pointer sum stays below the depth, and the guard lets
+  // synthesis see that for a depth that is not a power of two.
   always_comb begin
+    logic [DELIVERY_POINTER_WIDTH-1:0] delivery_index;
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      delivery_index = delivery_pointer_add(delivery_head_q, lane);
       ifu_rename_valid[lane] = delivery_count_q > DELIVERY_COUNT_WIDTH'(lane);
-      ifu_rename_uop[lane]   = delivery_queue_q[delivery_pointer_add(delivery_head_q, lane)];
+      ifu_rename_uop[lane] = '0;
+      if (delivery_index < DELIVERY_POINTER_WIDTH'(DELIVERY_QUEUE_DEPTH)) begin
+        ifu_rename_uop[lane] = delivery_queue_q[delivery_index];
+      end
     end
   end
 
