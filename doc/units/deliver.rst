@@ -11,6 +11,10 @@ before it, and hands up to 6 uops a cycle to rename. It has three stages:
 3. The check stage compares the uops with the resume PC and writes those that pass into the
    delivery queue, which presents them to rename.
 
+The merge logic is placed in its own module, ``kh_deliver_merge``. It holds no state: it reads the
+queues that ``kh_deliver`` keeps and returns the lanes for the check register and the count to pop
+from each queue.
+
 A uop that either path hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
 its own stage so that the merge's selection and the check's compares are not in one cycle at
 400 MHz.
@@ -41,6 +45,13 @@ Parameters
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
      - Uops held for rename. At least 12, so that 6 uops a cycle can enter while 6 leave.
+
+The queue depths need not be powers of two. Where an index has more values than its array has
+entries (the cache-path and delivery queues, the cache input lanes, the check lanes and the merge's
+tables of segment ends), the read is guarded by a compare with the array size. The compare always
+holds, because pointers wrap at the depth, lane numbers are constants and at most
+``MERGE_SEGMENTS`` tokens are counted, and it lets synthesis see that no read passes the end of its
+array. The checker asserts that every pointer stays below its depth.
 
 Ports
 -----
@@ -178,9 +189,9 @@ Checker
    * - Reset
      - Readies, valids and the redirect are low while ``rst_n`` is low, and none is X afterwards
    * - Queues
-     - Counts of the decode-path, cache-path, order and delivery queues within their depths, no
-       write without room, no pop past the count, decode ready only with room for 4 and cache ready
-       only with room for 12
+     - Counts of the decode-path, cache-path, order and delivery queues within their depths, head
+       and tail pointers below their depths, no write without room, no pop past the count, decode
+       ready only with room for 4 and cache ready only with room for 12
    * - Cache lanes
      - Lanes contiguous from lane 0, ``segment_last`` on the last valid lane only, no ``refetch`` or
        ``segment_end_only`` lane
