@@ -58,10 +58,15 @@ module kh_ftq_queue
     end
   end
 
-  // Store the row
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      if (push && tail_index == INDEX_WIDTH'(slot)) slot_data[slot] <= train_queue_push_data;
+  // Store the row. The slots are reset because the arrays pick their bank from the head row even
+  // while the queue is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < DEPTH; slot++) slot_data[slot] <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+        if (push && tail_index == INDEX_WIDTH'(slot)) slot_data[slot] <= train_queue_push_data;
+      end
     end
   end
 
