@@ -458,6 +458,9 @@ field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tel
 What the testbench does not check
 ---------------------------------
 
+- After a redirect with a target fault only requests for the target's own window are refused. The
+  unit requests the windows after the target (seen in ``target_fault``, through the iTLB and the
+  L1I), and the specification neither allows nor forbids that.
 - Between a directed eviction notice and the back end's next redirect, the old uop of a rewritten
   instruction is accepted whichever path delivers it, so a stale micro-op cache hit in that interval
   passes. It is caught only if the stale line still hits after the redirect.
