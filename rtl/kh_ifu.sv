@@ -68,79 +68,90 @@ module kh_ifu
 );
 
   // Prediction to FTQ
-  logic                                         bpu_ftq_write_valid_p3;
-  ftq_block_t                                   bpu_ftq_block_p3;
-  logic                                         ftq_bpu_ready;
-  logic                                         ftq_bpu_restart_valid;
-  bpu_restart_t                                 ftq_bpu_restart;
+  logic                                                bpu_ftq_write_valid_p3;
+  ftq_block_t                                          bpu_ftq_block_p3;
+  logic                                                ftq_bpu_ready;
+  logic                                                ftq_bpu_restart_valid;
+  bpu_restart_t                                        ftq_bpu_restart;
 
   // FTQ to router
-  logic                                         ftq_fetch_valid;
-  ftq_block_t                                   ftq_fetch_block;
-  logic              [     FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
-  logic                                         fetch_ftq_ready;
+  logic                                                ftq_fetch_valid;
+  ftq_block_t                                          ftq_fetch_block;
+  logic                     [     FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
+  logic                                                fetch_ftq_ready;
 
   // Squash broadcast
-  squash_t                                      ftq_squash;
+  squash_t                                             ftq_squash;
 
   // Router to delivery order queue
-  logic                                         fetch_deliver_token_valid;
-  segment_token_t                               fetch_deliver_token;
-  logic                                         deliver_fetch_token_ready;
+  logic                                                fetch_deliver_token_valid;
+  segment_token_t                                      fetch_deliver_token;
+  logic                                                deliver_fetch_token_ready;
 
   // Fetch buffer to aligner
-  logic                                         fetch_align_valid;
-  fetch_window_t                                fetch_align_window;
-  logic                                         align_fetch_ready;
+  logic                                                fetch_align_valid;
+  fetch_window_t                                       fetch_align_window;
+  logic                                                align_fetch_ready;
 
   // Aligner to decoders
-  logic              [        DECODE_WIDTH-1:0] align_decode_valid;
-  align_inst_t       [        DECODE_WIDTH-1:0] align_decode_inst;
-  logic                                         decode_align_ready;
+  logic                     [        DECODE_WIDTH-1:0] align_decode_valid;
+  align_inst_t              [        DECODE_WIDTH-1:0] align_decode_inst;
+  logic                                                decode_align_ready;
 
   // Decoders to delivery
-  logic              [        DECODE_WIDTH-1:0] decode_deliver_valid;
-  decode_uop_t       [        DECODE_WIDTH-1:0] decode_deliver_uop;
-  logic                                         deliver_decode_ready;
+  logic                     [        DECODE_WIDTH-1:0] decode_deliver_valid;
+  decode_uop_t              [        DECODE_WIDTH-1:0] decode_deliver_uop;
+  logic                                                deliver_decode_ready;
 
   // Decoder redirect
-  logic                                         deliver_ftq_redirect_valid;
-  decoder_redirect_t                            deliver_ftq_redirect;
-  logic              [            PC_WIDTH-1:0] deliver_resume_pc;
+  logic                                                deliver_ftq_redirect_source_valid;
+  decoder_redirect_source_t                            deliver_ftq_redirect_source;
+  logic                                                deliver_ftq_redirect_valid;
+  decoder_redirect_t                                   deliver_ftq_redirect;
+  logic                     [            PC_WIDTH-1:0] deliver_resume_pc;
 
   // Router and micro-op cache
-  logic                                         fetch_ucache_lookup_valid;
-  uop_cache_lookup_t                            fetch_ucache_lookup;
-  logic                                         ucache_fetch_lookup_ready;
-  logic                                         ucache_fetch_result_valid;
-  uop_cache_result_t                            ucache_fetch_result;
-  logic                                         fetch_ucache_result_ready;
-  logic                                         fetch_ucache_result_accept;
+  logic                                                fetch_ucache_lookup_valid;
+  uop_cache_lookup_t                                   fetch_ucache_lookup;
+  logic                                                ucache_fetch_lookup_ready;
+  logic                                                ucache_fetch_result_valid;
+  uop_cache_result_t                                   ucache_fetch_result;
+  logic                                                fetch_ucache_result_ready;
+  logic                                                fetch_ucache_result_accept;
 
   // Micro-op cache path to delivery
-  logic              [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid;
-  decode_uop_t       [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop;
-  logic                                         deliver_ucache_ready;
+  logic                     [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid;
+  decode_uop_t              [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop;
+  logic                                                deliver_ucache_ready;
 
   // Fill from the decode path and flush from the back end
-  logic              [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
-  logic                                         be_ucache_flush_valid;
-  logic                                         regs_ucache_enable;
-  logic                                         ucache_safety_error_valid;
+  logic                     [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
+  logic                                                be_ucache_flush_valid;
+  logic                                                regs_ucache_enable;
+  logic                                                ucache_safety_error_valid;
 
   // Delivered uops by path
-  logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
-  logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count;
+  logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
+  logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count;
 
   // Safe-state request pin
-  logic                                         safe_request_sync;
+  logic                                                safe_request_sync;
 
   // Prediction checkpoint, metadata and training
-  bpu_meta_t                                    bpu_ftq_meta_p3;
-  logic                                         bpu_ftq_btb_update_ready;
-  logic                                         bpu_ftq_bimodal_update_ready;
-  logic              [         TAGE_TABLES-1:0] bpu_ftq_tage_update_ready;
-  logic                                         bpu_ftq_itc_update_ready;
+  bpu_repair_t                                         ftq_bpu_repair;
+  bpu_meta_t                                           bpu_ftq_meta_p3;
+  logic                                                ftq_bpu_btb_update_valid;
+  btb_update_t                                         ftq_bpu_btb_update;
+  logic                                                bpu_ftq_btb_update_ready;
+  logic                                                ftq_bpu_bimodal_update_valid;
+  bimodal_update_t                                     ftq_bpu_bimodal_update;
+  logic                                                bpu_ftq_bimodal_update_ready;
+  logic                     [         TAGE_TABLES-1:0] ftq_bpu_tage_update_valid;
+  tage_update_t             [         TAGE_TABLES-1:0] ftq_bpu_tage_update;
+  logic                     [         TAGE_TABLES-1:0] bpu_ftq_tage_update_ready;
+  logic                                                ftq_bpu_itc_update_valid;
+  itc_update_t                                         ftq_bpu_itc_update;
+  logic                                                bpu_ftq_itc_update_ready;
 
   // Prediction pipeline
   kh_bpu u_bpu (
@@ -152,33 +163,58 @@ module kh_ifu
       .bpu_ftq_write_valid_p3      (bpu_ftq_write_valid_p3),
       .bpu_ftq_block_p3            (bpu_ftq_block_p3),
       .ftq_bpu_ready               (ftq_bpu_ready),
+      .ftq_bpu_repair              (ftq_bpu_repair),
       .bpu_ftq_meta_p3             (bpu_ftq_meta_p3),
+      .ftq_bpu_btb_update_valid    (ftq_bpu_btb_update_valid),
+      .ftq_bpu_btb_update          (ftq_bpu_btb_update),
       .bpu_ftq_btb_update_ready    (bpu_ftq_btb_update_ready),
+      .ftq_bpu_bimodal_update_valid(ftq_bpu_bimodal_update_valid),
+      .ftq_bpu_bimodal_update      (ftq_bpu_bimodal_update),
       .bpu_ftq_bimodal_update_ready(bpu_ftq_bimodal_update_ready),
+      .ftq_bpu_tage_update_valid   (ftq_bpu_tage_update_valid),
+      .ftq_bpu_tage_update         (ftq_bpu_tage_update),
       .bpu_ftq_tage_update_ready   (bpu_ftq_tage_update_ready),
+      .ftq_bpu_itc_update_valid    (ftq_bpu_itc_update_valid),
+      .ftq_bpu_itc_update          (ftq_bpu_itc_update),
       .bpu_ftq_itc_update_ready    (bpu_ftq_itc_update_ready)
   );
 
   // Fetch target queue
   kh_ftq u_ftq (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .be_ftq_redirect_valid     (be_ifu_redirect_valid),
-      .be_ftq_redirect           (be_ifu_redirect),
-      .be_ftq_commit_valid       (be_ifu_commit_valid),
-      .be_ftq_commit_index       (be_ifu_commit_ftq_index),
-      .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
-      .deliver_ftq_redirect      (deliver_ftq_redirect),
-      .bpu_ftq_write_valid_p3    (bpu_ftq_write_valid_p3),
-      .bpu_ftq_block_p3          (bpu_ftq_block_p3),
-      .ftq_bpu_ready             (ftq_bpu_ready),
-      .ftq_bpu_restart_valid     (ftq_bpu_restart_valid),
-      .ftq_bpu_restart           (ftq_bpu_restart),
-      .ftq_fetch_valid           (ftq_fetch_valid),
-      .ftq_fetch_block           (ftq_fetch_block),
-      .ftq_fetch_index           (ftq_fetch_index),
-      .fetch_ftq_ready           (fetch_ftq_ready),
-      .ftq_squash                (ftq_squash)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .be_ftq_redirect_valid            (be_ifu_redirect_valid),
+      .be_ftq_redirect                  (be_ifu_redirect),
+      .be_ftq_commit_valid              (be_ifu_commit_valid),
+      .be_ftq_commit_index              (be_ifu_commit_ftq_index),
+      .deliver_ftq_redirect_valid       (deliver_ftq_redirect_valid),
+      .deliver_ftq_redirect             (deliver_ftq_redirect),
+      .deliver_ftq_redirect_source_valid(deliver_ftq_redirect_source_valid),
+      .deliver_ftq_redirect_source      (deliver_ftq_redirect_source),
+      .bpu_ftq_write_valid_p3           (bpu_ftq_write_valid_p3),
+      .bpu_ftq_block_p3                 (bpu_ftq_block_p3),
+      .ftq_bpu_ready                    (ftq_bpu_ready),
+      .ftq_bpu_restart_valid            (ftq_bpu_restart_valid),
+      .ftq_bpu_restart                  (ftq_bpu_restart),
+      .ftq_fetch_valid                  (ftq_fetch_valid),
+      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_index                  (ftq_fetch_index),
+      .fetch_ftq_ready                  (fetch_ftq_ready),
+      .ftq_squash                       (ftq_squash),
+      .ftq_bpu_repair                   (ftq_bpu_repair),
+      .bpu_ftq_meta_p3                  (bpu_ftq_meta_p3),
+      .ftq_bpu_btb_update_valid         (ftq_bpu_btb_update_valid),
+      .ftq_bpu_btb_update               (ftq_bpu_btb_update),
+      .bpu_ftq_btb_update_ready         (bpu_ftq_btb_update_ready),
+      .ftq_bpu_bimodal_update_valid     (ftq_bpu_bimodal_update_valid),
+      .ftq_bpu_bimodal_update           (ftq_bpu_bimodal_update),
+      .bpu_ftq_bimodal_update_ready     (bpu_ftq_bimodal_update_ready),
+      .ftq_bpu_tage_update_valid        (ftq_bpu_tage_update_valid),
+      .ftq_bpu_tage_update              (ftq_bpu_tage_update),
+      .bpu_ftq_tage_update_ready        (bpu_ftq_tage_update_ready),
+      .ftq_bpu_itc_update_valid         (ftq_bpu_itc_update_valid),
+      .ftq_bpu_itc_update               (ftq_bpu_itc_update),
+      .bpu_ftq_itc_update_ready         (bpu_ftq_itc_update_ready)
   );
 
   // Router, iTLB and L1I requests, fetch buffer
@@ -280,27 +316,29 @@ module kh_ifu
 
   // Path merge, continuity check and delivery queue
   kh_deliver u_deliver (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .soc_deliver_boot_pc       (soc_ifu_boot_pc),
-      .ftq_squash                (ftq_squash),
-      .fetch_deliver_token_valid (fetch_deliver_token_valid),
-      .fetch_deliver_token       (fetch_deliver_token),
-      .deliver_fetch_token_ready (deliver_fetch_token_ready),
-      .decode_deliver_valid      (decode_deliver_valid),
-      .decode_deliver_uop        (decode_deliver_uop),
-      .deliver_decode_ready      (deliver_decode_ready),
-      .ucache_deliver_valid      (ucache_deliver_valid),
-      .ucache_deliver_uop        (ucache_deliver_uop),
-      .deliver_ucache_ready      (deliver_ucache_ready),
-      .deliver_regs_decode_count (deliver_regs_decode_count),
-      .deliver_regs_cache_count  (deliver_regs_cache_count),
-      .deliver_ftq_redirect_valid(deliver_ftq_redirect_valid),
-      .deliver_ftq_redirect      (deliver_ftq_redirect),
-      .deliver_resume_pc         (deliver_resume_pc),
-      .ifu_rename_valid          (ifu_rename_valid),
-      .ifu_rename_uop            (ifu_rename_uop),
-      .rename_ifu_ready          (rename_ifu_ready)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .soc_deliver_boot_pc              (soc_ifu_boot_pc),
+      .ftq_squash                       (ftq_squash),
+      .fetch_deliver_token_valid        (fetch_deliver_token_valid),
+      .fetch_deliver_token              (fetch_deliver_token),
+      .deliver_fetch_token_ready        (deliver_fetch_token_ready),
+      .decode_deliver_valid             (decode_deliver_valid),
+      .decode_deliver_uop               (decode_deliver_uop),
+      .deliver_decode_ready             (deliver_decode_ready),
+      .ucache_deliver_valid             (ucache_deliver_valid),
+      .ucache_deliver_uop               (ucache_deliver_uop),
+      .deliver_ucache_ready             (deliver_ucache_ready),
+      .deliver_regs_decode_count        (deliver_regs_decode_count),
+      .deliver_regs_cache_count         (deliver_regs_cache_count),
+      .deliver_ftq_redirect_valid       (deliver_ftq_redirect_valid),
+      .deliver_ftq_redirect             (deliver_ftq_redirect),
+      .deliver_ftq_redirect_source_valid(deliver_ftq_redirect_source_valid),
+      .deliver_ftq_redirect_source      (deliver_ftq_redirect_source),
+      .deliver_resume_pc                (deliver_resume_pc),
+      .ifu_rename_valid                 (ifu_rename_valid),
+      .ifu_rename_uop                   (ifu_rename_uop),
+      .rename_ifu_ready                 (rename_ifu_ready)
   );
 
   // Synchronize the safe-state pin
@@ -335,9 +373,7 @@ module kh_ifu
   assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
                            sm_ifu_fault_ready, safe_request_sync, deliver_resume_pc,
                            ucache_safety_error_valid, deliver_regs_decode_count,
-                           deliver_regs_cache_count, bpu_ftq_meta_p3, bpu_ftq_btb_update_ready,
-                           bpu_ftq_bimodal_update_ready, bpu_ftq_tage_update_ready,
-                           bpu_ftq_itc_update_ready};
+                           deliver_regs_cache_count};
 
   // No fault source is connected yet
   assign ifu_sm_fault_valid = 1'b0;

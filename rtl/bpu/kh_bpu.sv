@@ -14,7 +14,7 @@ module kh_bpu
     // so an instance that does not connect them yet predicts without restoring or training.
     input logic         ftq_bpu_restart_valid,
     input bpu_restart_t ftq_bpu_restart,
-    input bpu_repair_t  ftq_bpu_repair = '0,
+    input bpu_repair_t  ftq_bpu_repair,
 
     // Block write into the FTQ
     output logic       bpu_ftq_write_valid_p3,
@@ -23,17 +23,17 @@ module kh_bpu
     input  logic       ftq_bpu_ready,
 
     // Training writes from the FTQ
-    input  logic                              ftq_bpu_btb_update_valid = 1'b0,
-    input  btb_update_t                       ftq_bpu_btb_update = '0,
+    input  logic                              ftq_bpu_btb_update_valid,
+    input  btb_update_t                       ftq_bpu_btb_update,
     output logic                              bpu_ftq_btb_update_ready,
-    input  logic                              ftq_bpu_bimodal_update_valid = 1'b0,
-    input  bimodal_update_t                   ftq_bpu_bimodal_update = '0,
+    input  logic                              ftq_bpu_bimodal_update_valid,
+    input  bimodal_update_t                   ftq_bpu_bimodal_update,
     output logic                              bpu_ftq_bimodal_update_ready,
-    input  logic            [TAGE_TABLES-1:0] ftq_bpu_tage_update_valid = '0,
-    input  tage_update_t    [TAGE_TABLES-1:0] ftq_bpu_tage_update = '0,
+    input  logic            [TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
+    input  tage_update_t    [TAGE_TABLES-1:0] ftq_bpu_tage_update,
     output logic            [TAGE_TABLES-1:0] bpu_ftq_tage_update_ready,
-    input  logic                              ftq_bpu_itc_update_valid = 1'b0,
-    input  itc_update_t                       ftq_bpu_itc_update = '0,
+    input  logic                              ftq_bpu_itc_update_valid,
+    input  itc_update_t                       ftq_bpu_itc_update,
     output logic                              bpu_ftq_itc_update_ready
 );
 

@@ -2,6 +2,7 @@
 
 module kh_deliver
   import kh_pkg::*;
+  import kh_bpu_pkg::*;
 #(
     parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
     parameter int unsigned CACHE_QUEUE_DEPTH    = 24,
@@ -31,9 +32,11 @@ module kh_deliver
     output logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count,
     output logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count,
 
-    output logic                             deliver_ftq_redirect_valid,
-    output decoder_redirect_t                deliver_ftq_redirect,
-    output logic              [PC_WIDTH-1:0] deliver_resume_pc,
+    output logic                                    deliver_ftq_redirect_valid,
+    output decoder_redirect_t                       deliver_ftq_redirect,
+    output logic                                    deliver_ftq_redirect_source_valid,
+    output decoder_redirect_source_t                deliver_ftq_redirect_source,
+    output logic                     [PC_WIDTH-1:0] deliver_resume_pc,
 
     output logic [RENAME_WIDTH-1:0] ifu_rename_valid,
     output uop_t [RENAME_WIDTH-1:0] ifu_rename_uop,
@@ -411,9 +414,21 @@ module kh_deliver
   logic check_trap_c;
   logic check_redirect_c;
   decoder_redirect_t check_redirect_payload_c;
+  logic check_source_valid_c;
+  decoder_redirect_source_t check_source_c;
+  logic last_source_valid_q;
+  decoder_redirect_source_t last_source_q;
+  logic check_last_source_valid_c;
+  decoder_redirect_source_t check_last_source_c;
 
   always_comb begin
     logic stop;
+    logic previous_valid;
+    decoder_redirect_source_t previous;
+    previous_valid           = last_source_valid_q;
+    previous                 = last_source_q;
+    check_source_valid_c     = 1'b0;
+    check_source_c           = last_source_q;
     stop                     = 1'b0;
     check_accept_c           = '0;
     check_accept_count_c     = '0;
@@ -429,6 +444,8 @@ module kh_deliver
         if (!check_pc_match_c[lane]) begin
           check_redirect_c = 1'b1;
           check_redirect_payload_c.target = check_expected_pc_c[lane];
+          check_source_valid_c = previous_valid;
+          check_source_c = previous;
         end else if (check_uop_c[lane].refetch) begin
           check_redirect_c = 1'b1;
           check_redirect_payload_c.target = check_uop_c[lane].uop.pc;
@@ -438,9 +455,33 @@ module kh_deliver
           check_accept_count_c = check_accept_count_c + 1'b1;
           check_last_next_pc_c = check_uop_c[lane].next_pc;
           check_trap_c = check_uop_c[lane].uop.trap;
+          previous_valid = 1'b1;
+          previous.ftq_index = check_uop_c[lane].uop.ftq_index;
+          previous.pc = check_uop_c[lane].uop.pc;
+          previous.compressed = check_uop_c[lane].uop.compressed;
+          previous.cfi = check_uop_c[lane].uop.cfi;
           stop = check_uop_c[lane].uop.trap;
         end
       end
+    end
+    check_last_source_valid_c = previous_valid;
+    check_last_source_c = previous;
+  end
+
+  // Remember the youngest uop that entered the delivery queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_source_valid_q <= 1'b0;
+    end else if (ftq_squash.valid) begin
+      last_source_valid_q <= 1'b0;
+    end else if (check_fire_c && check_accept_c[0]) begin
+      last_source_valid_q <= check_last_source_valid_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_fire_c && check_accept_c[0]) begin
+      last_source_q <= check_last_source_c;
     end
   end
 
@@ -458,6 +499,8 @@ module kh_deliver
   always_ff @(posedge clk) begin
     if (check_fire_c && check_redirect_c) begin
       deliver_ftq_redirect <= check_redirect_payload_c;
+      deliver_ftq_redirect_source_valid <= check_source_valid_c;
+      deliver_ftq_redirect_source <= check_source_c;
     end
   end
 

@@ -17,13 +17,13 @@ module kh_ftq
     // them trains nothing from decoder redirects.
     input logic                     deliver_ftq_redirect_valid,
     input decoder_redirect_t        deliver_ftq_redirect,
-    input logic                     deliver_ftq_redirect_source_valid = 1'b0,
-    input decoder_redirect_source_t deliver_ftq_redirect_source = '0,
+    input logic                     deliver_ftq_redirect_source_valid,
+    input decoder_redirect_source_t deliver_ftq_redirect_source,
 
     // Prediction pipeline
     input  logic         bpu_ftq_write_valid_p3,
     input  ftq_block_t   bpu_ftq_block_p3,
-    input  bpu_meta_t    bpu_ftq_meta_p3 = '0,
+    input  bpu_meta_t    bpu_ftq_meta_p3,
     output logic         ftq_bpu_ready,
     output logic         ftq_bpu_restart_valid,
     output bpu_restart_t ftq_bpu_restart,
@@ -32,16 +32,16 @@ module kh_ftq
     // Training writes
     output logic                              ftq_bpu_btb_update_valid,
     output btb_update_t                       ftq_bpu_btb_update,
-    input  logic                              bpu_ftq_btb_update_ready = 1'b0,
+    input  logic                              bpu_ftq_btb_update_ready,
     output logic                              ftq_bpu_bimodal_update_valid,
     output bimodal_update_t                   ftq_bpu_bimodal_update,
-    input  logic                              bpu_ftq_bimodal_update_ready = 1'b0,
+    input  logic                              bpu_ftq_bimodal_update_ready,
     output logic            [TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
     output tage_update_t    [TAGE_TABLES-1:0] ftq_bpu_tage_update,
-    input  logic            [TAGE_TABLES-1:0] bpu_ftq_tage_update_ready = '0,
+    input  logic            [TAGE_TABLES-1:0] bpu_ftq_tage_update_ready,
     output logic                              ftq_bpu_itc_update_valid,
     output itc_update_t                       ftq_bpu_itc_update,
-    input  logic                              bpu_ftq_itc_update_ready = 1'b0,
+    input  logic                              bpu_ftq_itc_update_ready,
 
     // Router
     output logic                             ftq_fetch_valid,
