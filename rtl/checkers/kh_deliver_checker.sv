@@ -400,16 +400,27 @@ module kh_deliver_checker
   a_cache_lanes_closed :
   assert property (@(posedge clk) disable iff (!rst_n) cache_lanes_ok);
 
+  // Count cycles since reset, so that two-cycle histories never reach back into reset
+  logic [1:0] cycles_after_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_after_reset <= '0;
+    end else if (cycles_after_reset != 2'd3) begin
+      cycles_after_reset <= cycles_after_reset + 1'b1;
+    end
+  end
+
   // Counters step by the uops each path writes into the delivery queue, one cycle late
   a_decode_counter_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) cycles_after_reset >= 2'd2 |->
       deliver_regs_decode_count == PERF_COUNTER_WIDTH'($past(
       deliver_regs_decode_count
   ) + $past(
       decode_written, 2
   )));
   a_cache_counter_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) cycles_after_reset >= 2'd2 |->
       deliver_regs_cache_count == PERF_COUNTER_WIDTH'($past(
       deliver_regs_cache_count
   ) + $past(
