@@ -629,7 +629,8 @@ that fetch uses (trap entry, xRET). This keeps a line cached under one mode from
 the redirect is decoded from bytes that the L1I returned after it.
 
 When ``target_fault`` is not ``TARGET_FAULT_NONE``, the unit makes no iTLB or L1I request for the target
-and delivers one trap uop at the target (cause 1 or 12, tval = the target PC).
+and delivers one trap uop at the target (cause 1 or 12, tval = the target PC). It also stops predicting
+and fetching beyond the target until the next redirect, so no request is made for the addresses after it.
 
 A redirect takes effect at the end of its cycle. A group of uops that rename takes in the same cycle as
 a redirect (``rename_ifu_ready`` and ``be_ifu_redirect_valid`` both high) is transferred and belongs to

@@ -15,8 +15,9 @@ on are these. In the first cycle after reset P0 loads ``soc_bpu_boot_pc``. When 
 ``ftq_bpu_ready`` is low, every stage holds, and the block and its metadata stay on the write port
 unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared and P0 loads
 ``ftq_bpu_restart`` and ``ftq_bpu_repair``. The first block after the restart carries ``retry`` and
-``target_fault``, and a block flagged ``sequential`` is formed as a window-end block. The restart
-takes priority over a stall and over every override, and a block in P3 at a restart is discarded.
+``target_fault``, and a block flagged ``sequential`` is formed as a window-end block. A block with a
+target fault is the last block written until the next restart. The restart takes priority over a stall
+and over every override, and a block in P3 at a restart is discarded.
 
 Fetch target queue
 ------------------
@@ -298,7 +299,9 @@ Checkers
    * - ``kh_bpu_checker``
      - No valid is unknown after reset, and no block is written during reset. A stalled block and
        its metadata stay on the write port unchanged, and the whole pipeline holds with it. While no
-       restart, override or forced BTB write makes a bubble, a block is written every cycle. A restart
+       restart, override, forced BTB write or target-fault stop makes a bubble, a block is written
+       every cycle. After a block with a target fault, no block is written and P1 takes no block
+       until a restart. A restart
        empties P1 to P3 and loads P0, a P1 override empties P1, a P2 override empties P1 and P2, and a
        forced BTB write holds P0 and empties P1. P1 overrides exactly when its block's end, successor
        or history shift differs from the uBTB guess. A sequential block is never overridden and is

@@ -67,6 +67,11 @@ cycle (``*_hold_p1``). The tagged-table and ITC results move from P1 to P2 on ``
 Every lookup is launched even for a block flagged ``sequential``, so that the FTQ gets the rows it
 needs to train. Only the use of the results is suppressed.
 
+A block that carries a target fault is the last block formed until the next restart. Its first
+instruction becomes a trap uop, so nothing behind it is delivered. When it moves from P0 into P1, P0
+stops (``fault_stop_p0``): it launches no lookup and passes no block to P1 until a restart clears the
+flag. This keeps fetch from sending iTLB and L1I requests into the region after the faulting target.
+
 Block formation
 ---------------
 

@@ -49,6 +49,7 @@ module kh_bpu
   logic valid_p1;
   logic valid_p2;
   logic valid_p3;
+  logic fault_stop_p0;
 
   // Stall everything while P3 waits for the FTQ
   assign pipeline_advance = !valid_p3 || ftq_bpu_ready;
@@ -121,7 +122,7 @@ module kh_bpu
     end else if (!valid_p0) begin
       pc_next_p0    = soc_bpu_boot_pc;
       ghist_next_p0 = '0;
-    end else if (!pipeline_advance) begin
+    end else if (!pipeline_advance || fault_stop_p0) begin
       load_p0 = 1'b0;
     end else if (override_p2) begin
       pc_next_p0    = formed_p2.block.next_pc;
@@ -159,7 +160,20 @@ module kh_bpu
   // Launch every array read when P0 moves into P1
   logic lookup_valid_p0;
 
-  assign lookup_valid_p0 = valid_p0 && advance_p0;
+  assign lookup_valid_p0 = valid_p0 && advance_p0 && !fault_stop_p0;
+
+  // Stop after a target-fault block until the next restart. Its first instruction traps, so no
+  // block behind it is delivered, and fetching them would only send requests into the faulting
+  // region.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_stop_p0 <= 1'b0;
+    end else if (ftq_bpu_restart_valid) begin
+      fault_stop_p0 <= 1'b0;
+    end else if (lookup_valid_p0 && target_fault_p0 != TARGET_FAULT_NONE) begin
+      fault_stop_p0 <= 1'b1;
+    end
+  end
 
   // Stage valids
 
@@ -173,7 +187,7 @@ module kh_bpu
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
     end else if (pipeline_advance) begin
-      valid_p1 <= valid_p0 && !force_hold && !override_p1 && !override_p2;
+      valid_p1 <= valid_p0 && !fault_stop_p0 && !force_hold && !override_p1 && !override_p2;
       valid_p2 <= valid_p1 && !override_p2;
       valid_p3 <= valid_p2;
     end

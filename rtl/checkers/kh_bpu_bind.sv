@@ -18,6 +18,7 @@ bind kh_bpu kh_bpu_checker u_checker (
     .pc_p0                   (pc_p0),
     .valid_p1                (valid_p1),
     .valid_p2                (valid_p2),
+    .fault_stop_p0           (fault_stop_p0),
     .sequential_p1           (sequential_p1),
     .sequential_p2           (sequential_p2),
     .sequential_p3           (sequential_p3),

@@ -25,6 +25,7 @@ module kh_bpu_checker
     input logic        [PC_WIDTH-1:0] pc_p0,
     input logic                       valid_p1,
     input logic                       valid_p2,
+    input logic                       fault_stop_p0,
     input logic                       sequential_p1,
     input logic                       sequential_p2,
     input logic                       sequential_p3,
@@ -106,8 +107,30 @@ module kh_bpu_checker
 
   // Expect one block a cycle while nothing makes a bubble
   full_rate :
-  assert property ((valid_p0 && pipeline_advance && !ftq_bpu_restart_valid && !override_p1 &&
-                    !override_p2 && !force_hold) [* 3] |=> bpu_ftq_write_valid_p3);
+  assert property ((valid_p0 && !fault_stop_p0 && pipeline_advance && !ftq_bpu_restart_valid &&
+                    !override_p1 && !override_p2 && !force_hold) [* 3] |=> bpu_ftq_write_valid_p3);
+
+  // Expect nothing after a target-fault block until the next restart
+  logic fault_block_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_block_written <= 1'b0;
+    end else if (ftq_bpu_restart_valid) begin
+      fault_block_written <= 1'b0;
+    end else if (write_fire && bpu_ftq_block_p3.target_fault != TARGET_FAULT_NONE) begin
+      fault_block_written <= 1'b1;
+    end
+  end
+
+  nothing_after_fault_block :
+  assert property (fault_block_written |-> !bpu_ftq_write_valid_p3);
+
+  fault_stop_until_restart :
+  assert property (fault_stop_p0 && !ftq_bpu_restart_valid |=> fault_stop_p0);
+
+  fault_stop_feeds_nothing :
+  assert property (fault_stop_p0 && !ftq_bpu_restart_valid && pipeline_advance |=> !valid_p1);
 
   // Check the restart
   restart_clears_pipeline :
@@ -252,6 +275,9 @@ module kh_bpu_checker
 
   restart_with_fault :
   cover property (write_fire && bpu_ftq_block_p3.target_fault != TARGET_FAULT_NONE);
+
+  stopped_after_fault :
+  cover property (fault_block_written && ftq_bpu_restart_valid);
 
   p1_override_seen :
   cover property (override_p1 && pipeline_advance && !ftq_bpu_restart_valid);
