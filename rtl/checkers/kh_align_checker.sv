@@ -189,38 +189,123 @@ module kh_align_checker
   closes_all_out :
   assert property (!squash && !held_valid_a0 && align_decode_valid == '0 |-> pending_closes == '0);
 
+  // Count closes owed per FTQ index
+  // An index comes back once the FTQ wraps. When every block in between went to the
+  // micro-op cache, two decode segments of one index reach the aligner back to back, so
+  // each close is matched against the popped block-last windows of its own index.
+  localparam int unsigned INDEX_COUNT = 1 << FTQ_INDEX_WIDTH;
+
+  logic [INDEX_COUNT-1:0][PENDING_WIDTH-1:0] index_pending;
+  logic [INDEX_COUNT-1:0][PENDING_WIDTH-1:0] index_lane_closes;
+  logic [INDEX_COUNT-1:0]                    index_pop;
+
+  always_comb begin
+    for (int unsigned index = 0; index < INDEX_COUNT; index++) begin
+      index_lane_closes[index] = '0;
+      for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+        if (align_decode_valid[lane] && align_decode_inst[lane].segment_last &&
+            align_decode_inst[lane].ftq_index == FTQ_INDEX_WIDTH'(index)) begin
+          index_lane_closes[index] = index_lane_closes[index] + 1'b1;
+        end
+      end
+      index_pop[index] = pop && fetch_align_window.block_last &&
+          fetch_align_window.ftq_index == FTQ_INDEX_WIDTH'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_pending <= '0;
+    end else if (squash) begin
+      index_pending <= '0;
+    end else begin
+      for (int unsigned index = 0; index < INDEX_COUNT; index++) begin
+        index_pending[index] <= index_pending[index] + PENDING_WIDTH'(index_pop[index]) -
+            (transfer ? index_lane_closes[index] : '0);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < INDEX_COUNT; index++) begin : g_index
+    close_owed_by_index :
+    assert property (transfer |-> index_lane_closes[index] <= index_pending[index]);
+  end
+
+  // Count open segments per FTQ index
+  // A segment opens when its first window is taken, that is a window that does not continue
+  // or that belongs to another index than the window before it. Every lane must belong to an
+  // open segment of its index, so a lane after its segment's close is caught even when the
+  // next segment of that index follows at once.
+  logic                                          window_taken;
+  logic                                          window_opens;
+  logic                                          taken_valid;
+  logic [FTQ_INDEX_WIDTH-1:0]                    taken_index;
+  logic [    INDEX_COUNT-1:0][PENDING_WIDTH-1:0] open_segments;
+  logic                                          lane_outside_segment;
+
+  assign window_taken = fetch_align_valid && !busy_a0 && !squash &&
+      (align_decode_valid == '0 || decode_align_ready);
+  assign window_opens = window_taken && (!fetch_align_window.continues || !taken_valid ||
+      fetch_align_window.ftq_index != taken_index);
+
+  always_comb begin
+    logic [INDEX_COUNT-1:0][PENDING_WIDTH-1:0] remaining;
+    remaining = open_segments;
+    lane_outside_segment = 1'b0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      if (align_decode_valid[lane]) begin
+        if (remaining[align_decode_inst[lane].ftq_index] == '0) begin
+          lane_outside_segment = 1'b1;
+        end else if (align_decode_inst[lane].segment_last) begin
+          remaining[align_decode_inst[lane].ftq_index] =
+              remaining[align_decode_inst[lane].ftq_index] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid   <= 1'b0;
+      taken_index   <= '0;
+      open_segments <= '0;
+    end else if (squash) begin
+      taken_valid   <= 1'b0;
+      open_segments <= '0;
+    end else begin
+      if (window_taken) begin
+        taken_valid <= 1'b1;
+        taken_index <= fetch_align_window.ftq_index;
+      end
+      for (int unsigned index = 0; index < INDEX_COUNT; index++) begin
+        open_segments[index] <= open_segments[index] +
+            PENDING_WIDTH'(window_opens && fetch_align_window.ftq_index == FTQ_INDEX_WIDTH'(index)) -
+            (transfer ? index_lane_closes[index] : '0);
+      end
+    end
+  end
+
+  one_close_per_segment :
+  assert property (transfer |-> !lane_outside_segment);
+
   // Track the open block across lanes
   logic                       open_valid;
   logic [FTQ_INDEX_WIDTH-1:0] open_index;
-  logic                       closed_valid;
-  logic [FTQ_INDEX_WIDTH-1:0] closed_index;
   logic                       open_valid_next;
   logic [FTQ_INDEX_WIDTH-1:0] open_index_next;
-  logic                       closed_valid_next;
-  logic [FTQ_INDEX_WIDTH-1:0] closed_index_next;
   logic                       block_switched;
-  logic                       block_closed_twice;
 
   always_comb begin
-    open_valid_next    = open_valid;
-    open_index_next    = open_index;
-    closed_valid_next  = closed_valid;
-    closed_index_next  = closed_index;
-    block_switched     = 1'b0;
-    block_closed_twice = 1'b0;
+    open_valid_next = open_valid;
+    open_index_next = open_index;
+    block_switched  = 1'b0;
     for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
       if (align_decode_valid[lane]) begin
         if (open_valid_next && align_decode_inst[lane].ftq_index != open_index_next) begin
           block_switched = 1'b1;
         end
-        if (!open_valid_next && closed_valid_next &&
-            align_decode_inst[lane].ftq_index == closed_index_next) begin
-          block_closed_twice = 1'b1;
-        end
         if (align_decode_inst[lane].segment_last) begin
-          open_valid_next   = 1'b0;
-          closed_valid_next = 1'b1;
-          closed_index_next = align_decode_inst[lane].ftq_index;
+          open_valid_next = 1'b0;
         end else begin
           open_valid_next = 1'b1;
           open_index_next = align_decode_inst[lane].ftq_index;
@@ -231,25 +316,22 @@ module kh_align_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_valid   <= 1'b0;
-      open_index   <= '0;
-      closed_valid <= 1'b0;
-      closed_index <= '0;
+      open_valid <= 1'b0;
+      open_index <= '0;
     end else if (squash) begin
-      open_valid   <= 1'b0;
-      closed_valid <= 1'b0;
+      open_valid <= 1'b0;
     end else if (transfer) begin
-      open_valid   <= open_valid_next;
-      open_index   <= open_index_next;
-      closed_valid <= closed_valid_next;
-      closed_index <= closed_index_next;
+      open_valid <= open_valid_next;
+      open_index <= open_index_next;
     end
   end
 
   block_closed_before_next :
   assert property (transfer |-> !block_switched);
 
-  one_close_per_block :
-  assert property (transfer |-> !block_closed_twice);
+  for (genvar index = 0; index < INDEX_COUNT; index++) begin : g_open
+    open_segments_bounded :
+    assert property (open_segments[index] <= PENDING_WIDTH'(PENDING_LIMIT));
+  end
 
 endmodule
