@@ -162,8 +162,14 @@ second case it also takes the ``END_TAKEN`` prediction of the new window when ``
 Segment closes
 --------------
 
-Delivery counts one close per block, so every block is closed exactly once on the lanes, by
-``segment_last`` on its last instruction or by a lane with ``segment_end_only`` set. A
+The router writes one order token for every decode segment, and delivery counts one close per token.
+Every decode segment is therefore closed exactly once on the lanes, by ``segment_last`` on its last
+instruction or by a lane with ``segment_end_only`` set. A block whose first part came from the
+micro-op cache has a decode segment only for its remainder, which starts at the cache segment's end
+PC (in either window of the block, and at halfword 1 after a straddling cache line). That remainder
+is closed once like any other segment. Note that one FTQ index can reach the aligner in two
+segments back to back, because the FTQ wraps while every block in between goes to the micro-op
+cache. A
 ``segment_end_only`` lane carries ``segment_last`` too, along with ``pc`` and ``ftq_index``, and all
 its other fields are zero. Such a lane is emitted in two cases:
 
@@ -207,5 +213,32 @@ Checker
      - Loaded only when a popped window ends with a 32-bit start at halfword 15, cleared by every
        other pop and by a squash, dropped only when it was the last instruction of its block
    * - Segment closes
-     - Every popped ``block_last`` window is closed once, no close comes ahead of its window, and
-       no block opens before the previous one is closed
+     - Every popped ``block_last`` window is closed once, no close comes ahead of a popped
+       ``block_last`` window of its own FTQ index, and no block opens before the previous one is
+       closed
+   * - Open segments
+     - A segment opens when its first window is taken (a window that does not continue, or one of
+       another FTQ index than the window before it), and every lane belongs to an open segment of its
+       FTQ index. A lane after its segment's close fails ``one_close_per_segment``
+
+Segments are told apart by the windows that open them and not by the FTQ index alone, so a segment
+of an index that follows the close of the same index is accepted.
+
+Unit testbench
+--------------
+
+``dv/unit/align/align.f`` (top ``tb``, run by ``make test-align``) drives the aligner with its
+checker bound and compares every lane taken by decode (``pc``, ``ftq_index``, ``compressed``,
+``segment_last``, ``segment_end_only`` and ``last_in_block``) with a reference written in the
+testbench from the rules of this page. Decode stalls on a fixed pattern. The windows cover these
+cases:
+
+- A remainder at halfword 1 whose FTQ index returns at once, as after a wrap with only cache blocks
+  in between
+- A remainder in the second window of a block, after a segment of the same index
+- A remainder that starts mid-window and runs into a second window with a joined straddler
+- A straddling block end joined into the next block, and a dropped straddler followed by its index
+- A second window that holds only the joined half, and a window of more than four instructions
+
+Instruction bits, faults, predictions, squashes and random windows are not covered by this
+testbench, only by the top-level tests.
