@@ -129,7 +129,9 @@ redirect in the same cycle, and the decoder redirect is then dropped.
      - ``restore`` = 0
    * - Decoder redirect at uop X
      - Enqueue and route move to X's entry + 1
-     - ``target``, ``retry`` from the redirect, ``sequential`` = 1, no target fault
+     - ``target``, ``retry`` from the redirect, no target fault. ``sequential`` = 1 unless the
+       source is a transfer that the decoder took (``target`` differs from its fall-through), the
+       redirect is not a retry and ``target`` is not at halfword 15
      - ``restore`` = 1, history and return stack of X's entry as below
 
 ``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
@@ -167,7 +169,10 @@ then left out. A decoder redirect shifts only the zeros.
 
 ``ftq_bpu_repair.ras`` carries the return-stack checkpoint of X's entry. A mispredict at a call or an
 indirect call sets ``push`` with ``push_address`` = X's PC + 2 (compressed) or + 4, and a mispredict
-at a return sets ``pop``. A decoder redirect neither pushes nor pops.
+at a return sets ``pop``. A decoder redirect whose source S is a call or an indirect call that the
+decoder took sets ``push`` with ``push_address`` = S's PC + 2 or + 4, and ``ras.checkpoint`` then
+carries the checkpoint of S's entry instead of X's. The source must be valid, not a retry and in a
+routed entry no younger than X's, as for training. Any other decoder redirect neither pushes nor pops.
 
 The push address is formed by a 6-bit add of the low PC bits, whose carry picks the incremented or the
 unchanged window number. This keeps the redirect input's path to the return stack short.
@@ -319,8 +324,10 @@ Checkers
        equal the winning redirect with the flags above. Commit and redirect indices lie in the routed
        range. Every write, pop, commit, flush and truncation moves the pointers as described, a written
        block and its checkpoints are stored unchanged, and a cut leaves the block unchanged. The
-       repair restores exactly when no flush arrives, carries the entry's return-stack checkpoint and
-       the push or pop of X's kind with X's end as the push address, and its history is the
+       restart of a decoder redirect is sequential exactly as above. The repair restores exactly when
+       no flush arrives, carries the entry's return-stack checkpoint and the push or pop of X's kind
+       with X's end as the push address, or for a decoder redirect after a call that the decoder took
+       the source entry's checkpoint and a push of the source's end, and its history is the
        checkpoint shifted by one zero per slot before X and X's bit. The train pointer trails the
        commit pointer by at most 16 and steps one entry a cycle while behind it, an uncommitted entry
        is never trainable, and no write overwrites an entry that waits for training. Every training

@@ -130,9 +130,16 @@ The target of a BTB way is ``{start_pc[39:37], target, 1'b0}``. In P2 the target
 by the return-stack top when ``u`` is a return and the top is valid, and by the ITC target when ``u``
 is an indirect jump or an indirect call and the ITC hits.
 
-The first block after a decoder redirect has ``sequential`` set. It is formed as an ``END_WINDOW``
-block from its start to the end of its window, with no slots, whatever the uBTB, BTB, TAGE or ITC
-return, and it neither pushes nor pops the return stack.
+The first block after a decoder redirect has ``sequential`` set, unless the decoder took a transfer
+to the restart PC and that PC is not at halfword 15 of its window. A sequential block is formed as an
+``END_WINDOW`` block from its start to the end of its window, with no slots, whatever the uBTB, BTB,
+TAGE or ITC return, and it neither pushes nor pops the return stack. This breaks the loop of a stale
+entry that predicts a taken end inside the instruction at the restart PC (a 2-byte jump at halfword 15
+where a 32-bit instruction starts): the restart would meet the same entry again and deliver nothing.
+Such a restart continues after a non-transfer, or starts at halfword 15, where the straddling first
+instruction is dropped before it is delivered. A restart at the target of a transfer that the decoder
+took delivers at least its first instruction whatever the block predicts, so its block is predicted
+normally. This keeps the return of a one-block function predicted when its call missed in the BTB.
 
 History bits of a block
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -677,7 +684,11 @@ Restart
 ``ftq_bpu_repair`` (``bpu_repair_t``) comes with every restart. For a mispredict or a decoder redirect
 it holds ``restore`` = 1, the repaired history (see Repair) and the return-stack checkpoint of X's
 entry. A mispredict at a call or an indirect call also sets ``push`` with X's PC plus its length, and
-a mispredict at a return sets ``pop``. A flush sends ``restore`` = 0.
+a mispredict at a return sets ``pop``. A decoder redirect whose source is a call or an indirect call
+that the decoder took (the redirect's target differs from the source's fall-through) sets ``push``
+with the source's PC plus its length, on the return-stack checkpoint of the source's entry instead of
+X's. That checkpoint comes before any push that P2 made for the call, so a call that the BTB
+predicted with a wrong target is not pushed twice. A flush sends ``restore`` = 0.
 
 Training at commit
 ~~~~~~~~~~~~~~~~~~
@@ -726,11 +737,11 @@ its queue full is dropped and counted, because the contents are hints. The head 
 for ``ready``. The BTB queue counts the cycles its head has waited and sets ``force_write`` once it has
 waited 16.
 
-Training from decoder redirects needs the uop whose successor failed the check (its PC, length, kind
-and FTQ index), which ``decoder_redirect_t`` does not carry. With that source, the FTQ allocates or
-corrects the BTB way of a direct transfer that the decoder followed, and clears the way that predicted
-a taken end at an instruction that is not a transfer. ``decoder_redirect_source_t`` is the type for
-it.
+Training from decoder redirects uses the uop whose successor failed the check (its PC, length, kind
+and FTQ index), which delivery sends as ``decoder_redirect_source_t`` beside the redirect. With that
+source, the FTQ allocates or corrects the BTB way of a direct transfer that the decoder followed, and
+clears the way that predicted a taken end at an instruction that is not a transfer (see Training from
+decoder redirects in ``doc/units/bpu_ftq.rst``).
 
 Ports
 -----

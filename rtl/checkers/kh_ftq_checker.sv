@@ -8,36 +8,38 @@ module kh_ftq_checker
     input logic rst_n,
 
     // Ports
-    input logic                                    be_ftq_redirect_valid,
-    input backend_redirect_t                       be_ftq_redirect,
-    input logic                                    be_ftq_commit_valid,
-    input logic              [FTQ_INDEX_WIDTH-1:0] be_ftq_commit_index,
-    input logic                                    deliver_ftq_redirect_valid,
-    input decoder_redirect_t                       deliver_ftq_redirect,
-    input logic                                    bpu_ftq_write_valid_p3,
-    input ftq_block_t                              bpu_ftq_block_p3,
-    input logic                                    ftq_bpu_ready,
-    input logic                                    ftq_bpu_restart_valid,
-    input bpu_restart_t                            ftq_bpu_restart,
-    input logic                                    ftq_fetch_valid,
-    input ftq_block_t                              ftq_fetch_block,
-    input logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
-    input logic                                    fetch_ftq_ready,
-    input squash_t                                 ftq_squash,
-    input bpu_meta_t                               bpu_ftq_meta_p3,
-    input bpu_repair_t                             ftq_bpu_repair,
-    input logic                                    ftq_bpu_btb_update_valid,
-    input btb_update_t                             ftq_bpu_btb_update,
-    input logic                                    bpu_ftq_btb_update_ready,
-    input logic                                    ftq_bpu_bimodal_update_valid,
-    input bimodal_update_t                         ftq_bpu_bimodal_update,
-    input logic                                    bpu_ftq_bimodal_update_ready,
-    input logic              [    TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
-    input tage_update_t      [    TAGE_TABLES-1:0] ftq_bpu_tage_update,
-    input logic              [    TAGE_TABLES-1:0] bpu_ftq_tage_update_ready,
-    input logic                                    ftq_bpu_itc_update_valid,
-    input itc_update_t                             ftq_bpu_itc_update,
-    input logic                                    bpu_ftq_itc_update_ready,
+    input logic                                           be_ftq_redirect_valid,
+    input backend_redirect_t                              be_ftq_redirect,
+    input logic                                           be_ftq_commit_valid,
+    input logic                     [FTQ_INDEX_WIDTH-1:0] be_ftq_commit_index,
+    input logic                                           deliver_ftq_redirect_valid,
+    input decoder_redirect_t                              deliver_ftq_redirect,
+    input logic                                           deliver_ftq_redirect_source_valid,
+    input decoder_redirect_source_t                       deliver_ftq_redirect_source,
+    input logic                                           bpu_ftq_write_valid_p3,
+    input ftq_block_t                                     bpu_ftq_block_p3,
+    input logic                                           ftq_bpu_ready,
+    input logic                                           ftq_bpu_restart_valid,
+    input bpu_restart_t                                   ftq_bpu_restart,
+    input logic                                           ftq_fetch_valid,
+    input ftq_block_t                                     ftq_fetch_block,
+    input logic                     [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
+    input logic                                           fetch_ftq_ready,
+    input squash_t                                        ftq_squash,
+    input bpu_meta_t                                      bpu_ftq_meta_p3,
+    input bpu_repair_t                                    ftq_bpu_repair,
+    input logic                                           ftq_bpu_btb_update_valid,
+    input btb_update_t                                    ftq_bpu_btb_update,
+    input logic                                           bpu_ftq_btb_update_ready,
+    input logic                                           ftq_bpu_bimodal_update_valid,
+    input bimodal_update_t                                ftq_bpu_bimodal_update,
+    input logic                                           bpu_ftq_bimodal_update_ready,
+    input logic                     [    TAGE_TABLES-1:0] ftq_bpu_tage_update_valid,
+    input tage_update_t             [    TAGE_TABLES-1:0] ftq_bpu_tage_update,
+    input logic                     [    TAGE_TABLES-1:0] bpu_ftq_tage_update_ready,
+    input logic                                           ftq_bpu_itc_update_valid,
+    input itc_update_t                                    ftq_bpu_itc_update,
+    input logic                                           bpu_ftq_itc_update_ready,
 
     // Pointers and entries
     input logic            [FTQ_INDEX_WIDTH:0] enqueue_ptr,
@@ -156,11 +158,24 @@ module kh_ftq_checker
                    !ftq_bpu_restart.retry && !ftq_bpu_restart.sequential &&
                    ftq_bpu_restart.target_fault == be_ftq_redirect.target_fault);
 
+  // A decoder redirect restarts sequentially unless the decoder took a transfer to a target
+  // below halfword 15
+  logic decoder_followed;
+
+  assign decoder_followed = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+      deliver_ftq_redirect_source.cfi != CFI_NONE &&
+      deliver_ftq_redirect.target != deliver_ftq_redirect_source.pc +
+      (deliver_ftq_redirect_source.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4)) &&
+      deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != HALFWORD_INDEX_WIDTH'(15);
+
   restart_decoder_flags :
   assert property (decoder_truncate |->
                    ftq_bpu_restart.retry == deliver_ftq_redirect.retry &&
-                   ftq_bpu_restart.sequential &&
+                   ftq_bpu_restart.sequential == !decoder_followed &&
                    ftq_bpu_restart.target_fault == TARGET_FAULT_NONE);
+
+  decoder_followed_seen :
+  cover property (decoder_truncate && decoder_followed);
 
   decoder_retry_to_own_pc :
   assert property (deliver_ftq_redirect_valid && deliver_ftq_redirect.retry |->
@@ -295,16 +310,38 @@ module kh_ftq_checker
   repair_history :
   assert property (backend_truncate || decoder_truncate |-> ftq_bpu_repair.ghist == expected_ghist);
 
+  // A decoder redirect after a call that the decoder took pushes the call's end on the
+  // checkpoint of the call's own entry
+  logic [FTQ_INDEX_WIDTH-1:0] source_distance;
+  logic [       PC_WIDTH-1:0] source_end;
+  logic                       decoder_call;
+
+  assign source_distance = deliver_ftq_redirect_source.ftq_index - commit_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign source_end = deliver_ftq_redirect_source.pc +
+      (deliver_ftq_redirect_source.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+  assign decoder_call = decoder_truncate && deliver_ftq_redirect_source_valid &&
+      !deliver_ftq_redirect.retry &&
+      deliver_ftq_redirect_source.cfi inside {CFI_CALL, CFI_CALL_INDIRECT} &&
+      deliver_ftq_redirect.target != source_end &&
+      (FTQ_INDEX_WIDTH + 1)'(source_distance) < routed_count && source_distance <= decoder_distance;
+
   repair_stack_checkpoint :
   assert property (backend_truncate || decoder_truncate |->
-                   ftq_bpu_repair.ras.checkpoint == entry_ras[repair_index]);
+                   ftq_bpu_repair.ras.checkpoint == entry_ras[decoder_call ?
+                   deliver_ftq_redirect_source.ftq_index : repair_index]);
 
   repair_push_pop :
   assert property (backend_truncate || decoder_truncate |->
-                   ftq_bpu_repair.ras.push == (backend_truncate &&
+                   ftq_bpu_repair.ras.push == (decoder_call || backend_truncate &&
                    be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT}) &&
                    ftq_bpu_repair.ras.pop == (backend_truncate &&
                    be_ftq_redirect.cfi == CFI_RETURN));
+
+  repair_decoder_push_address :
+  assert property (decoder_call |-> ftq_bpu_repair.ras.push_address == source_end);
+
+  decoder_call_push_seen :
+  cover property (decoder_call);
 
   repair_push_address :
   assert property (backend_truncate && ftq_bpu_repair.ras.push |->

@@ -13,8 +13,7 @@ module kh_ftq
     input logic                                    be_ftq_commit_valid,
     input logic              [FTQ_INDEX_WIDTH-1:0] be_ftq_commit_index,
 
-    // Decoder redirect. The source inputs default to idle, so an instance that does not connect
-    // them trains nothing from decoder redirects.
+    // Decoder redirect and the uop whose successor failed the check
     input logic                     deliver_ftq_redirect_valid,
     input decoder_redirect_t        deliver_ftq_redirect,
     input logic                     deliver_ftq_redirect_source_valid,
@@ -58,6 +57,9 @@ module kh_ftq
 
   // One entry stays free for the first safe-state block
   localparam logic [POINTER_WIDTH-1:0] PREDICTION_LIMIT = POINTER_WIDTH'(FTQ_DEPTH - 1);
+
+  // A 32-bit instruction that starts here straddles into the next window
+  localparam logic [HALFWORD_INDEX_WIDTH-1:0] LAST_HALFWORD = '1;
 
   localparam int unsigned TRAIN_QUEUE_DEPTH = 4;
   localparam int unsigned BTB_WAIT_WIDTH = 5;
@@ -117,6 +119,20 @@ module kh_ftq
   assign occupied_count = enqueue_ptr - commit_ptr;
   assign routed_count   = route_ptr - commit_ptr;
 
+  // Predict the first block after a decoder redirect when the decoder took a transfer to it. Only
+  // a restart that continues after a non-transfer, or one at halfword 15, where a straddling first
+  // instruction can be dropped before anything is delivered, can meet the entry that caused the
+  // redirect again, so only those ignore the predictors.
+  logic source_transfer_taken;
+  logic restart_predicted;
+
+  assign source_transfer_taken = deliver_ftq_redirect.target != instruction_end(
+      deliver_ftq_redirect_source.pc, deliver_ftq_redirect_source.compressed
+  );
+  assign restart_predicted = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+      deliver_ftq_redirect_source.cfi != CFI_NONE && source_transfer_taken &&
+      deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != LAST_HALFWORD;
+
   // Broadcast the squash and restart, back end first
   logic squash_valid;
 
@@ -136,7 +152,7 @@ module kh_ftq
       ftq_bpu_restart.target_fault = be_ftq_redirect.target_fault;
     end else begin
       ftq_bpu_restart.retry        = deliver_ftq_redirect.retry;
-      ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid;
+      ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
       ftq_bpu_restart.target_fault = TARGET_FAULT_NONE;
     end
   end
@@ -278,16 +294,51 @@ module kh_ftq
     endcase
   end
 
-  // Restore the entry's checkpoints, pushing or popping for a mispredicted call or return
+  // Take a decoder redirect's source when it names a routed entry no younger than X's
+  decoder_redirect_source_t                       source;
+  logic                     [FTQ_INDEX_WIDTH-1:0] source_offset;
+  logic                                           source_taken;
+  logic                                           source_kind;
+  logic                                           source_valid;
+  logic                                           source_accept;
+  logic                                           source_call;
+  logic                     [FTQ_INDEX_WIDTH-1:0] repair_ras_index;
+  event_t                                         source_event;
+
+  assign source = deliver_ftq_redirect_source;
+  assign source_offset = source.ftq_index - commit_index;
+  assign source_taken = deliver_ftq_redirect.target != instruction_end(
+      source.pc, source.compressed
+  );
+  assign source_valid = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
+      deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+      POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset;
+  assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
+      (source.cfi == CFI_BRANCH && source_taken);
+  assign source_accept = source_valid && source_kind &&
+      !(entry_cut[source.ftq_index].valid && entry_cut[source.ftq_index].backend);
+
+  // The restart follows a call that the decoder took. Its entry's checkpoint is restored, so a
+  // push that P2 already made for a predicted call is not made twice.
+  assign source_call = source_valid && source_taken &&
+      source.cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
+  assign repair_ras_index = source_call ? source.ftq_index : truncate_index;
+
+  // Restore the checkpoints, pushing for a mispredicted call or a call the decoder took, and
+  // popping for a mispredicted return
   always_comb begin
     ftq_bpu_repair.restore = truncate;
     ftq_bpu_repair.ghist = ghist_shift(entry_ghist[truncate_index], repair_shift);
-    ftq_bpu_repair.ras.checkpoint = entry_ras[truncate_index];
-    ftq_bpu_repair.ras.push = truncate_backend &&
-        be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
+    ftq_bpu_repair.ras.checkpoint = entry_ras[repair_ras_index];
+    ftq_bpu_repair.ras.push = source_call ||
+        (truncate_backend && be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT});
     ftq_bpu_repair.ras.pop = truncate_backend && be_ftq_redirect.cfi == CFI_RETURN;
-    ftq_bpu_repair.ras.push_address =
-        instruction_end(be_ftq_redirect.pc, be_ftq_redirect.compressed);
+    if (source_call) begin
+      ftq_bpu_repair.ras.push_address = instruction_end(source.pc, source.compressed);
+    end else begin
+      ftq_bpu_repair.ras.push_address =
+          instruction_end(be_ftq_redirect.pc, be_ftq_redirect.compressed);
+    end
   end
 
   // Record the cut and the transfer that the BTB learns. The end of the cut block is never
@@ -309,26 +360,6 @@ module kh_ftq
     backend_event.taken      = be_ftq_redirect.taken;
     backend_event.target     = be_ftq_redirect.target;
   end
-
-  // Take a decoder redirect's source when it names a routed entry no younger than X's
-  decoder_redirect_source_t                       source;
-  logic                     [FTQ_INDEX_WIDTH-1:0] source_offset;
-  logic                                           source_taken;
-  logic                                           source_kind;
-  logic                                           source_accept;
-  event_t                                         source_event;
-
-  assign source = deliver_ftq_redirect_source;
-  assign source_offset = source.ftq_index - commit_index;
-  assign source_taken = deliver_ftq_redirect.target != instruction_end(
-      source.pc, source.compressed
-  );
-  assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
-      (source.cfi == CFI_BRANCH && source_taken);
-  assign source_accept = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
-      deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry && source_kind &&
-      POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset &&
-      !(entry_cut[source.ftq_index].valid && entry_cut[source.ftq_index].backend);
 
   always_comb begin
     source_event.valid      = 1'b1;
