@@ -222,6 +222,13 @@ idle. The FTQ writes the transfer record of S's entry when all of these hold:
 For a transfer the record is taken, with the redirect's ``target``. For a non-transfer the BTB way at
 S is cleared, because it predicted a taken end at an instruction that is not a transfer.
 
+A non-transfer S can also be followed by a 32-bit instruction at S's end that straddled out of its
+window and was dropped, because the block was predicted to end taken after its first half (a stale
+2-byte jump at halfword 15, review case D2). Training recognizes this when S's block ends
+``END_TAKEN`` at S's end + 2 and the stored row has a valid way that claims a 2-byte transfer at S's
+end, and then clears that way instead of the one at S. Without this, the stale way would cost one
+decoder redirect on every pass.
+
 Training
 --------
 

@@ -442,6 +442,7 @@ module kh_ftq
       .train_branch_taken    (train_block.branch_taken),
       .train_end_kind        (train_block.end_kind),
       .train_end_cfi         (train_block.end_cfi),
+      .train_end_pc          (train_block.end_pc),
       .train_next_pc         (train_block.next_pc),
       .train_cut_valid       (train_cut.valid),
       .train_cut_backend     (train_cut.backend),
@@ -588,7 +589,7 @@ module kh_ftq
   // has passed every committed entry
   logic unused_fields;
 
-  assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.end_pc,
-                           train_block.retry, train_block.target_fault};
+  assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.retry,
+                           train_block.target_fault};
 
 endmodule

@@ -13,6 +13,7 @@ module kh_ftq_train
     input logic       [BRANCH_SLOTS-1:0]                           train_branch_taken,
     input block_end_e                                              train_end_kind,
     input cfi_kind_e                                               train_end_cfi,
+    input logic       [    PC_WIDTH-1:0]                           train_end_pc,
     input logic       [    PC_WIDTH-1:0]                           train_next_pc,
 
     // Redirect that cut the block
@@ -184,6 +185,32 @@ module kh_ftq_train
   // Find X's way in the row of its window
   localparam int unsigned TARGET_LOW = 1;
 
+  // A non-transfer whose block was predicted to end taken two bytes after it was followed by a
+  // 32-bit instruction that straddled out of the block and was dropped. When a way claims a 2-byte
+  // transfer there, it ended the block, so that way is cleared instead of one at the source.
+  logic       [PC_WIDTH-1:0] event_end;
+  logic                      straddle_window;
+  btb_entry_t [BTB_WAYS-1:0] straddle_row;
+  logic       [BTB_WAYS-1:0] straddle_match;
+  logic                      event_straddle;
+  logic       [PC_WIDTH-1:0] event_pc;
+
+  assign event_end = train_event_pc + (train_event_compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+  assign straddle_window = event_end[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
+
+  always_comb begin
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      straddle_row[way] = straddle_window ? train_btb_ways[BTB_WAYS+way] : train_btb_ways[way];
+      straddle_match[way] = straddle_row[way].valid && straddle_row[way].compressed &&
+          straddle_row[way].tag == btb_tag(event_end) &&
+          straddle_row[way].offset == event_end[WINDOW_OFFSET_WIDTH-1:1];
+    end
+  end
+
+  assign event_straddle = train_event_cfi == CFI_NONE && !(train_cut_valid && train_cut_backend) &&
+      train_end_kind == END_TAKEN && train_end_pc == event_end + PC_WIDTH'(2) && |straddle_match;
+  assign event_pc = event_straddle ? event_end : train_event_pc;
+
   logic                           event_window;
   btb_entry_t [     BTB_WAYS-1:0] event_row;
   logic       [     BTB_WAYS-1:0] event_match;
@@ -194,13 +221,13 @@ module kh_ftq_train
   logic                           free_found;
   btb_entry_t                     event_entry;
 
-  assign event_window = train_event_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
+  assign event_window = event_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
 
   always_comb begin
     for (int unsigned way = 0; way < BTB_WAYS; way++) begin
       event_row[way] = event_window ? train_btb_ways[BTB_WAYS+way] : train_btb_ways[way];
-      event_match[way] = event_row[way].valid && event_row[way].tag == btb_tag(train_event_pc) &&
-          event_row[way].offset == train_event_pc[WINDOW_OFFSET_WIDTH-1:1];
+      event_match[way] = event_row[way].valid && event_row[way].tag == btb_tag(event_pc) &&
+          event_row[way].offset == event_pc[WINDOW_OFFSET_WIDTH-1:1];
       event_free[way] = !event_row[way].valid;
     end
 
@@ -224,14 +251,14 @@ module kh_ftq_train
   always_comb begin
     event_entry                  = '0;
     event_entry.valid            = 1'b1;
-    event_entry.offset           = train_event_pc[WINDOW_OFFSET_WIDTH-1:1];
+    event_entry.offset           = event_pc[WINDOW_OFFSET_WIDTH-1:1];
     event_entry.cfi              = train_event_cfi;
     event_entry.compressed       = train_event_compressed;
-    event_entry.tag              = btb_tag(train_event_pc);
+    event_entry.tag              = btb_tag(event_pc);
     event_entry.target           = train_event_target[TARGET_LOW+:BTB_TARGET_WIDTH];
 
     train_btb_update.force_write = 1'b0;
-    train_btb_update.set         = btb_set(train_event_pc);
+    train_btb_update.set         = btb_set(event_pc);
     train_btb_update.ways        = event_row;
     train_btb_allocate           = 1'b0;
 
