@@ -219,15 +219,14 @@ idle. The FTQ writes the transfer record of S's entry when all of these hold:
 - S is a jump or a call, a conditional branch whose redirect ``target`` differs from its fall-through
   (the decoder followed it taken), or not a transfer.
 
-For a transfer the record is taken, with the redirect's ``target``. For a non-transfer the BTB way at
-S is cleared, because it predicted a taken end at an instruction that is not a transfer.
-
-A non-transfer S can also be followed by a 32-bit instruction at S's end that straddled out of its
-window and was dropped, because the block was predicted to end taken after its first half (a stale
-2-byte jump at halfword 15, review case D2). Training recognizes this when S's block ends
-``END_TAKEN`` at S's end + 2 and the stored row has a valid way that claims a 2-byte transfer at S's
-end, and then clears that way instead of the one at S. Without this, the stale way would cost one
-decoder redirect on every pass.
+For a transfer the record is taken, with the redirect's ``target``. For a non-transfer, training
+clears the way that predicted a taken end at S, because S is not a transfer. When S's block ends
+``END_TAKEN`` after S's start and no later than S's end + 2, that way is the stored way that claims a
+2-byte transfer at the block's end - 2, or else a 4-byte transfer at the end - 4, at or after S. This
+covers a way at S, a way inside a 32-bit S, and a 2-byte claim at a 32-bit instruction after S that
+straddled out of its window and was dropped (review case D2), which left S as the last delivered uop.
+Otherwise the way at S is cleared. Without this, a stale way inside or after S would cost one decoder
+redirect on every pass.
 
 Training
 --------

@@ -185,31 +185,57 @@ module kh_ftq_train
   // Find X's way in the row of its window
   localparam int unsigned TARGET_LOW = 1;
 
-  // A non-transfer whose block was predicted to end taken two bytes after it was followed by a
-  // 32-bit instruction that straddled out of the block and was dropped. When a way claims a 2-byte
-  // transfer there, it ended the block, so that way is cleared instead of one at the source.
-  logic       [PC_WIDTH-1:0] event_end;
-  logic                      straddle_window;
-  btb_entry_t [BTB_WAYS-1:0] straddle_row;
-  logic       [BTB_WAYS-1:0] straddle_match;
-  logic                      event_straddle;
-  logic       [PC_WIDTH-1:0] event_pc;
+  // For a non-transfer S, clear the way that ended S's block at a taken end: a 2-byte claim two
+  // bytes before the end or a 4-byte claim four bytes before it, at or after S. Besides a way at S,
+  // this finds a way inside a 32-bit S and a 2-byte claim at a straddling instruction after S, whose
+  // dropped first half left S as the last delivered uop.
+  logic [PC_WIDTH-1:0] event_end;
+  logic [PC_WIDTH-1:0] end_short_pc;
+  logic [PC_WIDTH-1:0] end_long_pc;
+  logic                end_short_found;
+  logic                end_long_found;
+  logic                end_applies;
+  logic [PC_WIDTH-1:0] event_pc;
 
-  assign event_end = train_event_pc + (train_event_compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
-  assign straddle_window = event_end[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
+  assign event_end    = train_event_pc + (train_event_compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+  assign end_short_pc = train_end_pc - PC_WIDTH'(2);
+  assign end_long_pc  = train_end_pc - PC_WIDTH'(4);
 
   always_comb begin
+    int unsigned short_base;
+    int unsigned long_base;
+    short_base = (end_short_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH]) ?
+        BTB_WAYS : 0;
+    long_base = (end_long_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH]) ?
+        BTB_WAYS : 0;
+    end_short_found = 1'b0;
+    end_long_found = 1'b0;
     for (int unsigned way = 0; way < BTB_WAYS; way++) begin
-      straddle_row[way] = straddle_window ? train_btb_ways[BTB_WAYS+way] : train_btb_ways[way];
-      straddle_match[way] = straddle_row[way].valid && straddle_row[way].compressed &&
-          straddle_row[way].tag == btb_tag(event_end) &&
-          straddle_row[way].offset == event_end[WINDOW_OFFSET_WIDTH-1:1];
+      end_short_found |= train_btb_ways[short_base+way].valid &&
+          train_btb_ways[short_base+way].compressed &&
+          train_btb_ways[short_base+way].tag == btb_tag(
+          end_short_pc
+      ) && train_btb_ways[short_base+way].offset == end_short_pc[WINDOW_OFFSET_WIDTH-1:1];
+      end_long_found |= train_btb_ways[long_base+way].valid &&
+          !train_btb_ways[long_base+way].compressed &&
+          train_btb_ways[long_base+way].tag == btb_tag(
+          end_long_pc
+      ) && train_btb_ways[long_base+way].offset == end_long_pc[WINDOW_OFFSET_WIDTH-1:1];
     end
   end
 
-  assign event_straddle = train_event_cfi == CFI_NONE && !(train_cut_valid && train_cut_backend) &&
-      train_end_kind == END_TAKEN && train_end_pc == event_end + PC_WIDTH'(2) && |straddle_match;
-  assign event_pc = event_straddle ? event_end : train_event_pc;
+  assign end_applies = train_event_cfi == CFI_NONE && !(train_cut_valid && train_cut_backend) &&
+      train_end_kind == END_TAKEN && train_end_pc > train_event_pc &&
+      train_end_pc <= event_end + PC_WIDTH'(2);
+
+  always_comb begin
+    event_pc = train_event_pc;
+    if (end_applies && end_short_found && end_short_pc >= train_event_pc) begin
+      event_pc = end_short_pc;
+    end else if (end_applies && end_long_found && end_long_pc >= train_event_pc) begin
+      event_pc = end_long_pc;
+    end
+  end
 
   logic                           event_window;
   btb_entry_t [     BTB_WAYS-1:0] event_row;
