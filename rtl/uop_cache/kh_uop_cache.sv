@@ -78,6 +78,7 @@ module kh_uop_cache
   line_word_t                                      fill_line_word;
   logic                                            fill_write_straddle;
   logic                                            tag_port_free;
+  logic                                            fill_port_request;
   logic       [DATA_BANKS-1:0]                     data_bank_free;
   logic       [      SETS-1:0]                     blocked_set;
   logic       [      SETS-1:0]                     blocked_straddle;
@@ -104,6 +105,7 @@ module kh_uop_cache
       .rst_n              (rst_n),
       .squash_valid       (ftq_squash.valid),
       .enable             (regs_ucache_enable),
+      .fill_request       (fill_port_request),
       .lookup_valid       (fetch_ucache_lookup_valid),
       .lookup             (fetch_ucache_lookup),
       .lookup_ready       (ucache_fetch_lookup_ready),
@@ -130,7 +132,7 @@ module kh_uop_cache
       .hit_lines_u2       (hit_lines_u2)
   );
 
-  // Lookups own the ports; a fill takes what is left
+  // Lookups own the ports; a fill takes what is left or asks for them
   assign tag_port_free  = !tag_read_u0 && !tag_hold_u1;
   assign data_bank_free = ~data_read_u1 & ~data_hold_u2;
 
@@ -146,6 +148,7 @@ module kh_uop_cache
       .notice_pair     (notice_pair),
       .tag_port_free   (tag_port_free),
       .data_bank_free  (data_bank_free),
+      .port_request    (fill_port_request),
       .tag_read        (fill_tag_read),
       .tag_read_set    (fill_tag_read_set),
       .tag_read_word   (tag_read_word),

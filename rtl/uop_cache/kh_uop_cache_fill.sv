@@ -20,9 +20,10 @@ module kh_uop_cache_fill
     input logic                           notice_valid,
     input logic [UOP_CACHE_SET_WIDTH-2:0] notice_pair,
 
-    // Free ports this cycle
-    input logic                  tag_port_free,
-    input logic [DATA_BANKS-1:0] data_bank_free,
+    // Free ports this cycle, and a request for them
+    input  logic                  tag_port_free,
+    input  logic [DATA_BANKS-1:0] data_bank_free,
+    output logic                  port_request,
 
     // Tag read for the way choice
     output logic                                                    tag_read,
@@ -51,6 +52,8 @@ module kh_uop_cache_fill
   localparam int unsigned SET_WIDTH = UOP_CACHE_SET_WIDTH;
   localparam int unsigned WAY_WIDTH = UOP_CACHE_WAY_WIDTH;
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned PATIENCE = 8;
+  localparam int unsigned PATIENCE_WIDTH = $clog2(PATIENCE + 1);
   localparam logic [END_WIDTH-1:0] WINDOW_END = END_WIDTH'(WINDOW_HALFWORDS);
 
   typedef struct packed {
@@ -378,6 +381,23 @@ module kh_uop_cache_fill
 
   assign tag_read = queue_valid_q[0] && !head_drop && (engine_q == ENGINE_IDLE) && tag_port_free;
   assign tag_read_set = head_set;
+
+  // Ask the lookups for the ports once the head has waited too long.
+  // A held lookup keeps the tag port busy, so while lookups run ahead of the router the head would
+  // never see a free cycle and every later line would be dropped at the full queue.
+  logic [PATIENCE_WIDTH-1:0] wait_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+    end else if (flush_valid || !queue_valid_q[0] || pop) begin
+      wait_count_q <= '0;
+    end else if (wait_count_q != PATIENCE_WIDTH'(PATIENCE)) begin
+      wait_count_q <= wait_count_q + 1'b1;
+    end
+  end
+
+  assign port_request = wait_count_q == PATIENCE_WIDTH'(PATIENCE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

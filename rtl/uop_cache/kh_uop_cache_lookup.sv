@@ -7,9 +7,10 @@ module kh_uop_cache_lookup
     input logic clk,
     input logic rst_n,
 
-    // Squash and enable
+    // Squash, enable and the fill's port request
     input logic squash_valid,
     input logic enable,
+    input logic fill_request,
 
     // Lookup from the router
     input  logic              lookup_valid,
@@ -103,8 +104,8 @@ module kh_uop_cache_lookup
     end
   end
 
-  // U0: take the lookup and read both tag banks
-  assign lookup_ready = running_q && (!u1_valid_q || u1_advance);
+  // U0: take the lookup and read both tag banks; stop taking while the fill asks for the ports
+  assign lookup_ready = running_q && (!u1_valid_q || u1_advance) && !fill_request;
   assign lookup_take_u0 = lookup_valid && lookup_ready && !squash_valid;
   assign tag_read_u0 = lookup_take_u0;
   assign tag_read_set_u0 = lookup.pc[SET_INDEX_LSB+:SET_WIDTH];
