@@ -23,6 +23,10 @@ module kh_cache_tests
   localparam logic [PC_WIDTH-1:0] HIGH_OFFSET = 40'h80_0000_0000;
   localparam int unsigned DETECT_WAIT = 3000;
 
+  // Size the R7 run by instructions. The hot loop runs from the micro-op cache at about 3 uops a
+  // cycle and an injection takes 30 to 100 cycles, so a run of a few hundred passes ends too early.
+  localparam int unsigned R7_INSTRUCTIONS = 48000;
+
   // Loop sites
   logic [PC_WIDTH-1:0] loop_start;
   logic [PC_WIDTH-1:0] loop_window;
@@ -151,15 +155,18 @@ module kh_cache_tests
     return 1;
   endfunction
 
-  // Loop of one straddle site, run many times
-  function automatic void straddle_loop_program(int passes);
+  // Loop of one straddle site, run many times and at least for the given number of instructions
+  function automatic void straddle_loop_program(int passes, int least_instructions = 0);
     loop_window = CODE_BASE + 40'h1020;
     region_low = CODE_BASE + 40'h1000;
     region_high = CODE_BASE + 40'h1080;
     loop_start = build_straddle_loop(loop_window, 2 * pick(0, 10), pick(2, 4), load_pc);
     trace.delete();
+    void'(append_loop(loop_start, 1, '0));
+    loop_length = trace.size();
+    if (passes * loop_length < least_instructions) passes = (least_instructions + loop_length - 1) / loop_length;
+    trace.delete();
     void'(append_loop(loop_start, passes, '0));
-    loop_length = trace.size() / passes;
     iterations = passes;
   endfunction
 
@@ -223,7 +230,8 @@ module kh_cache_tests
   function automatic void build(string name);
     case (name)
       "ucache_r1_straddle_loop": straddle_loop_program(120);
-      "ucache_r6_valid_flip", "ucache_r7_line_errors": straddle_loop_program(name == "ucache_r6_valid_flip" ? 120 : 400);
+      "ucache_r6_valid_flip": straddle_loop_program(120);
+      "ucache_r7_line_errors": straddle_loop_program(400, R7_INSTRUCTIONS);
       "ucache_flush_during_fill", "ucache_evict_during_fill": dense_program(12, 6, 2, 6);
       "ucache_long_blocks": dense_program(18, 4, 3, 12);
       "ucache_path_switch": tb.random_program(tb.make_mix(30, 10, 0, 85), 0);
@@ -305,8 +313,10 @@ module kh_cache_tests
     report_phase("evicted", cached, evicted);
     if (!running()) return;
 
-    continuation_found = tb.probe.find_line(line + 2, set, way);
-    if (!continuation_found) continuation_found = tb.probe.find_line(line + 4, set, way);
+    // Flip a bit of the line that a lookup of the loop reads after the straddling load
+    continuation_found = tb.probe.find_continuation(loop_window, set, way);
+    if (!continuation_found)
+      $display("progress: no valid straddling line of window %h with its continuation at %h", loop_window, line + 2);
     if (continuation_found) begin
       int bit_index = $urandom_range(tb.probe.line_bits() - 1, 0);
       $display("progress: flip of bit %0d of the line in set %0d way %0d", bit_index, set, way);

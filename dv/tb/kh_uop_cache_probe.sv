@@ -122,4 +122,21 @@ module kh_uop_cache_probe
     return 0;
   endfunction
 
+  // Way of the valid line that a lookup reads after a straddling line of the given window: such a
+  // line ends at halfword 17, and its continuation enters the next window at its second halfword
+  function automatic bit find_continuation(input logic [PC_WIDTH-1:0] window, output int set, output int way);
+    int straddle_set;
+    straddle_set = window[WINDOW_OFFSET_WIDTH+:UOP_CACHE_SET_WIDTH];
+    for (int candidate = 0; candidate < UOP_CACHE_WAYS; candidate++) begin
+      logic [TAG_BITS-1:0] tag;
+      if (!valid_flop(straddle_set, candidate, 0) || !valid_flop(straddle_set, candidate, 1)) continue;
+      tag = peek_tag(straddle_set, candidate);
+      if (tag[33:4] == window[PC_WIDTH-1:10] && tag[38:34] == 5'd17 && tag[42])
+        return find_line(window + 2 ** WINDOW_OFFSET_WIDTH + 2, set, way);
+    end
+    set = 0;
+    way = 0;
+    return 0;
+  endfunction
+
 endmodule
