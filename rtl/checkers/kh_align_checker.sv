@@ -139,6 +139,12 @@ module kh_align_checker
                    pop && fetch_align_window.end_halfword == HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS) &&
                    fetch_align_window.data[LAST_HALFWORD*HALFWORD_BITS+:2] == 2'b11);
 
+  held_only_when_continued :
+  assert property (held_load_a0 |-> !fetch_align_window.block_last ||
+                   fetch_align_window.next_pc ==
+                   {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
+                    {WINDOW_OFFSET_WIDTH{1'b0}}});
+
   held_after_load :
   assert property (held_load_a0 |=> held_valid_a0);
 

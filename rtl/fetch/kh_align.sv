@@ -165,6 +165,8 @@ module kh_align
   logic         [            WINDOW_HALFWORDS-1:0]                       emit_a0;
   logic         [            WINDOW_HALFWORDS-1:0]                       last_candidate_a0;
   logic                                                                  straddle_a0;
+  logic                                                                  continued_a0;
+  logic                                                                  straddle_held_a0;
   rank_t        [            WINDOW_HALFWORDS-1:0]                       inclusive_rank_a0;
   rank_t        [            WINDOW_HALFWORDS-1:0]                       rank_a0;
   rank_t                                                                 total_a0;
@@ -239,10 +241,18 @@ module kh_align
     end
   end
 
-  assign starts_a0    = instruction_starts(long_a0 & from_scan_a0);
+  assign starts_a0 = instruction_starts(long_a0 & from_scan_a0);
   assign candidate_a0 = starts_a0 & from_scan_a0 & before_end_a0;
-  assign straddle_a0  = candidate_a0[LAST_HALFWORD] & long_a0[LAST_HALFWORD];
-  assign emit_a0      = candidate_a0 & ~({straddle_a0, {(WINDOW_HALFWORDS - 1) {1'b0}}});
+  assign straddle_a0 = candidate_a0[LAST_HALFWORD] & long_a0[LAST_HALFWORD];
+
+  // Hold a straddler only when a continuing window will follow
+  // After a block-last window that happens only when the next block starts at
+  // the window end. Otherwise the next segment can come from the micro-op cache
+  // and no window would ever join or drop the half, so it closes its block now.
+  assign continued_a0 = ~fetch_align_window.block_last |
+      (fetch_align_window.next_pc == {window_tag_a0 + 1'b1, {WINDOW_OFFSET_WIDTH{1'b0}}});
+  assign straddle_held_a0 = straddle_a0 & continued_a0;
+  assign emit_a0 = candidate_a0 & ~({straddle_held_a0, {(WINDOW_HALFWORDS - 1) {1'b0}}});
 
   // Mark the last start of the segment
   always_comb begin
@@ -328,6 +338,15 @@ module kh_align
         candidate_inst_a0[h].pred_taken = (slot_zero & fetch_align_window.branch_taken[0]) |
             (slot_one & fetch_align_window.branch_taken[1]);
         candidate_inst_a0[h].pred_cfi = CFI_BRANCH;
+      end
+
+      // Close the block at a straddler that no window will join
+      if (h == LAST_HALFWORD && straddle_a0 && !continued_a0) begin
+        candidate_inst_a0[h]                  = '0;
+        candidate_inst_a0[h].segment_end_only = 1'b1;
+        candidate_inst_a0[h].segment_last     = 1'b1;
+        candidate_inst_a0[h].pc               = {window_tag_a0, HALFWORD_INDEX_WIDTH'(h), 1'b0};
+        candidate_inst_a0[h].ftq_index        = fetch_align_window.ftq_index;
       end
     end
   end
@@ -427,7 +446,7 @@ module kh_align
   end
 
   // Capture a straddling start
-  assign held_load_a0 = advance_a0 & done_a0 & straddle_a0;
+  assign held_load_a0 = advance_a0 & done_a0 & straddle_held_a0;
 
   always_comb begin
     held_next_a0 = '0;

@@ -81,6 +81,7 @@ module kh_fetch
     logic [HALFWORD_COUNT_WIDTH-1:0] second_end_halfword;
     logic                            ends_aligned;
     logic                            sequential;
+    logic [PC_WIDTH-1:0]             follow_pc;
   } flight_block_t;
 
   // Decode segment, split into windows
@@ -228,6 +229,7 @@ module kh_fetch
     incoming_block.two_windows         = ends_in_second;
     incoming_block.second_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
     incoming_block.ends_aligned        = ends_at_window_end || !end_in_range;
+    incoming_block.follow_pc           = ftq_fetch_block.next_pc;
 
     if (ends_in_first) begin
       incoming_block.first_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
@@ -332,6 +334,9 @@ module kh_fetch
   // Build the decode segment
   // A segment start lies in the block's first or second window, so bit 5 tells
   // which one.
+  // The last window carries the predicted next PC even when the end was
+  // replaced, because the aligner holds a straddler only when the next block
+  // starts at the window end.
   always_comb begin
     routed_segment = '0;
     routed_segment.first_window = route_block.block.start_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
@@ -347,7 +352,7 @@ module kh_fetch
     routed_segment.target_fault = route_block.block.target_fault;
     routed_segment.end_kind = route_block.block.end_kind;
     routed_segment.end_cfi = route_block.block.end_cfi;
-    routed_segment.next_pc = route_block.block.next_pc;
+    routed_segment.next_pc = route_block.follow_pc;
     routed_segment.branch_valid = route_block.block.branch_valid;
     routed_segment.branch_offset = route_block.block.branch_offset;
     routed_segment.branch_taken = route_block.block.branch_taken;
