@@ -73,7 +73,7 @@ module tb;
   function automatic fetch_window_t make_window(
       logic [PC_WIDTH-1:0] base_pc, int unsigned ftq_index, int unsigned start_halfword,
       int unsigned end_halfword, bit block_last, bit continues, int unsigned lengths[$],
-      int unsigned first_halfword = 0);
+      int unsigned first_halfword = 0, bit follows = 1'b0);
     fetch_window_t window;
     int unsigned   h;
     window = '0;
@@ -85,6 +85,8 @@ module tb;
     window.continues = continues;
     window.end_kind = block_last ? END_TAKEN : END_WINDOW;
     window.end_cfi = block_last ? CFI_JUMP : CFI_NONE;
+    window.next_pc = follows || !block_last ? base_pc + PC_WIDTH'(2 * WINDOW_HALFWORDS) :
+        PC_WIDTH'(40'h9000);
     for (int unsigned i = 0; i < WINDOW_HALFWORDS; i++) begin
       window.data[i*HALFWORD_BITS+:HALFWORD_BITS] = SHORT_HALFWORD;
     end
@@ -154,7 +156,16 @@ module tb;
     foreach (starts[i]) begin
       bit last;
       last = window.block_last && i == starts.size() - 1;
-      if (starts[i] == WINDOW_HALFWORDS - 1 && long_at[starts[i]]) begin
+      if (starts[i] == WINDOW_HALFWORDS - 1 && long_at[starts[i]] && window.block_last &&
+          window.next_pc != window.base_pc + PC_WIDTH'(2 * WINDOW_HALFWORDS)) begin
+        // No continuing window follows, so the straddler closes its block at once
+        lane = '0;
+        lane.pc = window.base_pc + PC_WIDTH'(2 * starts[i]);
+        lane.ftq_index = window.ftq_index;
+        lane.segment_end_only = 1'b1;
+        lane.segment_last = 1'b1;
+        expected.push_back(lane);
+      end else if (starts[i] == WINDOW_HALFWORDS - 1 && long_at[starts[i]]) begin
         held.valid = 1'b1;
         held.pc = window.base_pc + PC_WIDTH'(2 * starts[i]);
         held.ftq_index = window.ftq_index;
@@ -213,15 +224,20 @@ module tb;
 
     // Block ending with a straddler, closed by the continuing block's first lane
     $display("case: straddling block end joined into the next block");
-    add(make_window(40'h3000, 4, 8, 16, 1, 0, '{1, 1, 1, 2, 1, 1, 2}, 8));
+    add(make_window(40'h3000, 4, 8, 16, 1, 0, '{1, 1, 1, 2, 1, 1, 2}, 8, 1));
     add(make_window(40'h3020, 5, 0, 16, 1, 1, '{2, 1, 1, 2, 2, 2, 1, 1, 1, 1, 1}, 1));
 
     // Straddler dropped by a window that does not continue, then its index again
     $display("case: dropped straddler, then its index again");
-    add(make_window(40'h4000, 9, 13, 16, 1, 0, '{1, 2}, 13));
+    add(make_window(40'h4000, 9, 13, 16, 1, 0, '{1, 2}, 13, 1));
     add(make_window(40'h5000, 10, 6, 12, 1, 0, '{2, 2, 1, 1}, 6));
-    add(make_window(40'h4000, 9, 13, 16, 1, 0, '{2, 1}, 13));
+    add(make_window(40'h4000, 9, 13, 16, 1, 0, '{2, 1}, 13, 1));
     add(make_window(40'h4020, 9, 1, 4, 1, 0, '{1, 1, 1}, 1));
+
+    // Straddler at a taken block end that no window will join
+    $display("case: straddler past a taken end, then the same index");
+    add(make_window(40'h5020, 11, 4, 16, 1, 0, '{2, 1, 1, 2, 1, 2, 1, 1, 2}, 4));
+    add(make_window(40'h5020, 11, 4, 16, 1, 0, '{2, 1, 1, 2, 1, 2, 1, 1, 2}, 4));
 
     // Second window consumed by the joined straddler, end at halfword 1
     $display("case: second window holds only the joined half");
@@ -232,6 +248,10 @@ module tb;
     // Window of more than four instructions after the same index
     $display("case: long remainder after its own index");
     add(make_window(40'h7000, 12, 0, 16, 1, 0, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}));
+
+    // Last window of the run: a straddler past a taken end with nothing after it
+    $display("case: straddler past a taken end as the last window");
+    add(make_window(40'h8000, 13, 13, 16, 1, 0, '{1, 1, 2}, 13));
   endtask
 
   // Present windows in order, popped when the aligner takes them
