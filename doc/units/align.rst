@@ -147,6 +147,12 @@ A 32-bit instruction that starts at halfword 15 of a segment ending at 16 stradd
 window. When its window is popped, its first half is held with the PC, status, FTQ index,
 ``block_last`` flag and branch slot of that window. The next window decides what happens to it.
 
+A half is held only when a continuing window can follow, that is when the window is not
+``block_last`` or its ``next_pc`` is the next window's base. Otherwise (a predicted taken end inside
+the straddler) the next segment may come from the micro-op cache, and no window would ever join or
+drop the half. The aligner then closes the block at once with a ``segment_end_only`` lane at the
+straddler's PC, in the straddler's place, and the continuity check in delivery refetches from there.
+
 - If the next window has ``continues`` set, the held half is joined with its halfword 0 and the
   instruction goes out first, in lane 0. Its fault is that of the held half, or else that of
   halfword 0 of the new window (which can lie in another page). The new window's segment then
@@ -174,6 +180,8 @@ cache. A
 its other fields are zero. Such a lane is emitted in two cases:
 
 - A held half is dropped (``pc`` is the held half's PC).
+- A straddler ends a ``block_last`` window whose ``next_pc`` is not the next window's base (``pc`` is
+  the straddler's PC).
 - A ``block_last`` window has no instruction start in its segment and is not closed by a joined
   instruction of its own block (``pc`` is the window's ``start_halfword`` address).
 
@@ -210,8 +218,9 @@ Checker
        length bits, ``fault_pc`` inside the instruction, ``segment_last`` equal to
        ``last_in_block``, end-only lanes closing their segment
    * - Held half
-     - Loaded only when a popped window ends with a 32-bit start at halfword 15, cleared by every
-       other pop and by a squash, dropped only when it was the last instruction of its block
+     - Loaded only when a popped window ends with a 32-bit start at halfword 15 and is not
+       ``block_last`` or has ``next_pc`` at the next window's base, cleared by every other pop and
+       by a squash, dropped only when it was the last instruction of its block
    * - Segment closes
      - Every popped ``block_last`` window is closed once, no close comes ahead of a popped
        ``block_last`` window of its own FTQ index, and no block opens before the previous one is
@@ -238,6 +247,7 @@ cases:
 - A remainder in the second window of a block, after a segment of the same index
 - A remainder that starts mid-window and runs into a second window with a joined straddler
 - A straddling block end joined into the next block, and a dropped straddler followed by its index
+- A straddler past a taken block end, closed at once, also as the last window of the run
 - A second window that holds only the joined half, and a window of more than four instructions
 
 Instruction bits, faults, predictions, squashes and random windows are not covered by this

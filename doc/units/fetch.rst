@@ -22,7 +22,9 @@ that queue has a free entry. On acceptance the router checks the block end again
 because a predicted end is only a hint. An end that is not within the 32 bytes after ``start_pc`` is
 replaced by the end of the start window, with ``END_WINDOW``, ``CFI_NONE`` and ``next_pc`` set to that
 window end. Everything after this point, including the lookup, sees the checked block, and the
-continuity check in delivery repairs the path.
+continuity check in delivery repairs the path. The one exception is the ``next_pc`` of the segment's
+last window, which keeps the predicted value, where the next block starts. The aligner needs it to
+tell whether a straddler at the window end will be joined by a continuing window.
 
 The lookup of a block is shown in the cycle after the block is accepted, and lookups leave in FTQ
 order without waiting for results. The router keeps issuing lookups while results are outstanding,
