@@ -264,6 +264,7 @@ package kh_pkg;
 
   // Instruction handed from the aligner to a decoder lane
   typedef struct packed {
+    logic                       incomplete;
     logic                       segment_end_only;
     logic                       segment_last;
     logic [PC_WIDTH-1:0]        pc;
