@@ -1,6 +1,9 @@
 Safety controller
 =================
 
+The safety controller is not built yet. This page is its specification, and it gives the rules
+that the units built so far must follow to leave room for it.
+
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
 contained. It has three modules. ``kh_safety`` takes the error reports of the arrays, keeps the scrub
