@@ -31,6 +31,7 @@ module kh_backend_bfm
     longint unsigned due;
     bit              wait_redirect;
     bit              trap;
+    bit              flush_after;
   } inflight_t;
 
   mode_e mode;
@@ -226,6 +227,7 @@ module kh_backend_bfm
     entry.due = cycle + commit_latency;
     entry.wait_redirect = 0;
     entry.trap = expected.trap;
+    entry.flush_after = 0;
 
     if (expected.trap) begin
       trap_record_t record;
@@ -237,6 +239,16 @@ module kh_backend_bfm
       trap_count[expected.trap_cause]++;
       commit_queue.push_back(entry);
       mode = MODE_TRAP;
+      return;
+    end
+
+    // The unit's successor is left unchecked, because the flush after the commit decides the next PC
+    if (flush_after.exists(position) && position + 1 < trace.size()) begin
+      entry.flush_after = 1;
+      commit_queue.push_back(entry);
+      position++;
+      mispredict_pending = 0;
+      mode = MODE_SETTLING;
       return;
     end
 
@@ -333,6 +345,7 @@ module kh_backend_bfm
         entry.due = cycle + commit_latency;
         entry.wait_redirect = 0;
         entry.trap = 1;
+        entry.flush_after = 0;
         commit_queue.push_back(entry);
         after_redirect = 0;
         mode = MODE_TRAP;
@@ -380,6 +393,14 @@ module kh_backend_bfm
       previous_ftq_index = entry.uop.ftq_index;
       committed_position = entry.position + 1;
       committed_uops++;
+
+      // Flush that ends a pass of a replayed trace, with cache_flush as for a trap entry
+      if (entry.flush_after) begin
+        commit_queue.delete();
+        restart_at(entry.position + 1);
+        choose_flush(trace[position], 1'b1);
+        return;
+      end
       if (random_redirect_after(entry)) return;
     end
   endfunction

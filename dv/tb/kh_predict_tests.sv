@@ -26,6 +26,9 @@ module kh_predict_tests
   localparam int unsigned LOOP_LAST_MEASURED = 290;
   localparam int unsigned RAS_ROUNDS = 200;
   localparam int unsigned RAS_WARMUP_ROUNDS = 10;
+  localparam int unsigned PLANT_WARMUP_UOPS = 500;
+  localparam int unsigned PLANT_ROUNDS = 60;
+  localparam int unsigned REPLAY_MARGIN = 512;
 
   // Kinds of planted BTB entries
   typedef enum int {
@@ -37,6 +40,15 @@ module kh_predict_tests
     PLANT_KINDS
   } plant_kind_e;
 
+  // FTQ training counters
+  typedef struct {
+    logic [PERF_COUNTER_WIDTH-1:0] btb_drop;
+    logic [PERF_COUNTER_WIDTH-1:0] bimodal_drop;
+    logic [PERF_COUNTER_WIDTH-1:0] tage_drop[4];
+    logic [PERF_COUNTER_WIDTH-1:0] itc_drop;
+    logic [PERF_COUNTER_WIDTH-1:0] btb_force;
+  } training_counters_t;
+
   // Counter snapshot at a trace position
   typedef struct {
     int              position;
@@ -44,6 +56,7 @@ module kh_predict_tests
     longint unsigned uops;
     logic [PERF_COUNTER_WIDTH-1:0] decode_count;
     logic [PERF_COUNTER_WIDTH-1:0] cache_count;
+    training_counters_t training;
   } snapshot_t;
 
   // Measured stretch of the committed path
@@ -70,7 +83,10 @@ module kh_predict_tests
   int unsigned plants[PLANT_KINDS];
   int unsigned plant_rounds;
   int unsigned planted_taken_followed;
+  int unsigned jalr_plants;
   bit planted_target[logic [PC_WIDTH-1:0]];
+  bit planted_at[logic [PC_WIDTH-1:0]][logic [PC_WIDTH-1:0]];
+  bit committed_pc[logic [PC_WIDTH-1:0]];
   logic [PC_WIDTH-1:0] code_low;
   logic [PC_WIDTH-1:0] code_high;
   logic [PC_WIDTH-1:0] straddle_windows[$];
@@ -94,6 +110,26 @@ module kh_predict_tests
 
   string kernel_name;
 
+  // Replays of the committed path
+  logic [PC_WIDTH-1:0] pass_trace[$];
+  bit replay_enabled;
+  int unsigned passes;
+  int pass_jalrs[$];
+  int jalr_positions[$];
+
+  function automatic training_counters_t read_training();
+    training_counters_t value;
+    value.btb_drop = tb.dut.u_ftq.btb_drop_count;
+    value.bimodal_drop = tb.dut.u_ftq.bimodal_drop_count;
+    value.tage_drop[0] = tb.dut.u_ftq.tage_drop_count[0];
+    value.tage_drop[1] = tb.dut.u_ftq.tage_drop_count[1];
+    value.tage_drop[2] = tb.dut.u_ftq.tage_drop_count[2];
+    value.tage_drop[3] = tb.dut.u_ftq.tage_drop_count[3];
+    value.itc_drop = tb.dut.u_ftq.itc_drop_count;
+    value.btb_force = tb.dut.u_ftq.btb_force_count;
+    return value;
+  endfunction
+
   function automatic snapshot_t snap();
     snapshot_t value;
     value.position = tb.backend.committed_position;
@@ -101,6 +137,7 @@ module kh_predict_tests
     value.uops = committed_uops;
     value.decode_count = tb.probe.decode_count;
     value.cache_count = tb.probe.cache_count;
+    value.training = read_training();
     return value;
   endfunction
 
@@ -136,6 +173,10 @@ module kh_predict_tests
         end
       end
 
+      // Another pass of the trace while too few planting rounds have run
+      if (replay_enabled && plant_rounds < PLANT_ROUNDS && tb.backend.position + REPLAY_MARGIN >= trace.size())
+        add_pass();
+
       if (!warm_seen && warmup_position > 0 && position >= warmup_position) begin
         warm_seen = 1;
         returns_at_warmup = cfi_count[CFI_RETURN];
@@ -152,8 +193,14 @@ module kh_predict_tests
       if (rename_ready && !redirect_valid) begin
         for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
           if (!rename_valid[lane]) continue;
-          if (rename_uop[lane].pred_taken && planted_target.exists(rename_uop[lane].pred_target))
+          if (rename_uop[lane].pred_taken && planted_at.exists(rename_uop[lane].pc)
+              && planted_at[rename_uop[lane].pc].exists(rename_uop[lane].pred_target)
+              && is_jalr(real_kind(rename_uop[lane].pc))) begin
             planted_taken_followed++;
+            if (tb.backend.verbose)
+              $display("cycle %0d: JALR at %h followed its planted target %h", tb.backend.cycle,
+                       rename_uop[lane].pc, rename_uop[lane].pred_target);
+          end
           foreach (straddle_windows[w]) begin
             if (rename_uop[lane].pc == straddle_windows[w] + 30 && !rename_uop[lane].compressed)
               straddle_jumps_seen++;
@@ -194,6 +241,20 @@ module kh_predict_tests
     end
   endfunction
 
+  function automatic bit is_jalr(cfi_kind_e kind);
+    return kind inside {CFI_INDIRECT, CFI_CALL_INDIRECT, CFI_RETURN};
+  endfunction
+
+  // Append one pass of the committed path, entered by a flush after the last instruction
+  function automatic void add_pass();
+    flush_after[trace.size() - 1] = 1;
+    foreach (pass_jalrs[i]) jalr_positions.push_back(trace.size() + pass_jalrs[i]);
+    foreach (pass_trace[i]) trace.push_back(pass_trace[i]);
+    passes++;
+    $display("progress: pass %0d of the trace appended after %0d planting rounds, trace of %0d", passes,
+             plant_rounds, trace.size());
+  endfunction
+
   function automatic cfi_kind_e real_kind(logic [PC_WIDTH-1:0] pc);
     uop_t decoded;
     decoded = kh_ref_pkg::expected_uop(pc);
@@ -223,6 +284,7 @@ module kh_predict_tests
     row_bits = btb_bank[set[BTB_BANK_WIDTH-1:0]].peek(row);
     row_bits[BTB_CODE_WIDTH*way+:BTB_CODE_WIDTH] = kh_ecc_pkg::secded_encode(entry);
     btb_bank[set[BTB_BANK_WIDTH-1:0]].poke(row, row_bits);
+    planted_at[window + 2 * entry.offset][{entry.target, 1'b0}] = 1;
     if (tb.backend.verbose)
       $display("cycle %0d: planted in window %h way %0d: position %0d %s compressed %0d target %h", tb.backend.cycle,
                window, way, entry.offset, entry.cfi.name(), entry.compressed, {entry.target, 1'b0});
@@ -235,9 +297,13 @@ module kh_predict_tests
     bimodal_bank[row[0]].poke(row[BIMODAL_ROW_WIDTH-1:1], '0);
   endfunction
 
-  function automatic logic [PC_WIDTH-1:0] bogus_target();
+  // A wrong target is never a committed PC, so no trained predictor can give it by chance
+  function automatic logic [PC_WIDTH-1:0] bogus_target(bit off_path = 1'b0);
     logic [PC_WIDTH-1:0] target;
-    target = code_low + 2 * PC_WIDTH'($urandom_range(int'((code_high - code_low) / 2), 0));
+    for (int tries = 0; tries < 64; tries++) begin
+      target = code_low + 2 * PC_WIDTH'($urandom_range(int'((code_high - code_low) / 2), 0));
+      if (!off_path || !committed_pc.exists(target)) break;
+    end
     planted_target[target] = 1;
     return target;
   endfunction
@@ -329,6 +395,7 @@ module kh_predict_tests
     int mid_starts[$];
     int at_start[$];
     int transfers[$];
+    int jalrs[$];
     int way;
     starts_from(first_start, window + 32, starts);
     foreach (starts[i]) begin
@@ -338,6 +405,7 @@ module kh_predict_tests
       at_start.push_back(position);
       if (kh_ref_pkg::instruction_length(starts[i]) == 4 && position < 15) mid_starts.push_back(position + 1);
       if (real_kind(starts[i]) != CFI_NONE) transfers.push_back(position);
+      if (is_jalr(real_kind(starts[i]))) jalrs.push_back(position);
     end
     if (at_start.size() == 0) return;
     way = $urandom_range(BTB_WAYS - 1, 0);
@@ -371,21 +439,47 @@ module kh_predict_tests
         int position;
         cfi_kind_e kind_now, wrong;
         position = at_start[$urandom_range(at_start.size() - 1, 0)];
+        if (jalrs.size() > 0 && $urandom_range(1, 0)) position = jalrs[$urandom_range(jalrs.size() - 1, 0)];
         kind_now = real_kind(window + 2 * position);
         wrong = random_transfer();
+        // At a JALR, half of the wrong kinds are another JALR kind, whose target the unit can follow
+        if (is_jalr(kind_now) && $urandom_range(1, 0)) begin
+          wrong = kind_now == CFI_RETURN ? cfi_kind_e'($urandom_range(1, 0) ? CFI_INDIRECT : CFI_CALL_INDIRECT) :
+                  kind_now == CFI_INDIRECT ? cfi_kind_e'($urandom_range(1, 0) ? CFI_RETURN : CFI_CALL_INDIRECT) :
+                  cfi_kind_e'($urandom_range(1, 0) ? CFI_RETURN : CFI_INDIRECT);
+          jalr_plants++;
+        end
         if (wrong == kind_now) wrong = cfi_kind_e'(wrong == CFI_RETURN ? CFI_BRANCH : wrong + 1);
         plant_way(window, make_entry(window, position, wrong,
-                                     kh_ref_pkg::instruction_length(window + 2 * position) == 2, bogus_target()), way);
+                                     kh_ref_pkg::instruction_length(window + 2 * position) == 2,
+                                     bogus_target(is_jalr(kind_now))), way);
       end
       PLANT_WRONG_TARGET: begin
         int position;
-        position = transfers[$urandom_range(transfers.size() - 1, 0)];
+        // Only a JALR follows a BTB target, so one is preferred where the window has one
+        if (jalrs.size() > 0) begin
+          position = jalrs[$urandom_range(jalrs.size() - 1, 0)];
+          jalr_plants++;
+        end else position = transfers[$urandom_range(transfers.size() - 1, 0)];
         plant_way(window, make_entry(window, position, real_kind(window + 2 * position),
-                                     kh_ref_pkg::instruction_length(window + 2 * position) == 2, bogus_target()), way);
+                                     kh_ref_pkg::instruction_length(window + 2 * position) == 2,
+                                     bogus_target(1'b1)), way);
       end
       default: plant_way(window, make_entry(window, 15, CFI_JUMP, 1'b1, bogus_target()), way);
     endcase
     plants[kind]++;
+  endfunction
+
+  // A wrong target or a wrong JALR kind at the next JALR that the committed path meets ahead of the
+  // back end
+  function automatic void plant_at_next_jalr();
+    while (jalr_positions.size() > 0 && jalr_positions[0] < tb.backend.position) void'(jalr_positions.pop_front());
+    if (jalr_positions.size() == 0) return;
+    begin
+      logic [PC_WIDTH-1:0] pc;
+      pc = trace[jalr_positions[0]];
+      plant_in_window(window_base(pc), pc, $urandom_range(1, 0) ? PLANT_WRONG_TARGET : PLANT_WRONG_KIND);
+    end
   endfunction
 
   // Plant in the windows at and after the next expected PC, again and again
@@ -394,7 +488,8 @@ module kh_predict_tests
       fail("the BTB or bimodal banks are not where their backdoor maps place them");
       return;
     end
-    repeat (2000) @(posedge clk);
+    while (running() && committed_uops < PLANT_WARMUP_UOPS) @(posedge clk);
+    $display("progress: planting starts after %0d committed uops at cycle %0d", committed_uops, run_cycles);
     while (running()) begin
       if (!banks_confirmed) confirm_banks();
       repeat ($urandom_range(400, 50)) @(posedge clk);
@@ -425,6 +520,7 @@ module kh_predict_tests
             end
           end
         end
+        plant_at_next_jalr();
       end
       if (plant_rounds % 20 == 0)
         $display("progress: %0d planting rounds, planted second-branch %0d, end-inside %0d, wrong-kind %0d, wrong-target %0d, straddle-jump %0d",
@@ -432,6 +528,19 @@ module kh_predict_tests
                  plants[PLANT_WRONG_KIND], plants[PLANT_WRONG_TARGET], plants[PLANT_STRADDLE_JUMP]);
     end
   endtask
+
+  // One pass of the committed path, replayed while the planting rounds fall short
+  function automatic void enable_replay();
+    pass_trace = trace;
+    replay_enabled = 1;
+    passes = 1;
+    foreach (trace[i]) begin
+      committed_pc[trace[i]] = 1;
+      if (is_jalr(real_kind(trace[i]))) pass_jalrs.push_back(i);
+    end
+    jalr_positions = pass_jalrs;
+    $display("program: %0d JALRs on one pass of the committed path", pass_jalrs.size());
+  endfunction
 
   function automatic void code_range_from_trace();
     code_low = trace[0];
@@ -632,6 +741,7 @@ module kh_predict_tests
         tb.kernel_program();
         code_range_from_trace();
         void'($value$plusargs("kernel=%s", kernel_name));
+        if (name == "btb_bogus_kernel") enable_replay();
         if (name == "throughput") begin
           warmup_position = trace.size() / 4;
           add_stretch($sformatf("kernel=%s commit_latency=%0d", kernel_name, commit_latency), warmup_position,
@@ -642,6 +752,7 @@ module kh_predict_tests
         tb.random_program(tb.make_mix(30, 12, 0, 70), 0, 8192);
         code_low = region_low;
         code_high = region_high;
+        enable_replay();
       end
       "btb_straddle_jump": straddle_jump_program();
       "ras_leaf_calls": ras_program();
@@ -680,7 +791,12 @@ module kh_predict_tests
         require(banks_confirmed, "the BTB backdoor map was confirmed by ways the design trained");
         require(total >= 20, $sformatf("at least 20 bogus entries planted (%0d)", total));
         if (name != "btb_straddle_jump")
-          require(planted_taken_followed > 0, "a planted target was followed by the unit at least once");
+          require(plant_rounds >= PLANT_ROUNDS, $sformatf("at least %0d planting rounds (%0d in %0d passes)",
+                                                          PLANT_ROUNDS, plant_rounds, passes));
+        if (name != "btb_straddle_jump")
+          require(planted_taken_followed > 0, $sformatf(
+                  "a planted target was followed by a JALR predicted taken at least once (%0d wrong targets or JALR kinds planted at JALRs)",
+                  jalr_plants));
         if (name == "btb_straddle_jump") begin
           require(plants[PLANT_STRADDLE_JUMP] >= 20, "at least 20 two-byte jumps planted at halfword 15");
           require(straddle_jumps_seen > 0, "the 32-bit instructions at halfword 15 were delivered");
@@ -701,6 +817,20 @@ module kh_predict_tests
       end
       default: ;
     endcase
+  endfunction
+
+  // Rises of the FTQ's training counters between two readings
+  function automatic void print_training(string label, string span, training_counters_t first,
+                                         training_counters_t last);
+    $display("training counters: %s span=%s btb_drop=%0d bimodal_drop=%0d tage_drop=%0d/%0d/%0d/%0d itc_drop=%0d btb_force=%0d",
+             label, span, PERF_COUNTER_WIDTH'(last.btb_drop - first.btb_drop),
+             PERF_COUNTER_WIDTH'(last.bimodal_drop - first.bimodal_drop),
+             PERF_COUNTER_WIDTH'(last.tage_drop[0] - first.tage_drop[0]),
+             PERF_COUNTER_WIDTH'(last.tage_drop[1] - first.tage_drop[1]),
+             PERF_COUNTER_WIDTH'(last.tage_drop[2] - first.tage_drop[2]),
+             PERF_COUNTER_WIDTH'(last.tage_drop[3] - first.tage_drop[3]),
+             PERF_COUNTER_WIDTH'(last.itc_drop - first.itc_drop),
+             PERF_COUNTER_WIDTH'(last.btb_force - first.btb_force));
   endfunction
 
   function automatic void report();
@@ -728,12 +858,24 @@ module kh_predict_tests
       $display("returns after the warm-up: %0d committed, %0d mispredicted", warm_returns_committed,
                warm_mispredicts_by_kind[CFI_RETURN]);
     if (plant_rounds > 0 || btb_bank.size() > 0)
-      $display("planted: %0d rounds, second-branch %0d, end-inside %0d, wrong-kind %0d, wrong-target %0d, straddle-jump %0d, planted targets followed %0d",
-               plant_rounds, plants[PLANT_SECOND_BRANCH_INSIDE], plants[PLANT_END_INSIDE], plants[PLANT_WRONG_KIND],
-               plants[PLANT_WRONG_TARGET], plants[PLANT_STRADDLE_JUMP], planted_taken_followed);
+      $display("planted: %0d rounds in %0d passes of the trace, second-branch %0d, end-inside %0d, wrong-kind %0d, wrong-target %0d, at JALRs %0d, straddle-jump %0d, planted targets followed by JALRs %0d",
+               plant_rounds, replay_enabled ? passes : 1, plants[PLANT_SECOND_BRANCH_INSIDE], plants[PLANT_END_INSIDE], plants[PLANT_WRONG_KIND],
+               plants[PLANT_WRONG_TARGET], jalr_plants, plants[PLANT_STRADDLE_JUMP], planted_taken_followed);
     if (stretches.size() > 0) begin
+      training_counters_t now;
+      training_counters_t at_reset;
+      now = read_training();
+      at_reset.btb_drop = '0;
+      at_reset.bimodal_drop = '0;
+      foreach (at_reset.tage_drop[table_index]) at_reset.tage_drop[table_index] = '0;
+      at_reset.itc_drop = '0;
+      at_reset.btb_force = '0;
       $display("ftq full stalls: not observable at the ports");
-      $display("training counters: not reported, no net is documented for the dropped training writes or the forced BTB writes");
+      foreach (stretches[i]) begin
+        if (stretches[i].ended) print_training(stretches[i].label, "measured", stretches[i].start.training,
+                                               stretches[i].stop.training);
+      end
+      print_training(stretches[0].label, "run", at_reset, now);
     end
   endfunction
 

@@ -30,6 +30,10 @@ package kh_tb_pkg;
   // Committed path
   logic [PC_WIDTH-1:0] trace[$];
 
+  // Trace positions whose instruction, once committed, is followed by a flush to the next trace PC
+  // instead of its own successor, as after a system call that returns elsewhere
+  bit flush_after[int];
+
   // Pages the trap handler remaps, by virtual page number
   logic [PPN_WIDTH-1:0] page_repair[logic [VPN_WIDTH-1:0]];
 
