@@ -14,7 +14,14 @@ MEASURE = re.compile(
     r"uops=(?P<uops>\d+) cycles=(?P<cycles>\d+) upc=\S+ decode=(?P<decode>\d+) "
     r"cache=(?P<cache>\d+) share=\S+$")
 MISPREDICTS = re.compile(r"^mispredicts after the warm-up: (?P<text>.*)$")
-NOTES = ("ftq full stalls:", "training counters:")
+TRAINING = re.compile(
+    r"^training counters: kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) span=(?P<span>measured|run) "
+    r"btb_drop=(?P<btb_drop>\d+) bimodal_drop=(?P<bimodal_drop>\d+) "
+    r"tage_drop=(?P<tage1>\d+)/(?P<tage2>\d+)/(?P<tage3>\d+)/(?P<tage4>\d+) "
+    r"itc_drop=(?P<itc_drop>\d+) btb_force=(?P<btb_force>\d+)$")
+TRAINING_FIELDS = ("btb_drop", "bimodal_drop", "tage1", "tage2", "tage3", "tage4", "itc_drop", "btb_force")
+TRAINING_HEADINGS = ("BTB", "bimodal", "tagged 1", "tagged 2", "tagged 3", "tagged 4", "ITC", "BTB forced")
+NOTES = ("ftq full stalls:",)
 
 
 def read_run(directory, kernel, latency):
@@ -32,6 +39,9 @@ def read_run(directory, kernel, latency):
         if match and match["kernel"] == kernel and int(match["latency"]) == latency:
             for key in ("uops", "cycles", "decode", "cache"):
                 run[key] = int(match[key])
+        match = TRAINING.match(line)
+        if match and match["kernel"] == kernel and int(match["latency"]) == latency:
+            run[f"training_{match['span']}"] = {field: int(match[field]) for field in TRAINING_FIELDS}
         match = MISPREDICTS.match(line)
         if match:
             run["mispredicts"] = match["text"]
@@ -39,6 +49,8 @@ def read_run(directory, kernel, latency):
             run["notes"].append(line)
     if "uops" not in run and verdict == "PASS":
         run["verdict"] = "FAIL no measure line in the log"
+    elif ("training_measured" not in run or "training_run" not in run) and verdict == "PASS":
+        run["verdict"] = "FAIL no training counter lines in the log"
     return run
 
 
@@ -125,13 +137,27 @@ def main():
     for kernel in kernels:
         run = runs[(kernel, args.latency)]
         lines.append(f"  {kernel}: {run.get('mispredicts', 'missing')}")
+    lines.append("")
+    lines.append("FTQ training counters: writes dropped on a full queue, per array, and BTB writes taken with")
+    lines.append("force_write. Each cell gives the rise after the warm-up and, in parentheses, since reset.")
+    lines.append(f"{'kernel':12} {'latency':>7} " + " ".join(f"{heading:>12}" for heading in TRAINING_HEADINGS))
+    for kernel in kernels:
+        for latency in latencies:
+            run = runs[(kernel, latency)]
+            if run["verdict"] != "PASS":
+                lines.append(f"{kernel:12} {latency:>7} {'failed':>12}")
+                continue
+            measured, whole = run["training_measured"], run["training_run"]
+            lines.append(f"{kernel:12} {latency:>7} "
+                         + " ".join(f"{f'{measured[field]} ({whole[field]})':>12}" for field in TRAINING_FIELDS))
+
     notes = sorted({note for run in runs.values() for note in run["notes"]})
     lines.append("")
     lines.append("Not measured")
     if notes:
         lines.extend(f"  {note}" for note in notes)
     else:
-        lines.append("  missing: no run printed its notes on FTQ-full stalls and training counters")
+        lines.append("  missing: no run printed its note on FTQ-full stalls")
         complete = False
 
     failed = [run for run in runs.values() if run["verdict"] != "PASS"]
