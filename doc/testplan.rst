@@ -99,6 +99,11 @@ taken in the same cycle as one of its redirects, and sorts each uop into one of 
   are on the wrong path and are checked only for continuity.
 - After a trap uop nothing may be delivered until the model redirects.
 
+A test can replay its committed path. The trace then holds several passes, and the last instruction
+of each pass but the final one is followed by a flush with ``cache_flush`` to the first PC of the next
+pass once it commits, as a system call that returns to the program's entry would be. The unit's own
+successor of that instruction is not checked, and nothing it delivers before the flush is.
+
 Uops commit in order a fixed ``+commit_latency`` cycles after delivery, and a mispredicted transfer
 commits only after its redirect. The commit index follows the rule of the interface specification: the
 entry of a uop with ``last_in_block``, or the entry before a uop whose entry differs from that of the
@@ -241,8 +246,15 @@ walked forward from a committed PC:
 - an end inside an instruction: a transfer of any kind inside a 32-bit instruction, or a 16-bit one
   at its start,
 - a wrong kind: a transfer kind that differs from the instruction's own, at an instruction start,
-- a wrong target: the instruction's own kind and length with another target,
+- a wrong target: the instruction's own kind and length with another target, placed at a JALR when
+  the window holds one and with a target that is never a committed PC,
 - a 2-byte jump at halfword 15 of a window in which a 32-bit instruction starts there.
+
+At a JALR, half of the wrong kinds are another JALR kind, again with a target that is never a
+committed PC. Only a JALR predicted taken at its block end follows a BTB target (returns take the
+return-stack top and indirect jumps the ITC target when they have one), so a planted target counts as
+followed only when a uop of a JALR at the planted PC carries it as ``pred_target`` with ``pred_taken``
+set.
 
 The map is checked against the ways that the design trained: every clean valid way that does not
 carry a planted target must name, through its bank, row, tag and offset, a real transfer of its kind
@@ -399,10 +411,12 @@ Test plan
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
-       where the layout allows, are planted every 50 to 400 cycles in the window of the next
-       expected PC and the window after it. Every uop must match the reference, the unit must never
-       stop delivering, and every kind must be planted, at least 20 entries in all, with a planted
-       target followed by a uop at least once
+       where the layout allows, are planted every 50 to 400 cycles from the 500th committed uop on,
+       in the window of the next expected PC, the window after it and the window of the next JALR on
+       the committed path (a wrong target or another JALR kind). The trace is replayed until 60
+       planting rounds have run. Every uop must match the reference, the unit must never stop
+       delivering, at least 60 rounds must run, and every kind must be planted, at least 20 entries
+       in all, with a planted target followed by a JALR at least once
    * - Bogus BTB entries in random code
      - ``btb_bogus_random_*``
      - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time
@@ -428,8 +442,9 @@ Test plan
      - ``throughput_*``
      - One kernel with rename always ready, mispredict redirects 1 to 20 cycles late, commit latency
        6, L1I latency 1 to 2 cycles and iTLB latency 1 cycle, both always ready. The log gives uops per
-       cycle and the cache share after a warm-up of the first quarter of the trace, and the
-       mispredicts by kind. Only correctness is checked
+       cycle and the cache share after a warm-up of the first quarter of the trace, the
+       mispredicts by kind, and the FTQ's training counters after the warm-up and since reset. Only
+       correctness is checked
    * - Commit latency
      - ``commit_sweep_*``
      - As ``throughput_quicksort`` at a commit latency of 2, 4, 7, 10, 14 and 20 cycles
@@ -443,8 +458,11 @@ Throughput report
 ``make throughput`` runs the ``throughput`` test on the four kernels at a commit latency of 6 cycles
 and at 2, 4, 7, 10, 14 and 20 cycles, and ``scripts/throughput_report.py`` writes
 ``build/throughput/report.txt``: uops per cycle and the cache share of each kernel and of the four
-together (the sums of committed uops and of cycles), a table of the sweep, and the mispredicts by
-kind. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
+together (the sums of committed uops and of cycles), a table of the sweep, the mispredicts by
+kind, and for every run the rise of the FTQ's training counters (``btb_drop_count``,
+``bimodal_drop_count``, ``tage_drop_count[0]`` to ``[3]``, ``itc_drop_count`` and
+``btb_force_count`` in ``u_ftq``) after the warm-up and since reset. A run whose log lacks the
+counter lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
 and the report says for each whether it was met or missed. The figures are not compared in CI. The
 target fails only when a run fails or a figure is missing from a log.
 
@@ -471,8 +489,12 @@ What the testbench does not check
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.
-- FTQ-full stalls are not observable at the ports, and no net is documented for the FTQ's dropped
-  training writes or its forced BTB writes, so the throughput report gives neither.
+- FTQ-full stalls are not observable at the ports, so the throughput report does not give them. The
+  FTQ's training counters are reported, not compared with a limit.
+- In the kernels every JALR is a return whose call was seen, so a planted wrong target at a return
+  is replaced by the return-stack top. A kernel meets the followed-target requirement only through
+  another JALR kind planted at a return. A replay pass ends in a flush, which also empties the
+  micro-op cache.
 - A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
   lookup read is seen from the next lookup of another set on.
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
