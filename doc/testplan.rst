@@ -267,6 +267,130 @@ The measurements take committed uops over cycles between two trace positions, an
 ``measure:`` lines. The throughput and return-stack tests also count the back end's mispredict
 redirects by transfer kind after their warm-up.
 
+Prediction quality
+~~~~~~~~~~~~~~~~~~
+
+``predict_quality`` (``dv/tb/kh_quality_tests.sv``) checks that the trained predictors do their
+documented work, with rename always ready, mispredict redirects 1 to 4 cycles late, commit latency
+6, L1I latency 1 to 2 cycles and iTLB latency 1 cycle, both always ready. Its program is one outer
+loop of 400 rounds, and the first 100 rounds are the warm-up. A round runs, in order:
+
+- a pattern branch whose direction follows ``11010010`` (round 0 first), repeating every 8 rounds,
+- a loop of 6 passes and a loop of 8 passes, each closed by a backward branch,
+- two selector branches whose directions step through 00, 01, 11, 10, one step a round,
+- a jump to a block that holds only an indirect jump (``jalr x0, 0(x6)``), whose declared target is
+  one of four, chosen by the two selector directions of the round,
+- a chain of 48 taken transfers, each in its own window at its own offset (JAL, C.J, BNE and C.BNEZ
+  in turn, the branches always taken), whose last jump goes back to the start of the round.
+
+The program builder computes the global history that the design keeps once every branch has a BTB
+way (one bit per executed conditional branch) and fails the test unless each branch's outcome
+follows from its PC and the newest 44 history bits, the indirect jump's target follows from the
+newest 15 bits, and the four target contexts fall into ITC rows that no other target shares
+(``itc_index``). The outcomes are therefore within what tagged table 3 and the ITC can hold, and the
+test asks the following of every measured site after the warm-up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Predictor
+     - Requirement
+     - Reason for the bound
+   * - Direction tables
+     - Each of the five conditional branches is mispredicted in at most 5 % of its executions
+     - With every outcome a function of 44 history bits, the tables reach zero mispredictions once
+       each of the 8 round phases has an entry in table 3 or 4. The 5 % allow for aliasing in the
+       512 rows. A bimodal table alone mispredicts at least every loop exit (1 in 6 and 1 in 8
+       executions) and about half of the pattern and selector branches
+   * - BTB
+     - No decoder redirect whose source is one of the 30 jumps or 23 always-taken branches, and no
+       mispredict at them
+     - 53 transfers in 53 windows fit the 1024 sets of 4 ways. A JAL that misses in the BTB is
+       corrected by the decoder and never by the back end, so the test watches the decoder redirects
+       at the FTQ's documented inputs (``u_ftq.deliver_ftq_redirect_valid`` and
+       ``deliver_ftq_redirect_source``). It requires at least one decoder redirect in the warm-up,
+       so the probe is known to see them
+   * - ITC
+     - The indirect jump is mispredicted in at most 5 % of its executions
+     - Its four contexts have their own ITC rows and a fixed target each, so a trained ITC predicts
+       every execution. A BTB target alone is wrong in every round, because the target changes
+       every round
+
+Every uop is checked by the scoreboard throughout. The log prints a ``quality:`` line for each
+branch and for the indirect jump, the totals of the jumps and the always-taken branches, the decoder
+redirects before and after the warm-up and the uops per cycle after the warm-up, which is reported
+and not compared.
+
+The plusarg ``+quality_disable=btb``, ``tage`` or ``itc`` sticks the valid bit of every entry of that
+array at zero through the RAM hooks (``stick_bit``), with the BTB and ITC bits that their backdoor
+maps give and bits 14 and 30 of every tagged-table row. It is not used by the test list and serves to
+show that each requirement can fail. Figures from ``make run-test TEST=predict_quality`` and from the
+same run with each plusarg, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - After the warm-up
+     - Normal
+     - BTB disabled
+     - Tagged tables disabled
+     - ITC disabled
+   * - Pattern branch, mispredicted of 300
+     - 0
+     - 149
+     - 226
+     - 0
+   * - Loop of 6 branch, of 1800
+     - 0
+     - 1500
+     - 1153
+     - 0
+   * - Loop of 8 branch, of 2400
+     - 0
+     - 2100
+     - 1200
+     - 0
+   * - Selector branches, of 300 each
+     - 0 and 0
+     - 150 and 150
+     - 225 and 225
+     - 0 and 0
+   * - Indirect jump, of 300
+     - 0
+     - 300
+     - 0
+     - 300
+   * - Decoder redirects at the 30 jumps (8100 executions)
+     - 0
+     - 8101
+     - 0
+     - 0
+   * - Always-taken branches mispredicted, of 6900
+     - 0
+     - 6900
+     - 600
+     - 0
+   * - Uops per cycle
+     - 1.307
+     - 0.157
+     - 0.560
+     - 1.212
+   * - Verdict
+     - Pass
+     - Fail
+     - Fail
+     - Fail
+
+Of the mutant rows that name this test, the BTB row that merges training writes into lookups
+(row 20) is killed by the BTB checker, and the ITC row that inverts the reset (row 24) by the ITC
+checker and by the indirect-jump requirement (300 of 300 mispredicted). Rows 21 (a wider tag array
+in P1), 22 (a bimodal direction with ``||`` for ``&&``) and 23 (the reset value of the bimodal bank
+flag) survive this test. Rows 21 and 23 were not shown to change behaviour. Row 22 changes the
+bimodal direction only, which the tagged tables override once they hold an entry for the context,
+and every measured branch has a context that table 1 or a longer table learns during the warm-up.
+
 Program generator
 -----------------
 
@@ -431,6 +555,13 @@ Test plan
      - A loop of 200 rounds with 12 call sites that call straight into one-block leaves (some twice in
        a row, links x1 and x5, 16-bit and 32-bit returns) and nested chains of depth 2 to 5. After 10
        rounds of warm-up no return may be mispredicted, and more than 100 returns must commit
+   * - Trained predictors
+     - ``predict_quality``
+     - 400 rounds of a pattern branch of period 8, loops of 6 and 8 passes, two selector branches, an
+       indirect jump with four targets chosen by the selectors and a chain of 48 taken direct
+       transfers. After 100 rounds of warm-up each conditional branch and the indirect jump is
+       mispredicted in at most 5 % of its executions, and no taken direct transfer needs a decoder
+       redirect or is mispredicted (see Prediction quality)
    * - Short loops at every offset
      - ``loop7_offsets``
      - A loop of 7 uops in 22 bytes (three 16-bit and three 32-bit instructions and a backward branch)
@@ -499,6 +630,12 @@ What the testbench does not check
   lookup read is seen from the next lookup of another set on.
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
   directions the tables hold, so a planted branch is predicted taken or not taken as they say.
+- ``predict_quality`` does not catch a wrong bimodal direction, because the tagged tables override
+  it for every trained context of its branches (mutant row 22 survives). Its bounds are the test's
+  own, derived from the documented table sizes and history lengths, because the requirements give
+  no misprediction figure.
+- The decoder redirects that ``predict_quality`` counts are read at the FTQ's inputs, because the
+  ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
   and stalls, so their figures are not the unit's throughput.
 - Safety-manager events, the safe-state entry and the APB registers are checked only for the values
