@@ -622,10 +622,10 @@ What the testbench does not check
 - Wrong-path uops are checked for continuity only, not against the reference decode.
 - FTQ-full stalls are not observable at the ports, so the throughput report does not give them. The
   FTQ's training counters are reported, not compared with a limit.
-- In the kernels every JALR is a return whose call was seen, so a planted wrong target at a return
-  is replaced by the return-stack top. A kernel meets the followed-target requirement only through
-  another JALR kind planted at a return. A replay pass ends in a flush, which also empties the
-  micro-op cache.
+- A followed planted target is counted on every delivered uop, wrong-path uops included. In the
+  kernels, whose only JALRs are returns, it is met mostly on wrong paths, where the return-stack top
+  does not replace the planted target.
+- A replay pass ends in a flush with ``cache_flush``, which also empties the micro-op cache.
 - A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
   lookup read is seen from the next lookup of another set on.
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
