@@ -623,9 +623,9 @@ What the testbench does not check
 - FTQ-full stalls are not observable at the ports, so the throughput report does not give them. The
   FTQ's training counters are reported, not compared with a limit.
 - A followed planted target is counted on every delivered uop, wrong-path uops included. In the
-  Kalman kernel, whose one committed JALR is a return at its end, at least 40 of 43 follows in a run
-  of seed 1 were on wrong paths, where the return-stack top
-  does not replace the planted target.
+  Kalman kernel, whose one committed JALR is the return at its end, at least 40 of the 43 follows
+  at that return in a run of seed 1 were on wrong paths, where the return-stack top did not replace
+  the planted target.
 - A replay pass ends in a flush with ``cache_flush``, which also empties the micro-op cache.
 - A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
   lookup read is seen from the next lookup of another set on.
