@@ -127,6 +127,9 @@ Lane fields
      - Both set on the last instruction of a ``block_last`` window
    * - ``pred_taken``, ``pred_cfi``, ``pred_target``
      - See `Predictions`_
+   * - ``incomplete``
+     - The lane stands for a 32-bit instruction whose second half will not be fetched. See
+       `Straddling instructions`_
 
 A halfword takes the window's page fault first, then its access fault, then its 8-byte chunk's
 status (poison before uncorrectable). A corrected chunk counts as no fault.
@@ -147,23 +150,35 @@ A 32-bit instruction that starts at halfword 15 of a segment ending at 16 stradd
 window. When its window is popped, its first half is held with the PC, status, FTQ index,
 ``block_last`` flag and branch slot of that window. The next window decides what happens to it.
 
-A half is held only when a continuing window can follow, that is when the window is not
-``block_last`` or its ``next_pc`` is the next window's base. Otherwise (a predicted taken end inside
-the straddler) the next segment may come from the micro-op cache, and no window would ever join or
-drop the half. The aligner then closes the block at once with a ``segment_end_only`` lane at the
-straddler's PC, in the straddler's place, and the continuity check in delivery refetches from there.
-
 - If the next window has ``continues`` set, the held half is joined with its halfword 0 and the
   instruction goes out first, in lane 0. Its fault is that of the held half, or else that of
   halfword 0 of the new window (which can lie in another page). The new window's segment then
   starts at ``start_halfword + 1``.
-- If the next window does not continue, the held half is dropped, and lane 0 carries a
-  ``segment_end_only`` lane for the held half's block, which closes it. The continuity check in
-  delivery then refetches from the right PC.
+- If the next window does not continue, the held half is given up, and lane 0 carries an
+  incomplete lane for it.
 
 A joined instruction is last in its block when its own window was ``block_last``, or when the new
 window belongs to the same block, is ``block_last`` and has no further instruction start. In the
 second case it also takes the ``END_TAKEN`` prediction of the new window when ``end_halfword`` is 1.
+
+A half is held only when a continuing window can follow, that is when the window is not
+``block_last`` or its ``next_pc`` is the next window's base. Otherwise (a predicted taken end inside
+the straddler) the next segment may come from the micro-op cache, and no window would ever join or
+drop the half. The aligner then gives the straddler up at once: it goes out as an incomplete lane,
+in the straddler's place.
+
+An incomplete lane has ``incomplete`` set, the PC and FTQ index of the first half, and the
+``last_in_block`` and ``segment_last`` flags that the whole instruction would have had, so it closes
+the block. Every other field is zero. Decode turns it into a refetch lane, and delivery then either
+redirects to the expected PC, when the straddler is off the followed path, or refetches the
+straddler with ``retry`` set. The first block after that restart is formed sequentially, so it ends
+at the window end, its straddler is held, and the next block continues into the next window, where
+the two halves are joined.
+
+Note that an end-only lane cannot stand in for the straddler. A stale BTB entry can predict a
+2-byte jump at halfword 15 whose target is the straddler itself, and then every block holds only the
+straddler's first half. With end-only lanes no uop would reach the continuity check, and fetch would
+loop for ever.
 
 Segment closes
 --------------
@@ -175,17 +190,12 @@ micro-op cache has a decode segment only for its remainder, which starts at the 
 PC (in either window of the block, and at halfword 1 after a straddling cache line). That remainder
 is closed once like any other segment. Note that one FTQ index can reach the aligner in two
 segments back to back, because the FTQ wraps while every block in between goes to the micro-op
-cache. A
-``segment_end_only`` lane carries ``segment_last`` too, along with ``pc`` and ``ftq_index``, and all
-its other fields are zero. Such a lane is emitted in two cases:
+cache. A ``segment_end_only`` lane carries ``segment_last`` too, along with ``pc`` and
+``ftq_index``, and all its other fields are zero. Such a lane is emitted only when a
+``block_last`` window has no instruction start in its segment and is not closed by a joined
+instruction of its own block (``pc`` is the window's ``start_halfword`` address).
 
-- A held half is dropped (``pc`` is the held half's PC).
-- A straddler ends a ``block_last`` window whose ``next_pc`` is not the next window's base (``pc`` is
-  the straddler's PC).
-- A ``block_last`` window has no instruction start in its segment and is not closed by a joined
-  instruction of its own block (``pc`` is the window's ``start_halfword`` address).
-
-A block whose last instruction straddles is closed when the held half is joined or dropped.
+A block whose last instruction straddles is closed when the held half is joined or given up.
 
 Squash and reset
 ----------------
@@ -216,11 +226,16 @@ Checker
    * - Lane contents
      - PC steps by the instruction length between lanes of one block, ``compressed`` matching the
        length bits, ``fault_pc`` inside the instruction, ``segment_last`` equal to
-       ``last_in_block``, end-only lanes closing their segment
+       ``last_in_block``, end-only lanes closing their segment, incomplete lanes at halfword 15
+       with no fault, last in their block and not end-only
    * - Held half
      - Loaded only when a popped window ends with a 32-bit start at halfword 15 and is not
        ``block_last`` or has ``next_pc`` at the next window's base, cleared by every other pop and
        by a squash, dropped only when it was the last instruction of its block
+   * - Given-up halves
+     - A dropped held half leaves as an incomplete lane 0 at its own PC in the next cycle, and a
+       lane at the straddler's PC of a popped ``block_last`` window whose ``next_pc`` is not the
+       next window's base is an incomplete lane
    * - Segment closes
      - Every popped ``block_last`` window is closed once, no close comes ahead of a popped
        ``block_last`` window of its own FTQ index, and no block opens before the previous one is
@@ -238,16 +253,17 @@ Unit testbench
 
 ``dv/unit/align/align.f`` (top ``tb``, run by ``make test-align``) drives the aligner with its
 checker bound and compares every lane taken by decode (``pc``, ``ftq_index``, ``compressed``,
-``segment_last``, ``segment_end_only`` and ``last_in_block``) with a reference written in the
-testbench from the rules of this page. Decode stalls on a fixed pattern. The windows cover these
-cases:
+``segment_last``, ``segment_end_only``, ``incomplete`` and ``last_in_block``) with a reference
+written in the testbench from the rules of this page. Decode stalls on a fixed pattern. The
+windows cover these cases:
 
 - A remainder at halfword 1 whose FTQ index returns at once, as after a wrap with only cache blocks
   in between
 - A remainder in the second window of a block, after a segment of the same index
 - A remainder that starts mid-window and runs into a second window with a joined straddler
 - A straddling block end joined into the next block, and a dropped straddler followed by its index
-- A straddler past a taken block end, closed at once, also as the last window of the run
+- A straddler past a taken block end, given up at once, also as the last window of the run
+- Three blocks in a row whose only instruction is a straddler past a taken block end
 - A second window that holds only the joined half, and a window of more than four instructions
 
 Instruction bits, faults, predictions, squashes and random windows are not covered by this

@@ -98,6 +98,9 @@ Each lane is handled by the first rule that applies.
    * - ``segment_end_only``
      - Passed through undecoded. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags are
        copied, and every other field is zero
+   * - ``incomplete``
+     - ``refetch`` set and no trap, whatever the fault fields say. ``pc``, ``ftq_index``,
+       ``last_in_block`` and the segment flags are copied, and every other field is zero
    * - ``fault`` page, access or poison
      - Trap uop with cause 12, 1 or 19 and ``tval`` = ``fault_pc``
    * - ``fault`` uncorrectable, ``retried`` set
@@ -110,6 +113,11 @@ Each lane is handled by the first rule that applies.
        compressed instruction
    * - Any other instruction
      - The decoded uop, with ``inst`` holding the expansion of a compressed instruction
+
+An incomplete lane stands for a straddling instruction whose second half the aligner gave up, so
+its bits cannot be decoded. Delivery handles it like any other refetch lane: it refetches the
+instruction with ``retry`` set when the lane is on the followed path, and redirects to the expected
+PC otherwise. The micro-op cache never fills refetch lanes.
 
 The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
 ``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
@@ -216,14 +224,16 @@ Checker
 - the output lanes are contiguous from lane 0
 - a held group keeps its lanes and contents until delivery takes it, unless a squash drops it
 - ``decode_align_ready`` is high whenever the output register is empty or being emptied
-- a group taken from the aligner appears in the next cycle with the same lanes, PCs, FTQ indices and
-  segment flags, and nothing appears otherwise
+- a group taken from the aligner appears in the next cycle with the same lanes, PCs, FTQ indices,
+  ``last_in_block`` flags and segment flags, and nothing appears otherwise
 - a squash leaves no lane valid in the next cycle
 - a trap uop has ``op`` = ``OP_TRAP``, a nonzero cause, no prediction and a zero ``next_pc``, and an
   ``OP_TRAP`` uop has ``trap`` set
 - an illegal-instruction trap carries its bits in ``tval``, and a fetch-fault trap has ``inst`` and
   ``compressed`` at zero
-- refetch lanes and segment-close lanes are never traps
+- refetch lanes and segment-close lanes are never traps, and a refetch lane has no prediction and
+  a zero ``next_pc``
+- an incomplete lane taken from the aligner becomes a refetch lane
 - ``pred_target`` is zero unless ``pred_taken`` is set, and equals ``next_pc`` when it is
 - a valid lane carries no unknown bit
 

@@ -13,5 +13,6 @@ bind kh_align kh_align_checker u_checker (
     .busy_a0           (busy_a0),
     .held_valid_a0     (held_valid_a0),
     .held_load_a0      (held_load_a0),
-    .held_block_last_a0(held_a0.block_last)
+    .held_block_last_a0(held_a0.block_last),
+    .held_pc_a0        (held_a0.pc)
 );

@@ -18,10 +18,11 @@ module kh_align_checker
     input logic                             decode_align_ready,
 
     // Window position and held half
-    input logic busy_a0,
-    input logic held_valid_a0,
-    input logic held_load_a0,
-    input logic held_block_last_a0
+    input logic                busy_a0,
+    input logic                held_valid_a0,
+    input logic                held_load_a0,
+    input logic                held_block_last_a0,
+    input logic [PC_WIDTH-1:0] held_pc_a0
 );
 
   default clocking checker_clock @(posedge clk);
@@ -110,6 +111,12 @@ module kh_align_checker
     assert property (align_decode_valid[lane] && !inst.segment_end_only |->
                      inst.segment_last == inst.last_in_block);
 
+    incomplete_ends_block :
+    assert property (align_decode_valid[lane] && inst.incomplete |->
+                     !inst.segment_end_only && inst.segment_last && inst.last_in_block &&
+                     inst.fault == FETCH_FAULT_NONE &&
+                     inst.pc[WINDOW_OFFSET_WIDTH-1:1] == HALFWORD_INDEX_WIDTH'(LAST_HALFWORD));
+
     fault_pc_in_instruction :
     assert property (align_decode_valid[lane] && !inst.segment_end_only &&
                      inst.fault != FETCH_FAULT_NONE |->
@@ -117,7 +124,7 @@ module kh_align_checker
                      (!inst.compressed && inst.fault_pc == inst.pc + PC_WIDTH'(2)));
 
     length_matches_bits :
-    assert property (align_decode_valid[lane] && !inst.segment_end_only |->
+    assert property (align_decode_valid[lane] && !inst.segment_end_only && !inst.incomplete |->
                      inst.compressed == (inst.bits[1:0] != 2'b11));
   end
 
@@ -338,6 +345,47 @@ module kh_align_checker
   for (genvar index = 0; index < INDEX_COUNT; index++) begin : g_open
     open_segments_bounded :
     assert property (open_segments[index] <= PENDING_WIDTH'(PENDING_LIMIT));
+  end
+
+  // Given-up first halves
+  // A dropped held half and a straddler past a taken block end each leave as an
+  // incomplete lane at their own PC, never as an end-only lane.
+  logic                       give_up_window;
+  logic                       give_up_held;
+  logic [       PC_WIDTH-1:0] straddler_pc;
+  logic [       PC_WIDTH-1:0] held_pc_q;
+  logic [       PC_WIDTH-1:0] straddler_pc_q;
+  logic [FTQ_INDEX_WIDTH-1:0] straddler_index_q;
+
+  assign give_up_window = pop && fetch_align_window.block_last &&
+      fetch_align_window.end_halfword == HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS) &&
+      fetch_align_window.data[LAST_HALFWORD*HALFWORD_BITS+:2] == 2'b11 &&
+      fetch_align_window.next_pc !=
+      {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
+       {WINDOW_OFFSET_WIDTH{1'b0}}};
+  assign give_up_held = window_taken && held_valid_a0 && !fetch_align_window.continues;
+  assign straddler_pc = {
+    fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
+    HALFWORD_INDEX_WIDTH'(LAST_HALFWORD),
+    1'b0
+  };
+
+  always_ff @(posedge clk) begin
+    held_pc_q         <= held_pc_a0;
+    straddler_pc_q    <= straddler_pc;
+    straddler_index_q <= fetch_align_window.ftq_index;
+  end
+
+  dropped_half_incomplete :
+  assert property (give_up_held |=> squash || (align_decode_valid[0] &&
+                   align_decode_inst[0].incomplete && align_decode_inst[0].pc == held_pc_q));
+
+  for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_give_up
+    straddler_past_taken_end_incomplete :
+    assert property (give_up_window |=> !align_decode_valid[lane] ||
+                     align_decode_inst[lane].pc != straddler_pc_q ||
+                     align_decode_inst[lane].ftq_index != straddler_index_q ||
+                     align_decode_inst[lane].incomplete);
   end
 
 endmodule

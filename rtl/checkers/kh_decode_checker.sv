@@ -111,11 +111,23 @@ module kh_decode_checker
         align_decode_inst[lane].segment_last
     ) && lane_uop.segment_end_only == $past(
         align_decode_inst[lane].segment_end_only
+    ) && lane_uop.uop.last_in_block == $past(
+        align_decode_inst[lane].last_in_block
     ));
+
+    a_incomplete_refetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      group_accepted && align_decode_valid[lane] && align_decode_inst[lane].incomplete &&
+        !align_decode_inst[lane].segment_end_only |=> lane_uop.refetch);
 
     a_refetch_not_trap :
     assert property (@(posedge clk) disable iff (!rst_n)
       lane_valid && lane_uop.refetch |-> !lane_uop.uop.trap && !lane_uop.segment_end_only);
+
+    a_refetch_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lane_valid && lane_uop.refetch |->
+        !lane_uop.uop.pred_taken && lane_uop.uop.cfi == CFI_NONE && lane_uop.next_pc == '0);
 
     a_segment_close_not_trap :
     assert property (@(posedge clk) disable iff (!rst_n)

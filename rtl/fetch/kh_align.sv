@@ -248,7 +248,8 @@ module kh_align
   // Hold a straddler only when a continuing window will follow
   // After a block-last window that happens only when the next block starts at
   // the window end. Otherwise the next segment can come from the micro-op cache
-  // and no window would ever join or drop the half, so it closes its block now.
+  // and no window would ever join or drop the half, so it goes out at once as an
+  // incomplete lane, which decode turns into a refetch.
   assign continued_a0 = ~fetch_align_window.block_last |
       (fetch_align_window.next_pc == {window_tag_a0 + 1'b1, {WINDOW_OFFSET_WIDTH{1'b0}}});
   assign straddle_held_a0 = straddle_a0 & continued_a0;
@@ -340,13 +341,14 @@ module kh_align
         candidate_inst_a0[h].pred_cfi = CFI_BRANCH;
       end
 
-      // Close the block at a straddler that no window will join
+      // Give up a straddler that no window will join
       if (h == LAST_HALFWORD && straddle_a0 && !continued_a0) begin
-        candidate_inst_a0[h]                  = '0;
-        candidate_inst_a0[h].segment_end_only = 1'b1;
-        candidate_inst_a0[h].segment_last     = 1'b1;
-        candidate_inst_a0[h].pc               = {window_tag_a0, HALFWORD_INDEX_WIDTH'(h), 1'b0};
-        candidate_inst_a0[h].ftq_index        = fetch_align_window.ftq_index;
+        candidate_inst_a0[h]               = '0;
+        candidate_inst_a0[h].incomplete    = 1'b1;
+        candidate_inst_a0[h].pc            = {window_tag_a0, HALFWORD_INDEX_WIDTH'(h), 1'b0};
+        candidate_inst_a0[h].ftq_index     = fetch_align_window.ftq_index;
+        candidate_inst_a0[h].last_in_block = fetch_align_window.block_last & last_candidate_a0[h];
+        candidate_inst_a0[h].segment_last  = fetch_align_window.block_last & last_candidate_a0[h];
       end
     end
   end
@@ -386,13 +388,14 @@ module kh_align
     end
   end
 
-  // Close the block of a dropped held half
+  // Give up a held half that the next window does not continue
   always_comb begin
-    dropped_inst_a0                  = '0;
-    dropped_inst_a0.segment_end_only = 1'b1;
-    dropped_inst_a0.segment_last     = 1'b1;
-    dropped_inst_a0.pc               = held_a0.pc;
-    dropped_inst_a0.ftq_index        = held_a0.ftq_index;
+    dropped_inst_a0               = '0;
+    dropped_inst_a0.incomplete    = 1'b1;
+    dropped_inst_a0.pc            = held_a0.pc;
+    dropped_inst_a0.ftq_index     = held_a0.ftq_index;
+    dropped_inst_a0.last_in_block = held_a0.block_last;
+    dropped_inst_a0.segment_last  = held_a0.block_last;
   end
 
   // Close a block that yields nothing

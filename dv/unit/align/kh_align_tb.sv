@@ -17,6 +17,7 @@ module tb;
     logic                       compressed;
     logic                       segment_last;
     logic                       segment_end_only;
+    logic                       incomplete;
     logic                       last_in_block;
   } lane_t;
 
@@ -128,8 +129,10 @@ module tb;
         h++;
         lane.compressed = 1'b0;
       end else begin
-        lane.segment_end_only = 1'b1;
-        lane.segment_last = 1'b1;
+        // The half is given up as an incomplete lane, last of its block
+        lane.incomplete = 1'b1;
+        lane.last_in_block = held.block_last;
+        lane.segment_last = held.block_last;
       end
       held.valid = 1'b0;
       expected.push_back(lane);
@@ -158,12 +161,13 @@ module tb;
       last = window.block_last && i == starts.size() - 1;
       if (starts[i] == WINDOW_HALFWORDS - 1 && long_at[starts[i]] && window.block_last &&
           window.next_pc != window.base_pc + PC_WIDTH'(2 * WINDOW_HALFWORDS)) begin
-        // No continuing window follows, so the straddler closes its block at once
+        // No continuing window follows, so the straddler goes out incomplete at once
         lane = '0;
         lane.pc = window.base_pc + PC_WIDTH'(2 * starts[i]);
         lane.ftq_index = window.ftq_index;
-        lane.segment_end_only = 1'b1;
-        lane.segment_last = 1'b1;
+        lane.incomplete = 1'b1;
+        lane.last_in_block = last;
+        lane.segment_last = last;
         expected.push_back(lane);
       end else if (starts[i] == WINDOW_HALFWORDS - 1 && long_at[starts[i]]) begin
         held.valid = 1'b1;
@@ -245,6 +249,13 @@ module tb;
     add(make_window(40'h6020, 12, 0, 1, 1, 1, '{1}, 1));
     add(make_window(40'h6020, 12, 1, 6, 1, 0, '{1, 2, 1, 1}, 1));
 
+    // Block whose only instruction is a straddler past a taken end, as a jump at
+    // halfword 15 that targets the straddler itself gives again and again
+    $display("case: block of one straddler past a taken end, three times");
+    add(make_window(40'h8800, 14, 15, 16, 1, 0, '{2}, 15));
+    add(make_window(40'h8800, 15, 15, 16, 1, 0, '{2}, 15));
+    add(make_window(40'h8800, 0, 15, 16, 1, 0, '{2}, 15));
+
     // Window of more than four instructions after the same index
     $display("case: long remainder after its own index");
     add(make_window(40'h7000, 12, 0, 16, 1, 0, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}));
@@ -299,6 +310,7 @@ module tb;
               align_decode_inst[lane].compressed,
               segment_last: align_decode_inst[lane].segment_last,
               segment_end_only: align_decode_inst[lane].segment_end_only,
+              incomplete: align_decode_inst[lane].incomplete,
               last_in_block: align_decode_inst[lane].last_in_block
           };
           lanes_seen++;
@@ -308,19 +320,21 @@ module tb;
             want = expected.pop_front();
             if (got != want) begin
               report($sformatf(
-                     "lane %0d: pc %h index %0d c %0b last %0b end-only %0b block-last %0b, expected pc %h index %0d c %0b last %0b end-only %0b block-last %0b",
+                     "lane %0d: pc %h index %0d c %0b last %0b end-only %0b incomplete %0b block-last %0b, expected pc %h index %0d c %0b last %0b end-only %0b incomplete %0b block-last %0b",
                      lanes_seen,
                      got.pc,
                      got.ftq_index,
                      got.compressed,
                      got.segment_last,
                      got.segment_end_only,
+                     got.incomplete,
                      got.last_in_block,
                      want.pc,
                      want.ftq_index,
                      want.compressed,
                      want.segment_last,
                      want.segment_end_only,
+                     want.incomplete,
                      want.last_in_block
                      ));
             end
