@@ -151,8 +151,15 @@ PC.
 
 ``pred_target`` equals ``next_pc`` when ``pred_taken`` is set and is zero otherwise. A JAL is marked
 taken even when its target equals its fall-through. The lane's ``pred_cfi`` is not used, because
-the decoded instruction decides the transfer kind. The jump and branch offsets are taken directly
-from the (expanded) instruction bits, so the 40-bit adder runs in parallel with the legality checks.
+the decoded instruction decides the transfer kind.
+
+The target adder runs beside the expander and the decoder. Each lane forms the offsets of JAL,
+the branches, C.J, and C.BEQZ and C.BNEZ straight from its raw bits, and picks one by
+``compressed``, bit 3 (JAL against the branches) and bit 14 (C.J against the compressed branches).
+Only the low 21 bits of the PC, the width of the J-immediate, go through an adder. Bits 39:21 are
+chosen from the PC's own upper bits, those bits plus one and those bits minus one, which are formed
+from the aligner's register in parallel, by the carry out of the low add and the offset's sign. The
+picked value is used only for a lane that decodes to JAL or a branch.
 
 Expander and decoder
 --------------------

@@ -22,6 +22,9 @@ module kh_decode
 
   localparam logic [PC_WIDTH-1:0] COMPRESSED_BYTES = PC_WIDTH'(2);
   localparam logic [PC_WIDTH-1:0] FULL_BYTES = PC_WIDTH'(4);
+  // The J-immediate is the widest transfer offset
+  localparam int unsigned OFFSET_WIDTH = 21;
+  localparam int unsigned UPPER_WIDTH = PC_WIDTH - OFFSET_WIDTH;
 
   decode_uop_t [DECODE_WIDTH-1:0] lane_uop_d0;
 
@@ -31,34 +34,43 @@ module kh_decode
 
   // Decode each lane
   for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
-    align_inst_t                  lane_inst_d0;
-    logic        [INST_WIDTH-1:0] expanded_inst_d0;
-    logic                         expand_illegal_d0;
-    logic        [INST_WIDTH-1:0] decode_inst_d0;
-    logic        [INST_WIDTH-1:0] raw_inst_d0;
+    align_inst_t                    lane_inst_d0;
+    logic        [  INST_WIDTH-1:0] expanded_inst_d0;
+    logic                           expand_illegal_d0;
+    logic        [  INST_WIDTH-1:0] decode_inst_d0;
+    logic        [  INST_WIDTH-1:0] raw_inst_d0;
 
-    logic                         decoder_illegal_d0;
-    uop_op_e                      decoder_op_d0;
-    logic        [           4:0] decoder_fn_d0;
-    logic                         decoder_word_d0;
-    logic                         decoder_use_imm_d0;
-    uop_reg_t                     decoder_rd_d0;
-    uop_reg_t                     decoder_rs1_d0;
-    uop_reg_t                     decoder_rs2_d0;
-    uop_reg_t                     decoder_rs3_d0;
-    logic        [ IMM_WIDTH-1:0] decoder_imm_d0;
-    cfi_kind_e                    decoder_cfi_d0;
+    logic                           decoder_illegal_d0;
+    uop_op_e                        decoder_op_d0;
+    logic        [             4:0] decoder_fn_d0;
+    logic                           decoder_word_d0;
+    logic                           decoder_use_imm_d0;
+    uop_reg_t                       decoder_rd_d0;
+    uop_reg_t                       decoder_rs1_d0;
+    uop_reg_t                       decoder_rs2_d0;
+    uop_reg_t                       decoder_rs3_d0;
+    logic        [   IMM_WIDTH-1:0] decoder_imm_d0;
+    cfi_kind_e                      decoder_cfi_d0;
 
-    logic        [  PC_WIDTH-1:0] transfer_offset_d0;
-    logic        [  PC_WIDTH-1:0] transfer_target_d0;
-    logic        [  PC_WIDTH-1:0] fall_through_d0;
-    logic                         fetch_trap_d0;
-    logic                         refetch_d0;
-    logic                         illegal_d0;
-    logic                         follow_taken_d0;
-    logic        [  PC_WIDTH-1:0] taken_pc_d0;
-    trap_cause_e                  fetch_cause_d0;
-    decode_uop_t                  lane_result_d0;
+    logic        [OFFSET_WIDTH-1:0] jump_offset_d0;
+    logic        [OFFSET_WIDTH-1:0] branch_offset_d0;
+    logic        [OFFSET_WIDTH-1:0] compressed_jump_offset_d0;
+    logic        [OFFSET_WIDTH-1:0] compressed_branch_offset_d0;
+    logic        [OFFSET_WIDTH-1:0] transfer_offset_d0;
+    logic        [  OFFSET_WIDTH:0] low_sum_d0;
+    logic        [ UPPER_WIDTH-1:0] upper_pc_d0;
+    logic        [ UPPER_WIDTH-1:0] upper_up_d0;
+    logic        [ UPPER_WIDTH-1:0] upper_down_d0;
+    logic        [ UPPER_WIDTH-1:0] upper_target_d0;
+    logic        [    PC_WIDTH-1:0] transfer_target_d0;
+    logic        [    PC_WIDTH-1:0] fall_through_d0;
+    logic                           fetch_trap_d0;
+    logic                           refetch_d0;
+    logic                           illegal_d0;
+    logic                           follow_taken_d0;
+    logic        [    PC_WIDTH-1:0] taken_pc_d0;
+    trap_cause_e                    fetch_cause_d0;
+    decode_uop_t                    lane_result_d0;
 
     assign lane_inst_d0 = align_decode_inst[lane];
 
@@ -91,28 +103,72 @@ module kh_decode
         .cfi    (decoder_cfi_d0)
     );
 
-    // Add the offset taken straight from the bits so the adder runs beside the legality checks
+    // Take the offsets from the raw bits, beside the expander
+    assign jump_offset_d0 = {
+      lane_inst_d0.bits[31],
+      lane_inst_d0.bits[19:12],
+      lane_inst_d0.bits[20],
+      lane_inst_d0.bits[30:21],
+      1'b0
+    };
+    assign branch_offset_d0 = {
+      {(OFFSET_WIDTH - 12) {lane_inst_d0.bits[31]}},
+      lane_inst_d0.bits[7],
+      lane_inst_d0.bits[30:25],
+      lane_inst_d0.bits[11:8],
+      1'b0
+    };
+    assign compressed_jump_offset_d0 = {
+      {(OFFSET_WIDTH - 11) {lane_inst_d0.bits[12]}},
+      lane_inst_d0.bits[8],
+      lane_inst_d0.bits[10:9],
+      lane_inst_d0.bits[6],
+      lane_inst_d0.bits[7],
+      lane_inst_d0.bits[2],
+      lane_inst_d0.bits[11],
+      lane_inst_d0.bits[5:3],
+      1'b0
+    };
+    assign compressed_branch_offset_d0 = {
+      {(OFFSET_WIDTH - 8) {lane_inst_d0.bits[12]}},
+      lane_inst_d0.bits[6:5],
+      lane_inst_d0.bits[2],
+      lane_inst_d0.bits[11:10],
+      lane_inst_d0.bits[4:3],
+      1'b0
+    };
+
+    // Pick the offset by format
+    // Bit 14 tells C.J from C.BEQZ and C.BNEZ, and bit 3 tells JAL from the branches.
     always_comb begin
-      if (decode_inst_d0[3]) begin
-        transfer_offset_d0 = {
-          {(PC_WIDTH - 20) {decode_inst_d0[31]}},
-          decode_inst_d0[19:12],
-          decode_inst_d0[20],
-          decode_inst_d0[30:21],
-          1'b0
-        };
+      if (lane_inst_d0.compressed) begin
+        transfer_offset_d0 = lane_inst_d0.bits[14] ? compressed_branch_offset_d0
+                                                   : compressed_jump_offset_d0;
       end else begin
-        transfer_offset_d0 = {
-          {(PC_WIDTH - 12) {decode_inst_d0[31]}},
-          decode_inst_d0[7],
-          decode_inst_d0[30:25],
-          decode_inst_d0[11:8],
-          1'b0
-        };
+        transfer_offset_d0 = lane_inst_d0.bits[3] ? jump_offset_d0 : branch_offset_d0;
       end
     end
 
-    assign transfer_target_d0 = lane_inst_d0.pc + transfer_offset_d0;
+    // Add the low bits and select the upper bits
+    // A full 40-bit add behind the aligner register does not fit the cycle, so the
+    // upper bits take only the carry and the offset's sign and pick one of three
+    // values formed from the PC alone.
+    assign low_sum_d0 = {1'b0, lane_inst_d0.pc[OFFSET_WIDTH-1:0]} + {1'b0, transfer_offset_d0};
+    assign upper_pc_d0 = lane_inst_d0.pc[PC_WIDTH-1:OFFSET_WIDTH];
+    assign upper_up_d0 = upper_pc_d0 + 1'b1;
+    assign upper_down_d0 = upper_pc_d0 - 1'b1;
+
+    always_comb begin
+      if (low_sum_d0[OFFSET_WIDTH] == transfer_offset_d0[OFFSET_WIDTH-1]) begin
+        upper_target_d0 = upper_pc_d0;
+      end else if (low_sum_d0[OFFSET_WIDTH]) begin
+        upper_target_d0 = upper_up_d0;
+      end else begin
+        upper_target_d0 = upper_down_d0;
+      end
+    end
+
+    assign transfer_target_d0 = {upper_target_d0, low_sum_d0[OFFSET_WIDTH-1:0]};
     assign fall_through_d0 = lane_inst_d0.pc +
         (lane_inst_d0.compressed ? COMPRESSED_BYTES : FULL_BYTES);
 
