@@ -550,6 +550,10 @@ Test plan
        50 to 400 cycles each window gets a planted 2-byte jump at halfword 15, or one time in four a
        not-taken second branch pair. The unit must deliver every instruction and never loop; at least
        20 jumps must be planted
+   * - 2-byte jump at a straddle to itself
+     - ``btb_straddle_self``
+     - As ``btb_straddle_jump`` with ``+straddle_self``, which aims every planted jump at the
+       straddler itself, so blocks that hold only the straddler's first half follow one another
    * - Return stack
      - ``ras_leaf_calls``
      - A loop of 200 rounds with 12 call sites that call straight into one-block leaves (some twice in

@@ -91,6 +91,7 @@ module kh_predict_tests
   logic [PC_WIDTH-1:0] code_high;
   logic [PC_WIDTH-1:0] straddle_windows[$];
   int unsigned straddle_jumps_seen;
+  bit straddle_self;
 
   // Mispredict redirects by transfer kind, all and after the warm-up
   int unsigned mispredicts_by_kind[8];
@@ -465,7 +466,8 @@ module kh_predict_tests
                                      kh_ref_pkg::instruction_length(window + 2 * position) == 2,
                                      bogus_target(1'b1)), way);
       end
-      default: plant_way(window, make_entry(window, 15, CFI_JUMP, 1'b1, bogus_target()), way);
+      default:
+      plant_way(window, make_entry(window, 15, CFI_JUMP, 1'b1, straddle_self ? window + 30 : bogus_target()), way);
     endcase
     plants[kind]++;
   endfunction
@@ -754,7 +756,11 @@ module kh_predict_tests
         code_high = region_high;
         enable_replay();
       end
-      "btb_straddle_jump": straddle_jump_program();
+      "btb_straddle_jump": begin
+        // +straddle_self aims every planted jump at halfword 15 at the straddler itself
+        straddle_self = $test$plusargs("straddle_self");
+        straddle_jump_program();
+      end
       "ras_leaf_calls": ras_program();
       "loop7_offsets": loop_offsets_program();
       default: ;
