@@ -391,6 +391,28 @@ flag) survive this test. Rows 21 and 23 were not shown to change behaviour. Row 
 bimodal direction only, which the tagged tables override once they hold an entry for the context,
 and every measured branch has a context that table 1 or a longer table learns during the warm-up.
 
+Bimodal direction
+~~~~~~~~~~~~~~~~~
+
+``predict_bimodal`` (``dv/tb/kh_bimodal_tests.sv``) checks the bimodal table alone. One cycle after
+reset it sticks the valid bit of every tagged-table entry at zero, as ``+quality_disable=tage`` does,
+and it fails if any tagged table ever hits (``u_tage.tagged_hit_p2``), so every direction comes from
+the bimodal counters. The knobs are those of ``predict_quality``. Its program is a loop of 400
+rounds, and the first 100 are the warm-up. A round runs a branch that is taken only in the last round
+of every 8, a branch in another window that is taken in every round but that one, and a chain of 40
+taken jumps, one a window, back to the start of the round.
+
+With a 2-bit saturating counter, the 7 majority outcomes of a period bring the counter to its strong
+state, so the single minority outcome is mispredicted and moves the counter only to its weak state,
+which still predicts the majority. The test therefore requires that, after the warm-up, each branch
+is mispredicted at most once for every minority outcome (38 of 300 executions). The bound holds only
+if each training write lands before the next lookup of the same branch, because the FTQ writes the
+counter read at prediction plus or minus one. The chain of 40 jumps makes a round last about 90
+cycles, far longer than the commit latency and the training path.
+
+Row 22 of the mutant table (the bimodal direction with ``||`` for ``&&``) runs this test: seed 1
+gives 261 of 300 mispredicts at the branch taken 1 time in 8, against 38 for the design.
+
 Program generator
 -----------------
 
@@ -566,6 +588,11 @@ Test plan
        transfers. After 100 rounds of warm-up each conditional branch and the indirect jump is
        mispredicted in at most 5 % of its executions, and no taken direct transfer needs a decoder
        redirect or is mispredicted (see Prediction quality)
+   * - Bimodal table
+     - ``predict_bimodal``
+     - With the tagged tables disabled, 400 rounds of a branch taken 1 time in 8, a branch taken 7
+       times in 8 and a chain of 40 taken jumps. After 100 rounds of warm-up each branch is
+       mispredicted at most once for every minority outcome (see Bimodal direction)
    * - Short loops at every offset
      - ``loop7_offsets``
      - A loop of 7 uops in 22 bytes (three 16-bit and three 32-bit instructions and a backward branch)
@@ -636,9 +663,15 @@ What the testbench does not check
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
   directions the tables hold, so a planted branch is predicted taken or not taken as they say.
 - ``predict_quality`` does not catch a wrong bimodal direction, because the tagged tables override
-  it for every trained context of its branches (mutant row 22 survives). Its bounds are the test's
+  it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are the test's
   own, derived from the documented table sizes and history lengths, because the requirements give
   no misprediction figure.
+- The bimodal table learns a biased branch slowly when the branch recurs within a few cycles. A
+  first version of ``predict_bimodal`` with a round of 29 instructions (about 13 cycles) saw the
+  branch taken 1 time in 8 mispredicted 112 times in 300 executions after the warm-up, three a
+  period, because each training write is computed from the counter read at prediction and a later
+  write overwrites an earlier one. The test now uses longer rounds, and no requirement covers the
+  short-loop case.
 - The decoder redirects that ``predict_quality`` counts are read at the FTQ's inputs, because the
   ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies

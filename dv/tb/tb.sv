@@ -247,6 +247,13 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_bimodal_tests bimodal_tests (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .redirect_valid(be_ifu_redirect_valid),
+      .redirect      (be_ifu_redirect)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -453,7 +460,7 @@ module tb;
       end
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
-            && !quality_tests.set_knobs(test_name))
+            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -491,6 +498,7 @@ module tb;
       "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "ras_leaf_calls", "loop7_offsets", "throughput":
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
+      "predict_bimodal": bimodal_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -542,6 +550,7 @@ module tb;
         cache_tests.final_checks(test_name);
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
+        bimodal_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -578,6 +587,7 @@ module tb;
     cache_tests.report();
     predict_tests.report();
     quality_tests.report();
+    bimodal_tests.report();
   endfunction
 
   initial begin
@@ -608,6 +618,7 @@ module tb;
         cache_tests.run_events(test_name);
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
+        bimodal_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
