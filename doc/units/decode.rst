@@ -119,6 +119,12 @@ its bits cannot be decoded. Delivery handles it like any other refetch lane: it 
 instruction with ``retry`` set when the lane is on the followed path, and redirects to the expected
 PC otherwise. The micro-op cache never fills refetch lanes.
 
+Note that this refetch carries ``retry`` like the one after an uncorrectable status, because a
+refetch lane does not say why it was raised. If either half of the straddler reads uncorrectable
+for the first time on that refetch, the instruction becomes a hardware-error trap at once instead
+of being fetched once more. This departs from the interface specification (section *Trap uops*)
+and stays until delivery can tell the two kinds of refetch lane apart.
+
 The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
 ``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
 every trap and refetch lane.
