@@ -39,17 +39,43 @@ module kh_bpu
 
   // Stage control
 
-  logic pipeline_advance;
-  logic force_hold;
-  logic advance_p0;
-  logic override_p1;
-  logic override_p2;
+  logic         pipeline_advance;
+  logic         force_hold;
+  logic         advance_p0;
+  logic         override_p1;
+  logic         override_p2;
 
-  logic valid_p0;
-  logic valid_p1;
-  logic valid_p2;
-  logic valid_p3;
-  logic fault_stop_p0;
+  logic         valid_p0;
+  logic         valid_p1;
+  logic         valid_p2;
+  logic         valid_p3;
+  logic         fault_stop_p0;
+
+  // Register the restart. The redirect cycle only empties P1 to P3, and P0 loads the restart PC
+  // and the repair in the next cycle, which keeps the FTQ's checkpoint select and history shift
+  // off the path into P0 and the return stack.
+  logic         restart_valid_q;
+  logic         restart_squash;
+  bpu_restart_t restart_q;
+  bpu_repair_t  repair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_valid_q <= 1'b0;
+    end else begin
+      restart_valid_q <= ftq_bpu_restart_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftq_bpu_restart_valid) begin
+      restart_q <= ftq_bpu_restart;
+      repair_q  <= ftq_bpu_repair;
+    end
+  end
+
+  // Empty the stages in the redirect cycle and again as P0 loads the restart
+  assign restart_squash = ftq_bpu_restart_valid || restart_valid_q;
 
   // Stall everything while P3 waits for the FTQ
   assign pipeline_advance = !valid_p3 || ftq_bpu_ready;
@@ -103,8 +129,8 @@ module kh_bpu
   ghist_t                       ghist_next_p0;
   logic                         take_p1_override;
 
-  assign take_p1_override = override_p1 && valid_p0 && pipeline_advance &&
-      !ftq_bpu_restart_valid && !override_p2;
+  assign take_p1_override = override_p1 && valid_p0 && pipeline_advance && !restart_valid_q &&
+      !override_p2;
 
   always_comb begin
     load_p0              = 1'b1;
@@ -113,12 +139,12 @@ module kh_bpu
     sequential_next_p0   = 1'b0;
     target_fault_next_p0 = TARGET_FAULT_NONE;
     ghist_next_p0        = ghist_shift(ghist_p0, guess_p0.history);
-    if (ftq_bpu_restart_valid) begin
-      pc_next_p0           = ftq_bpu_restart.pc;
-      retry_next_p0        = ftq_bpu_restart.retry;
-      sequential_next_p0   = ftq_bpu_restart.sequential;
-      target_fault_next_p0 = ftq_bpu_restart.target_fault;
-      ghist_next_p0        = ftq_bpu_repair.restore ? ftq_bpu_repair.ghist : ghist_p0;
+    if (restart_valid_q) begin
+      pc_next_p0           = restart_q.pc;
+      retry_next_p0        = restart_q.retry;
+      sequential_next_p0   = restart_q.sequential;
+      target_fault_next_p0 = restart_q.target_fault;
+      ghist_next_p0        = repair_q.restore ? repair_q.ghist : ghist_p0;
     end else if (!valid_p0) begin
       pc_next_p0    = soc_bpu_boot_pc;
       ghist_next_p0 = '0;
@@ -168,7 +194,7 @@ module kh_bpu
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_stop_p0 <= 1'b0;
-    end else if (ftq_bpu_restart_valid) begin
+    end else if (restart_valid_q) begin
       fault_stop_p0 <= 1'b0;
     end else if (lookup_valid_p0 && target_fault_p0 != TARGET_FAULT_NONE) begin
       fault_stop_p0 <= 1'b1;
@@ -182,7 +208,7 @@ module kh_bpu
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
-    end else if (ftq_bpu_restart_valid) begin
+    end else if (restart_squash) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
@@ -504,8 +530,8 @@ module kh_bpu
       .bpu_ras_push_p2        (ras_push_p2),
       .bpu_ras_pop_p2         (ras_pop_p2),
       .bpu_ras_push_address_p2(formed_p2.block.end_pc),
-      .bpu_ras_repair_valid   (ftq_bpu_restart_valid && ftq_bpu_repair.restore),
-      .bpu_ras_repair         (ftq_bpu_repair.ras)
+      .bpu_ras_repair_valid   (restart_valid_q && repair_q.restore),
+      .bpu_ras_repair         (repair_q.ras)
   );
 
 endmodule

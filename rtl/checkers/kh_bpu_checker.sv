@@ -55,6 +55,29 @@ module kh_bpu_checker
 
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
 
+  // Keep the restart for the cycle after it, in which P0 loads it
+  logic         restart_pending;
+  logic         restart_active;
+  bpu_restart_t restart_held;
+  bpu_repair_t  repair_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending <= 1'b0;
+    end else begin
+      restart_pending <= ftq_bpu_restart_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftq_bpu_restart_valid) begin
+      restart_held <= ftq_bpu_restart;
+      repair_held  <= ftq_bpu_repair;
+    end
+  end
+
+  assign restart_active = ftq_bpu_restart_valid || restart_pending;
+
   // Check reset and unknowns
   write_low_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !bpu_ftq_write_valid_p3);
@@ -107,7 +130,7 @@ module kh_bpu_checker
 
   // Expect one block a cycle while nothing makes a bubble
   full_rate :
-  assert property ((valid_p0 && !fault_stop_p0 && pipeline_advance && !ftq_bpu_restart_valid &&
+  assert property ((valid_p0 && !fault_stop_p0 && pipeline_advance && !restart_active &&
                     !override_p1 && !override_p2 && !force_hold) [* 3] |=> bpu_ftq_write_valid_p3);
 
   // Expect nothing after a target-fault block until the next restart
@@ -127,15 +150,18 @@ module kh_bpu_checker
   assert property (fault_block_written |-> !bpu_ftq_write_valid_p3);
 
   fault_stop_until_restart :
-  assert property (fault_stop_p0 && !ftq_bpu_restart_valid |=> fault_stop_p0);
+  assert property (fault_stop_p0 && !restart_pending |=> fault_stop_p0);
 
   fault_stop_feeds_nothing :
   assert property (fault_stop_p0 && !ftq_bpu_restart_valid && pipeline_advance |=> !valid_p1);
 
-  // Check the restart
+  // Check the restart: the stages empty at once, and P0 holds the restart PC one cycle later
   restart_clears_pipeline :
-  assert property (ftq_bpu_restart_valid |=> valid_p0 && pc_p0 == $past(
-      ftq_bpu_restart.pc
+  assert property (ftq_bpu_restart_valid |=> !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
+
+  restart_loads_p0 :
+  assert property (ftq_bpu_restart_valid |=> ##1 valid_p0 && pc_p0 == $past(
+      ftq_bpu_restart.pc, 2
   ) && !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
 
   // Check the overrides and the forced write
@@ -147,7 +173,7 @@ module kh_bpu_checker
                    !valid_p1 && !valid_p2);
 
   force_holds_p0 :
-  assert property (force_hold && pipeline_advance && !ftq_bpu_restart_valid && !override_p1 &&
+  assert property (force_hold && pipeline_advance && !restart_active && !override_p1 &&
                    !override_p2 |=> $stable(
       pc_p0
   ) && !valid_p1);
@@ -229,12 +255,12 @@ module kh_bpu_checker
       expected_ghist        <= '0;
     end else begin
       boot_seen <= 1'b1;
-      if (ftq_bpu_restart_valid) begin
-        expected_start_pc     <= ftq_bpu_restart.pc;
-        expected_retry        <= ftq_bpu_restart.retry;
-        expected_target_fault <= ftq_bpu_restart.target_fault;
-        expected_ghist_known  <= ftq_bpu_repair.restore;
-        expected_ghist        <= ftq_bpu_repair.ghist;
+      if (restart_pending) begin
+        expected_start_pc     <= restart_held.pc;
+        expected_retry        <= restart_held.retry;
+        expected_target_fault <= restart_held.target_fault;
+        expected_ghist_known  <= repair_held.restore;
+        expected_ghist        <= repair_held.ghist;
       end else if (!boot_seen) begin
         expected_start_pc     <= soc_bpu_boot_pc;
         expected_retry        <= 1'b0;
