@@ -485,39 +485,46 @@ module kh_ftq
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count    [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count       [TAGE_TABLES];
   logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   btb_update_t                          btb_queue_head;
+  logic                                 train_btb_stage_valid;
+
+  // Store the BTB row before the compare with the stored row decides the push. Only an entry
+  // with a transfer record forms a defined row.
+  assign train_btb_stage_valid = train_valid && train_event.valid;
 
   kh_ftq_queue #(
       .WIDTH($bits(btb_update_t)),
       .DEPTH(TRAIN_QUEUE_DEPTH)
   ) u_btb_queue (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .train_queue_push_valid(train_btb_write),
-      .train_queue_push_data (train_btb_update),
-      .queue_array_valid     (ftq_bpu_btb_update_valid),
-      .queue_array_data      (btb_queue_head),
-      .array_queue_ready     (bpu_ftq_btb_update_ready),
-      .queue_drop_count      (btb_drop_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .train_queue_stage_valid(train_btb_stage_valid),
+      .train_queue_push_valid (train_btb_write),
+      .train_queue_push_data  (train_btb_update),
+      .queue_array_valid      (ftq_bpu_btb_update_valid),
+      .queue_array_data       (btb_queue_head),
+      .array_queue_ready      (bpu_ftq_btb_update_ready),
+      .queue_drop_count       (btb_drop_count)
   );
 
   kh_ftq_queue #(
       .WIDTH($bits(bimodal_update_t)),
       .DEPTH(TRAIN_QUEUE_DEPTH)
   ) u_bimodal_queue (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .train_queue_push_valid(train_bimodal_write),
-      .train_queue_push_data (train_bimodal_update),
-      .queue_array_valid     (ftq_bpu_bimodal_update_valid),
-      .queue_array_data      (ftq_bpu_bimodal_update),
-      .array_queue_ready     (bpu_ftq_bimodal_update_ready),
-      .queue_drop_count      (bimodal_drop_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .train_queue_stage_valid(train_valid),
+      .train_queue_push_valid (train_bimodal_write),
+      .train_queue_push_data  (train_bimodal_update),
+      .queue_array_valid      (ftq_bpu_bimodal_update_valid),
+      .queue_array_data       (ftq_bpu_bimodal_update),
+      .array_queue_ready      (bpu_ftq_bimodal_update_ready),
+      .queue_drop_count       (bimodal_drop_count)
   );
 
   for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_tage_queue
@@ -525,14 +532,15 @@ module kh_ftq
         .WIDTH($bits(tage_update_t)),
         .DEPTH(TRAIN_QUEUE_DEPTH)
     ) u_tage_queue (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .train_queue_push_valid(train_tage_write[table_index]),
-        .train_queue_push_data (train_tage_update[table_index]),
-        .queue_array_valid     (ftq_bpu_tage_update_valid[table_index]),
-        .queue_array_data      (ftq_bpu_tage_update[table_index]),
-        .array_queue_ready     (bpu_ftq_tage_update_ready[table_index]),
-        .queue_drop_count      (tage_drop_count[table_index])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .train_queue_stage_valid(train_valid),
+        .train_queue_push_valid (train_tage_write[table_index]),
+        .train_queue_push_data  (train_tage_update[table_index]),
+        .queue_array_valid      (ftq_bpu_tage_update_valid[table_index]),
+        .queue_array_data       (ftq_bpu_tage_update[table_index]),
+        .array_queue_ready      (bpu_ftq_tage_update_ready[table_index]),
+        .queue_drop_count       (tage_drop_count[table_index])
     );
   end
 
@@ -540,14 +548,15 @@ module kh_ftq
       .WIDTH($bits(itc_update_t)),
       .DEPTH(TRAIN_QUEUE_DEPTH)
   ) u_itc_queue (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .train_queue_push_valid(train_itc_write),
-      .train_queue_push_data (train_itc_update),
-      .queue_array_valid     (ftq_bpu_itc_update_valid),
-      .queue_array_data      (ftq_bpu_itc_update),
-      .array_queue_ready     (bpu_ftq_itc_update_ready),
-      .queue_drop_count      (itc_drop_count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .train_queue_stage_valid(train_valid),
+      .train_queue_push_valid (train_itc_write),
+      .train_queue_push_data  (train_itc_update),
+      .queue_array_valid      (ftq_bpu_itc_update_valid),
+      .queue_array_data       (ftq_bpu_itc_update),
+      .array_queue_ready      (bpu_ftq_itc_update_ready),
+      .queue_drop_count       (itc_drop_count)
   );
 
   // Force the BTB head onto the port after 16 cycles of waiting

@@ -241,6 +241,8 @@ module kh_ftq_train
   btb_entry_t [     BTB_WAYS-1:0] event_row;
   logic       [     BTB_WAYS-1:0] event_match;
   logic       [     BTB_WAYS-1:0] event_free;
+  logic       [     BTB_WAYS-1:0] event_changes;
+  logic                           found_changes;
   logic                           event_found;
   logic       [BTB_WAY_WIDTH-1:0] event_way;
   logic       [BTB_WAY_WIDTH-1:0] free_way;
@@ -255,16 +257,22 @@ module kh_ftq_train
       event_match[way] = event_row[way].valid && event_row[way].tag == btb_tag(event_pc) &&
           event_row[way].offset == event_pc[WINDOW_OFFSET_WIDTH-1:1];
       event_free[way] = !event_row[way].valid;
+      event_changes[way] = event_row[way].cfi != train_event_cfi ||
+          event_row[way].compressed != train_event_compressed ||
+          (train_event_taken &&
+           event_row[way].target != train_event_target[TARGET_LOW+:BTB_TARGET_WIDTH]);
     end
 
-    event_found = 1'b0;
-    event_way   = '0;
-    free_found  = 1'b0;
-    free_way    = '0;
+    event_found   = 1'b0;
+    event_way     = '0;
+    found_changes = 1'b0;
+    free_found    = 1'b0;
+    free_way      = '0;
     for (int unsigned way = BTB_WAYS; way > 0; way--) begin
       if (event_match[way-1]) begin
-        event_found = 1'b1;
-        event_way   = BTB_WAY_WIDTH'(way - 1);
+        event_found   = 1'b1;
+        event_way     = BTB_WAY_WIDTH'(way - 1);
+        found_changes = event_changes[way-1];
       end
       if (event_free[way-1]) begin
         free_found = 1'b1;
@@ -303,8 +311,13 @@ module kh_ftq_train
       train_btb_allocate = !free_found;
     end
 
-    train_btb_write = train_valid && train_event_valid && train_btb_update.ways != event_row;
-    if (!train_btb_write) train_btb_allocate = 1'b0;
+    // Write only a changed row. Clearing a found way and allocating always change it, because a
+    // found way is valid and an equal victim would have been found, so only a corrected way is
+    // compared, field by field beside the tag match rather than over the whole row.
+    train_btb_write = train_valid && train_event_valid &&
+        (event_found ? (train_event_cfi == CFI_NONE || found_changes) :
+                       (train_event_taken && train_event_cfi != CFI_NONE));
+    if (!(train_valid && train_event_valid)) train_btb_allocate = 1'b0;
   end
 
   // Write an indirect target that the ITC did not give
