@@ -13,8 +13,11 @@ The stages, the predictors, block formation, overrides, the history and return-s
 the training interface are described in ``doc/units/prediction.rst``. The points that the FTQ relies
 on are these. In the first cycle after reset P0 loads ``soc_bpu_boot_pc``. When P3 holds a block and
 ``ftq_bpu_ready`` is low, every stage holds, and the block and its metadata stay on the write port
-unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared and P0 loads
-``ftq_bpu_restart`` and ``ftq_bpu_repair``. The first block after the restart carries ``retry`` and
+unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared, and ``kh_bpu`` registers
+``ftq_bpu_restart`` and ``ftq_bpu_repair``. In the next cycle P0 loads them, the return stack is
+repaired and P1 to P3 are cleared again, so the first block after a restart starts one cycle after
+the redirect cycle. A second restart in that cycle is loaded one cycle later and replaces the first.
+The first block after the restart carries ``retry`` and
 ``target_fault``, and a block flagged ``sequential`` is formed as a window-end block. A block with a
 target fault is the last block written until the next restart. The restart takes priority over a stall
 and over every override, and a block in P3 at a restart is discarded.
@@ -266,7 +269,9 @@ is lost to a reused entry, and none is counted.
 
 Each array has its own queue of four writes: BTB, bimodal, each tagged table and ITC. The head of a
 queue is presented on the array's channel until ``ready``. A write that finds its queue full is
-dropped and counted, because the contents are hints. The BTB queue counts the cycles its head has
+dropped and counted, because the contents are hints. A row enters its queue one cycle after
+training forms it, and the head is always the first slot, so no index select lies in front of the
+array. The BTB queue counts the cycles its head has
 waited and sets ``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the
 write takes its bank in that cycle.
 
@@ -293,7 +298,10 @@ Timing
 No adder lies between the redirect inputs and the entries. The cut record takes X's position from PC
 bits and one bit of the stored start PC, and the transfer record stores X's PC and length as they
 arrive. The repair reads the checkpoint through a 16-to-1 select by the redirect's index and shifts
-it by at most two bits. Training reads the entry in one cycle and forms the rows in the next.
+it by at most two bits. The BPU registers the restart and the repair before P0 and the return stack
+use them. Training reads the entry in one cycle and forms the rows in the next, and each queue
+registers the row before storing it. The BTB write is decided by comparing only the fields of the
+way that a correction changes, because clearing a found way and allocating always change the row.
 
 Checkers
 --------
@@ -313,7 +321,7 @@ Checkers
        restart, override, forced BTB write or target-fault stop makes a bubble, a block is written
        every cycle. After a block with a target fault, no block is written and P1 takes no block
        until a restart. A restart
-       empties P1 to P3 and loads P0, a P1 override empties P1, a P2 override empties P1 and P2, and a
+       empties P1 to P3 in its cycle and the next, and P0 holds the restart PC two cycles after it, a P1 override empties P1, a P2 override empties P1 and P2, and a
        forced BTB write holds P0 and empties P1. P1 overrides exactly when its block's end, successor
        or history shift differs from the uBTB guess. A sequential block is never overridden and is
        written as a window-end block. Every written block is well formed (``start_pc`` < ``end_pc`` <=

@@ -187,8 +187,8 @@ window-end block, as if the BTB had missed.
      - P0 next cycle
      - Stages cleared
    * - FTQ restart
-     - Restart PC, the FTQ's history
-     - P1, P2, P3
+     - Any. One cycle later the restart PC and the FTQ's history, registered
+     - P1, P2, P3, in both cycles
    * - P2 override
      - P2 block's ``next_pc``, ``ghist_p2`` shifted by the P2 block
      - P1 (P2's block moves on to P3)
@@ -207,7 +207,8 @@ window-end block, as if the BTB had missed.
 
 The rows are in priority order. A restart from the FTQ beats every override in the same cycle,
 because it comes from a redirect that names an older instruction, and the blocks that the override
-would keep are squashed anyway. A P2 override beats a P1 override in the same cycle, because it
+would keep are squashed anyway. What P0 loads in the redirect cycle itself is replaced by the
+registered restart in the next cycle. A P2 override beats a P1 override in the same cycle, because it
 squashes the block that P1 holds. Overrides act only in a cycle in which the pipeline moves. Both
 overrides clear ``retry``, ``target_fault`` and ``sequential`` for P0, because those belong only to
 the first block after a restart, which is already in a later stage.
@@ -620,7 +621,8 @@ every ``valid`` bit and the pointer.
      - The block's push or pop, and the address to push
    * - ``bpu_ras_repair_valid``, ``bpu_ras_repair``
      - in
-     - Restore with a restart (``ras_repair_t``). Wins over a P2 update in the same cycle
+     - Restore, one cycle after the restart (``ras_repair_t``). Wins over a P2 update in the same
+       cycle
 
 Array ports
 -----------
