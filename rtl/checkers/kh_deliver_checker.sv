@@ -81,6 +81,7 @@ module kh_deliver_checker
   typedef struct packed {
     segment_path_e       path;
     logic                refetch;
+    logic                incomplete;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
   } check_uop_t;
@@ -136,6 +137,7 @@ module kh_deliver_checker
   logic [PC_WIDTH-1:0] rejected_expected_pc;
   logic rejected_pc_match;
   logic rejected_refetch;
+  logic rejected_incomplete;
 
   assign delivery_write = check_fire_c & (|check_accept_c);
 
@@ -150,6 +152,7 @@ module kh_deliver_checker
     rejected_expected_pc  = '0;
     rejected_pc_match     = 1'b0;
     rejected_refetch      = 1'b0;
+    rejected_incomplete   = 1'b0;
     found_reject          = 1'b0;
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
       if (check_accept_c[lane]) begin
@@ -165,6 +168,7 @@ module kh_deliver_checker
         rejected_expected_pc = (lane == 0) ? deliver_resume_pc : check_lane[lane-1].next_pc;
         rejected_pc_match    = check_lane[lane].uop.pc == rejected_expected_pc;
         rejected_refetch     = check_lane[lane].refetch;
+        rejected_incomplete  = check_lane[lane].incomplete;
       end
     end
   end
@@ -230,6 +234,7 @@ module kh_deliver_checker
                 expected = '{
                     path: PATH_DECODE,
                     refetch: merge_decode_window_m[walk_decode_taken].refetch,
+                    incomplete: merge_decode_window_m[walk_decode_taken].incomplete,
                     next_pc: merge_decode_window_m[walk_decode_taken].next_pc,
                     uop: merge_decode_window_m[walk_decode_taken].uop
                 };
@@ -252,6 +257,7 @@ module kh_deliver_checker
                 expected = '{
                     path: PATH_UOP_CACHE,
                     refetch: 1'b0,
+                    incomplete: 1'b0,
                     next_pc: cache_window[walk_cache_taken].next_pc,
                     uop: cache_window[walk_cache_taken].uop
                 };
@@ -476,7 +482,7 @@ module kh_deliver_checker
   ) && deliver_ftq_redirect.ftq_index == $past(
       rejected_ftq_index
   ) && deliver_ftq_redirect.retry == $past(
-      rejected_pc_match
+      rejected_pc_match && !rejected_incomplete
   ) && deliver_ftq_redirect.target == $past(
       rejected_pc_match ? rejected_pc : rejected_expected_pc
   ));

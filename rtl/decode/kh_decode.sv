@@ -219,7 +219,8 @@ module kh_decode
       // Segment closes pass through undecoded
       if (!lane_inst_d0.segment_end_only) begin
         if (lane_inst_d0.incomplete) begin
-          lane_result_d0.refetch = 1'b1;
+          lane_result_d0.refetch    = 1'b1;
+          lane_result_d0.incomplete = 1'b1;
         end else if (fetch_trap_d0) begin
           lane_result_d0.uop.op         = OP_TRAP;
           lane_result_d0.uop.trap       = 1'b1;

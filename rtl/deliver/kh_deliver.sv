@@ -63,6 +63,7 @@ module kh_deliver
   typedef struct packed {
     segment_path_e       path;
     logic                refetch;
+    logic                incomplete;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
   } check_uop_t;
@@ -316,6 +317,7 @@ module kh_deliver
   logic [LANE_COUNT_WIDTH-1:0] merge_count_m;
   segment_path_e [RENAME_WIDTH-1:0] merge_path_m;
   logic [RENAME_WIDTH-1:0] merge_refetch_m;
+  logic [RENAME_WIDTH-1:0] merge_incomplete_m;
   logic [RENAME_WIDTH-1:0][PC_WIDTH-1:0] merge_next_pc_m;
   uop_t [RENAME_WIDTH-1:0] merge_lane_uop_m;
   check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
@@ -349,6 +351,7 @@ module kh_deliver
       .merge_count       (merge_count_m),
       .merge_path        (merge_path_m),
       .merge_refetch     (merge_refetch_m),
+      .merge_incomplete  (merge_incomplete_m),
       .merge_next_pc     (merge_next_pc_m),
       .merge_uop         (merge_lane_uop_m)
   );
@@ -359,6 +362,7 @@ module kh_deliver
       merge_uop_m[lane] = '{
           path: merge_path_m[lane],
           refetch: merge_refetch_m[lane],
+          incomplete: merge_incomplete_m[lane],
           next_pc: merge_next_pc_m[lane],
           uop: merge_lane_uop_m[lane]
       };
@@ -449,7 +453,9 @@ module kh_deliver
         end else if (check_uop_c[lane].refetch) begin
           check_redirect_c = 1'b1;
           check_redirect_payload_c.target = check_uop_c[lane].uop.pc;
-          check_redirect_payload_c.retry = 1'b1;
+          // A half that no window joined is fetched again without the retry mark, so its first
+          // uncorrectable status still gets its one refetch
+          check_redirect_payload_c.retry = !check_uop_c[lane].incomplete;
         end else begin
           check_accept_c[lane] = 1'b1;
           check_accept_count_c = check_accept_count_c + 1'b1;

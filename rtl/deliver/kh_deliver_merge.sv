@@ -35,6 +35,7 @@ module kh_deliver_merge
     output logic [$clog2(RENAME_WIDTH+1)-1:0] merge_count,
     output segment_path_e [RENAME_WIDTH-1:0] merge_path,
     output logic [RENAME_WIDTH-1:0] merge_refetch,
+    output logic [RENAME_WIDTH-1:0] merge_incomplete,
     output logic [RENAME_WIDTH-1:0][PC_WIDTH-1:0] merge_next_pc,
     output uop_t [RENAME_WIDTH-1:0] merge_uop
 );
@@ -61,6 +62,7 @@ module kh_deliver_merge
   typedef struct packed {
     segment_path_e       path;
     logic                refetch;
+    logic                incomplete;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
   } check_uop_t;
@@ -301,6 +303,7 @@ module kh_deliver_merge
           merge_uop_m[lane] |= check_uop_t'{
               path: PATH_DECODE,
               refetch: merge_decode_window_m[slot].refetch,
+              incomplete: merge_decode_window_m[slot].incomplete,
               next_pc: merge_decode_window_m[slot].next_pc,
               uop: merge_decode_window_m[slot].uop
           };
@@ -309,6 +312,7 @@ module kh_deliver_merge
           merge_uop_m[lane] |= check_uop_t'{
               path: PATH_UOP_CACHE,
               refetch: 1'b0,
+              incomplete: 1'b0,
               next_pc: merge_cache_window_m[slot].next_pc,
               uop: merge_cache_window_m[slot].uop
           };
@@ -321,10 +325,11 @@ module kh_deliver_merge
   // Hand the lanes over by field
   always_comb begin
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-      merge_path[lane]    = merge_uop_m[lane].path;
-      merge_refetch[lane] = merge_uop_m[lane].refetch;
-      merge_next_pc[lane] = merge_uop_m[lane].next_pc;
-      merge_uop[lane]     = merge_uop_m[lane].uop;
+      merge_path[lane]       = merge_uop_m[lane].path;
+      merge_refetch[lane]    = merge_uop_m[lane].refetch;
+      merge_incomplete[lane] = merge_uop_m[lane].incomplete;
+      merge_next_pc[lane]    = merge_uop_m[lane].next_pc;
+      merge_uop[lane]        = merge_uop_m[lane].uop;
     end
   end
 

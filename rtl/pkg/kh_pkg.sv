@@ -285,6 +285,7 @@ package kh_pkg;
     logic                segment_end_only;
     logic                segment_last;
     logic                refetch;
+    logic                incomplete;
     logic [PC_WIDTH-1:0] next_pc;
     uop_t                uop;
   } decode_uop_t;
