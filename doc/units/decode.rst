@@ -115,15 +115,10 @@ Each lane is handled by the first rule that applies.
      - The decoded uop, with ``inst`` holding the expansion of a compressed instruction
 
 An incomplete lane stands for a straddling instruction whose second half the aligner gave up, so
-its bits cannot be decoded. Delivery handles it like any other refetch lane: it refetches the
-instruction with ``retry`` set when the lane is on the followed path, and redirects to the expected
-PC otherwise. The micro-op cache never fills refetch lanes.
-
-Note that this refetch carries ``retry`` like the one after an uncorrectable status, because a
-refetch lane does not say why it was raised. If either half of the straddler reads uncorrectable
-for the first time on that refetch, the instruction becomes a hardware-error trap at once instead
-of being fetched once more. This departs from the interface specification (section *Trap uops*)
-and stays until delivery can tell the two kinds of refetch lane apart.
+its bits cannot be decoded. Decode marks it as a refetch lane with ``incomplete`` set. Delivery
+refetches the instruction when the lane is on the followed path, without the ``retry`` mark, so an
+uncorrectable status met on that refetch still gets its one further fetch. Off the followed path it
+redirects to the expected PC. The micro-op cache never fills refetch lanes.
 
 The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
 ``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
