@@ -372,6 +372,7 @@ def run_row(row):
 
 
 def read_waivers(path):
+    """Row ids with their reasons, one a line; also the format of the list of proved rows."""
     waivers = {}
     if path.exists():
         for line in path.read_text().splitlines():
@@ -402,6 +403,7 @@ def run(args):
         return 0
 
     waivers = read_waivers(args.waivers)
+    proved = read_waivers(args.equivalent)
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waivers in {args.waivers}, at most two are allowed")
         return 1
@@ -413,7 +415,11 @@ def run(args):
         for row, outcome, detail in pool.map(run_row, rows):
             counts[outcome] = counts.get(outcome, 0) + 1
             outcomes[row["id"]] = outcome
-            waiver = f" (waived: {waivers[row['id']]})" if outcome == "survived" and row["id"] in waivers else ""
+            waiver = ""
+            if outcome == "survived" and row["id"] in proved:
+                waiver = f" (proved equivalent: {proved[row['id']]})"
+            elif outcome == "survived" and row["id"] in waivers:
+                waiver = f" (waived: {waivers[row['id']]})"
             print(f"m{row['id']:<4} {row['unit']:<8} {row['kind']:<7} {row['file']}:{row['line']} "
                   f"{row['operator']}: {outcome}, {detail}, test {row['test']}{waiver}")
 
@@ -422,9 +428,10 @@ def run(args):
         write_table(args.table, keep)
         print(f"mutants: pruned rows that do not build or whose line is gone from {args.table.relative_to(ROOT)}")
 
-    survivors = [row_id for row_id, outcome in outcomes.items() if outcome == "survived" and row_id not in waivers]
+    survivors = [row_id for row_id, outcome in outcomes.items()
+                 if outcome == "survived" and row_id not in waivers and row_id not in proved]
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived "
-          f"({len(survivors)} not waived), {counts.get('timeout', 0)} timed out, "
+          f"({len(survivors)} neither proved equivalent nor waived), {counts.get('timeout', 0)} timed out, "
           f"{counts.get('no build', 0)} do not build, {counts.get('gone', 0)} lines gone")
     return 1 if survivors or counts.get("timeout", 0) else 0
 
@@ -441,6 +448,9 @@ def main():
     selection.add_argument("--all", action="store_true", help="every row")
     selection.add_argument("--joined", action="store_true", help="rows of units that joined CI")
     commands.choices["run"].add_argument("--waivers", type=Path, default=ROOT / "dv" / "mutants" / "waivers.txt")
+    commands.choices["run"].add_argument("--equivalent", type=Path,
+                                         default=ROOT / "dv" / "mutants" / "equivalent.txt",
+                                         help="rows proved equivalent, with the proof's record")
     commands.choices["run"].add_argument("--prune", action="store_true",
                                          help="drop rows that do not build or whose line is gone")
     commands.choices["run"].add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
