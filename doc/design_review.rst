@@ -33,8 +33,8 @@ First review
      - High
      - Every uop is checked against the resume PC, and a predicted end must fall on the end of a
        transfer of the predicted kind. Fall-throughs of predicted branches are predicted boundaries.
-     - Continuity check in ``random_*`` (decode path); planted BTB entries: not yet covered, the test
-       comes with the BTB
+     - ``btb_bogus_kernel_*`` and ``btb_bogus_random_*`` (entries planted through the BTB backdoor in
+       running programs)
    * - R3
      - Safe-state entry three cycles after a mispredict finds an empty delivery queue and restarts on
        the old path.
@@ -49,13 +49,13 @@ First review
      - High
      - The return stack is read and updated in P2 in block order and checkpointed when P3 writes the
        block.
-     - Not yet covered, the test comes with the return stack
+     - ``ras_leaf_calls``
    * - R5
      - A block predicts two branches not taken and the second is taken. Repair shifts "1" instead of
        "01" into the history.
      - Medium
      - Repair shifts a zero for each conditional slot before the branch, then its own bit.
-     - Not yet covered, the unit test comes with the history repair
+     - ``unit_history_repair`` (``make test-history_repair``)
    * - R6
      - After a flush one upset sets a valid flop again, and a line of the old process hits with clean
        codes.
@@ -95,21 +95,22 @@ First review
      - High
      - Blocks of up to 32 bytes across two windows, two BTB sets read in P1, two micro-op cache lines
        read a cycle.
-     - Not yet covered, the throughput test comes with prediction
+     - ``loop7_offsets`` (every start offset, uops a cycle reported) and ``make throughput``
    * - R12
      - At one block a cycle with commit 1 to 20 cycles after delivery, the FTQ would need 17 to 26
        entries.
      - High
      - The specification states the commit latency that 16 entries sustain. The back-end model commits
        correct-path uops a fixed few cycles after rename.
-     - Commit rule in every top-level test; the latency sweep comes with prediction
+     - ``commit_sweep_*`` and the sweep in ``make throughput``
    * - R13
      - Lookups take the bimodal and tagged-table ports every cycle, so training updates are dropped and
        BIST finds no idle cycle.
      - Medium
      - Two banks per table, training writes carry the stored row and are skipped when unchanged, the
        BTB reuses a set read in the previous cycle, and a BTB write that waited 16 cycles takes the port.
-     - Not yet covered, the counters come with prediction and BIST
+     - Dropped training writes and forced BTB writes reported by ``make throughput``; the BIST part
+       is not yet covered, the test comes with BIST
    * - R14
      - The BIST counts were wrong, and dividing a period by the number of slices is a divide on a
        signal.
@@ -121,7 +122,7 @@ First review
      - Medium
      - Per-way comparisons with the earlier guess run beside the tag compare, P2 compares only what it
        changes, and the FTQ write moves to P3.
-     - ``make synth`` once the predictors are in place
+     - ``make synth`` (the paths that still fail are in the README's known issues)
 
 Second reading
 --------------
@@ -143,15 +144,18 @@ Second reading
      - The back end must set the cache flush flag on every redirect that changes the privilege or the
        translation mode of fetch, as well as for FENCE.I, SFENCE.VMA and satp writes. The interface
        specification states this.
-     - ``ucache_flush_during_fill`` for the flag; the mode change itself is the back end's duty
+     - ``ucache_flush_during_fill`` for the flag's effect; setting it on a mode change is the back
+       end's duty, which the interface specification states
    * - D2
      - A stale BTB entry predicts a 2-byte jump at the last halfword of a window where a 32-bit
        instruction starts. The aligner holds its first half, the jump target fails the continuity
        check, and fetch restarts at the same PC, where the same entry hits again. Fetch loops forever.
      - High
-     - The aligner discards a held half when the next window does not continue it, and the first block
-       after a decoder redirect is formed sequentially, ignoring every predictor hit.
-     - Aligner rule in ``straddle`` and ``random_*``; the looping case comes with the BTB
+     - The aligner gives up a first half that no window will join as an incomplete lane, which the
+       continuity check refetches without the retry mark, and a restart after a decoder redirect is
+       formed sequentially, ignoring every predictor hit, unless the decoder took a transfer to a target
+       that is not the last halfword of a window. Training from the decoder redirect clears the way.
+     - ``btb_straddle_jump``, ``btb_straddle_self``, ``unit_align``
    * - D3
      - A BIST slice leaves micro-op cache rows at zero while the lines stay valid. An all-zero word is a
        valid codeword, so zeroed uops reach rename.
@@ -171,6 +175,6 @@ Second reading
      - The BIST budget counted 3,840 rows and left out three tagged tables and the micro-op cache, so a
        full pass at 65,536 cycles a slice takes about 6 million cycles.
      - High
-     - Slices are counted from the array table, and SLICE_INTERVAL's reset value is derived from the
-       count.
+     - Slices are counted from the arrays as built, 92 with the micro-op cache, and SLICE_INTERVAL's
+       reset value of 40,960 gives a pass of 3,768,320 cycles.
      - Not yet covered, the full-pass run comes with BIST
