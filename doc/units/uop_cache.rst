@@ -95,7 +95,9 @@ A lookup takes three cycles, and a new one can start every cycle.
      - All 8 ways of the entry set are compared with the entry PC. In parallel, every way's end PC
        is compared as a continuation candidate against the ways of the entry set and against offsets
        0 and 1 of the next window's set, and the entry hit then selects one candidate. The two lines
-       are read from the data banks. The tag codes of all 16 ways are checked here too.
+       are read from the data banks. The tag codes of all 16 ways are checked here too. From the
+       counts of the two lines, each of the 12 output lanes is assigned its slot, which is
+       registered for U2.
    * - U2
      - The line codes, tag codes and both valid flops of the lines are checked, the uops are built
        and truncated to the block, and the result goes to the router.

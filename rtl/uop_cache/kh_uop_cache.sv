@@ -136,13 +136,15 @@ module kh_uop_cache
   assign tag_port_free  = !tag_read_u0 && !tag_hold_u1;
   assign data_bank_free = ~data_read_u1 & ~data_hold_u2;
 
+  // Pass the fill lanes unmasked, because the fill already pushes nothing and drops its open line
+  // in a squash cycle. A mask here would put the late squash in front of the line cutting.
   kh_uop_cache_fill u_fill (
       .clk             (clk),
       .rst_n           (rst_n),
       .squash_valid    (ftq_squash.valid),
       .flush_valid     (be_ucache_flush_valid),
       .enable          (regs_ucache_enable),
-      .fill_valid      (decode_ucache_fill_valid & {DECODE_WIDTH{!ftq_squash.valid}}),
+      .fill_valid      (decode_ucache_fill_valid),
       .fill_uop        (decode_ucache_fill_uop),
       .notice_valid    (notice_valid),
       .notice_pair     (notice_pair),

@@ -78,7 +78,6 @@ module kh_uop_cache_lookup
     logic                            second_read;
     logic                            second_next;
     logic [WAY_WIDTH-1:0]            second_way;
-    tag_entry_t                      second_entry;
     logic [WAYS-1:0]                 first_set_tag_error;
     logic [WAYS-1:0]                 second_set_tag_error;
     logic [WAYS-1:0]                 first_set_present;
@@ -169,6 +168,8 @@ module kh_uop_cache_lookup
   logic                                            use_straddle_entry_u1;
   logic       [HALFWORD_INDEX_WIDTH-1:0]           entry_offset_u1;
   match_t                                          match_u1;
+  logic       [         COUNT_WIDTH-1:0]           second_count_u1;
+  logic                                            second_straddle_u1;
   logic                                            straddle_valid_q;
   logic       [        WINDOW_WIDTH-1:0]           straddle_window_q;
   logic                                            straddle_end_u1;
@@ -249,6 +250,8 @@ module kh_uop_cache_lookup
 
   always_comb begin
     match_u1 = '0;
+    second_count_u1 = '0;
+    second_straddle_u1 = 1'b0;
     match_u1.entry_offset = entry_offset_u1;
     match_u1.first_hit = |entry_hit_u1;
     match_u1.first_way = way_index(entry_hit_u1);
@@ -258,13 +261,44 @@ module kh_uop_cache_lookup
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (entry_hit_u1[way]) match_u1.first_entry = first_entry_u1[way];
       if (second_hit_u1[way]) begin
-        match_u1.second_entry = second_next_u1 ? second_entry_u1[way] : first_entry_u1[way];
+        if (second_next_u1) begin
+          second_count_u1    = second_entry_u1[way].count;
+          second_straddle_u1 = second_entry_u1[way].straddle;
+        end else begin
+          second_count_u1    = first_entry_u1[way].count;
+          second_straddle_u1 = first_entry_u1[way].straddle;
+        end
       end
     end
     match_u1.first_set_tag_error = first_tag_error_u1;
     match_u1.second_set_tag_error = second_tag_error_u1;
     match_u1.first_set_present = first_present_u1;
     match_u1.second_set_present = second_present_u1;
+  end
+
+  // Place each lane in the first line or a continuation slot.
+  // This is decided in U1 from the two counts so that the U2 slot select starts at flops.
+  logic [LANES-1:0]                lane_first_u1;
+  logic [LANES-1:0]                lane_in_line_u1;
+  logic [LANES-1:0][LINE_UOPS-1:0] lane_second_u1;
+  logic [LANES-1:0]                lane_first_u2_q;
+  logic [LANES-1:0]                lane_in_line_u2_q;
+  logic [LANES-1:0][LINE_UOPS-1:0] lane_second_u2_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic [COUNT_WIDTH+1:0] second_index;
+
+      second_index = (COUNT_WIDTH + 2)'(lane) - (COUNT_WIDTH + 2)'(match_u1.first_entry.count);
+      lane_first_u1[lane] = (COUNT_WIDTH + 2)'(lane) <
+          (COUNT_WIDTH + 2)'(match_u1.first_entry.count);
+      lane_in_line_u1[lane] = lane_first_u1[lane] ||
+          (second_index < (COUNT_WIDTH + 2)'(second_count_u1));
+      for (int unsigned index = 0; index < LINE_UOPS; index++) begin
+        lane_second_u1[lane][index] = !lane_first_u1[lane] &&
+            (second_index == (COUNT_WIDTH + 2)'(index));
+      end
+    end
   end
 
   // Read the two lines from their data banks
@@ -291,7 +325,7 @@ module kh_uop_cache_lookup
     first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
     second_needed = match_u1.second_read && (first_end < u1_request_q.block_end);
     if (second_needed) begin
-      straddle_end_u1 = match_u1.second_entry.straddle && !second_next_u1 &&
+      straddle_end_u1 = second_straddle_u1 && !second_next_u1 &&
           (LAST_HALFWORD < u1_request_q.block_end);
     end else begin
       straddle_end_u1 = match_u1.first_entry.straddle && (LAST_HALFWORD < u1_request_q.block_end);
@@ -332,7 +366,10 @@ module kh_uop_cache_lookup
   always_ff @(posedge clk) begin
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
-      u2_match_q   <= match_u1;
+      u2_match_q <= match_u1;
+      lane_first_u2_q <= lane_first_u1;
+      lane_in_line_u2_q <= lane_in_line_u1;
+      lane_second_u2_q <= lane_second_u1;
     end
   end
 
@@ -467,7 +504,6 @@ module kh_uop_cache_lookup
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic                             from_first;
-    logic  [         COUNT_WIDTH+1:0] second_index;
     slot_t                            slot;
     logic                             in_line;
     logic                             line_ok;
@@ -483,9 +519,7 @@ module kh_uop_cache_lookup
     logic                             follow_taken;
     logic  [            PC_WIDTH-1:0] next_pc;
 
-    assign from_first = (COUNT_WIDTH + 2)'(lane) < (COUNT_WIDTH + 2)'(u2_match_q.first_entry.count);
-    assign second_index = (COUNT_WIDTH + 2)'(lane) -
-        (COUNT_WIDTH + 2)'(u2_match_q.first_entry.count);
+    assign from_first = lane_first_u2_q[lane];
 
     // The continuation's slots shift down by the first line's count
     slot_t first_slot;
@@ -502,13 +536,12 @@ module kh_uop_cache_lookup
         slot = first_slot;
       end else begin
         for (int unsigned index = 0; index < LINE_UOPS; index++) begin
-          if (second_index == (COUNT_WIDTH + 2)'(index)) slot = second_slots_u2[index];
+          if (lane_second_u2_q[lane][index]) slot = second_slots_u2[index];
         end
       end
     end
 
-    assign in_line = from_first ||
-        (second_index < (COUNT_WIDTH + 2)'(u2_match_q.second_entry.count));
+    assign in_line = lane_in_line_u2_q[lane];
     assign line_ok = from_first ? first_ok_u2 : (first_ok_u2 && second_ok_u2);
     assign window_bit = !from_first && u2_match_q.second_next;
     assign block_halfword = {window_bit, slot.offset};
