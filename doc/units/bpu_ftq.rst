@@ -234,11 +234,14 @@ redirect on every pass.
 Training
 --------
 
-Training runs in two stages. In the first, when the train pointer differs from the commit pointer,
-the entry at the train pointer is read into the training registers if it is trainable, and the train
-pointer moves on by one in either case. In the second, ``kh_ftq_train`` forms every array's row from
-the registered entry and hands each row that differs from the row stored at prediction to that
-array's queue. The array rules are those of the prediction specification (Training at commit). Row
+Training runs in two stages, and the BTB row in three. In the first, when the train pointer differs
+from the commit pointer, the entry at the train pointer is read into the training registers if it is
+trainable, and the train pointer moves on by one in either case. In the second, ``kh_ftq_train``
+forms every array's row from the registered entry and hands each row that differs from the row
+stored at prediction to that array's queue. For the BTB, the second stage only finds the
+transfer's PC and registers it with the ways of its window, and the third matches the way, corrects
+the row and decides the write. Every stage takes a new entry each cycle and never stalls, so the
+third stage costs one cycle of BTB training latency and loses no training. The array rules are those of the prediction specification (Training at commit). Row
 indices and tags come from the package's hash functions of ``start_pc`` and the history checkpoint.
 
 .. list-table::
@@ -300,7 +303,9 @@ bits and one bit of the stored start PC, and the transfer record stores X's PC a
 arrive. The repair reads the checkpoint through a 16-to-1 select by the redirect's index and shifts
 it by at most two bits. The BPU registers the restart and the repair before P0 and the return stack
 use them. Training reads the entry in one cycle and forms the rows in the next, and each queue
-registers the row before storing it. The BTB write is decided by comparing only the fields of the
+registers the row before storing it. The BTB row is formed over two cycles instead of one, so the
+search for the way at the block's end and the tag match with the row update are not in series. In
+one cycle they were the unit's worst path at the slow corner (``make synth``). The BTB write is decided by comparing only the fields of the
 way that a correction changes, because clearing a found way and allocating always change the row.
 
 Checkers

@@ -423,6 +423,7 @@ module kh_ftq
 
   // Form the training rows
   logic            [BTB_WAY_WIDTH-1:0] btb_victim;
+  logic                                train_btb_stage_valid;
   logic                                train_btb_write;
   btb_update_t                         train_btb_update;
   logic                                train_btb_allocate;
@@ -434,6 +435,8 @@ module kh_ftq
   itc_update_t                         train_itc_update;
 
   kh_ftq_train u_train (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
       .train_valid           (train_valid),
       .train_start_pc        (train_block.start_pc),
       .train_ghist           (train_ghist),
@@ -461,6 +464,7 @@ module kh_ftq
       .train_tage_directions (train_meta.tage_directions),
       .train_itc             (train_meta.itc),
       .train_btb_victim      (btb_victim),
+      .train_btb_stage_valid (train_btb_stage_valid),
       .train_btb_write       (train_btb_write),
       .train_btb_update      (train_btb_update),
       .train_btb_allocate    (train_btb_allocate),
@@ -485,17 +489,12 @@ module kh_ftq
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count       [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count    [TAGE_TABLES];
   logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   btb_update_t                          btb_queue_head;
-  logic                                 train_btb_stage_valid;
-
-  // Store the BTB row before the compare with the stored row decides the push. Only an entry
-  // with a transfer record forms a defined row.
-  assign train_btb_stage_valid = train_valid && train_event.valid;
 
   kh_ftq_queue #(
       .WIDTH($bits(btb_update_t)),

@@ -4,6 +4,9 @@ module kh_ftq_train
   import kh_pkg::*;
   import kh_bpu_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
     // Committed entry
     input logic                                                    train_valid,
     input logic       [    PC_WIDTH-1:0]                           train_start_pc,
@@ -41,7 +44,9 @@ module kh_ftq_train
     // Way replaced when the BTB set has no free way
     input logic [BTB_WAY_WIDTH-1:0] train_btb_victim,
 
-    // Rows to write, each only when it changed
+    // Rows to write, each only when it changed. The BTB row comes one cycle after the others,
+    // with its own stage valid.
+    output logic                              train_btb_stage_valid,
     output logic                              train_btb_write,
     output btb_update_t                       train_btb_update,
     output logic                              train_btb_allocate,
@@ -237,8 +242,50 @@ module kh_ftq_train
     end
   end
 
-  logic                           event_window;
-  btb_entry_t [     BTB_WAYS-1:0] event_row;
+  // Pick the row of the event's window
+  logic                      event_window;
+  btb_entry_t [BTB_WAYS-1:0] event_row;
+
+  assign event_window = event_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
+
+  always_comb begin
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      event_row[way] = event_window ? train_btb_ways[BTB_WAYS+way] : train_btb_ways[way];
+    end
+  end
+
+  // Register the BTB event and its row. The end search and the tag match do not fit in one cycle
+  // together, so the BTB row is formed one cycle after the other rows.
+  logic                              btb_valid_q;
+  logic       [        PC_WIDTH-1:0] btb_event_pc_q;
+  logic                              btb_event_compressed_q;
+  cfi_kind_e                         btb_event_cfi_q;
+  logic                              btb_event_taken_q;
+  logic       [BTB_TARGET_WIDTH-1:0] btb_event_target_q;
+  btb_entry_t [        BTB_WAYS-1:0] btb_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_valid_q <= 1'b0;
+    end else begin
+      btb_valid_q <= train_valid && train_event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_valid && train_event_valid) begin
+      btb_event_pc_q         <= event_pc;
+      btb_event_compressed_q <= train_event_compressed;
+      btb_event_cfi_q        <= train_event_cfi;
+      btb_event_taken_q      <= train_event_taken;
+      btb_event_target_q     <= train_event_target[TARGET_LOW+:BTB_TARGET_WIDTH];
+      btb_row_q              <= event_row;
+    end
+  end
+
+  assign train_btb_stage_valid = btb_valid_q;
+
+  // Find the event's way in the registered row
   logic       [     BTB_WAYS-1:0] event_match;
   logic       [     BTB_WAYS-1:0] event_free;
   logic       [     BTB_WAYS-1:0] event_changes;
@@ -249,18 +296,15 @@ module kh_ftq_train
   logic                           free_found;
   btb_entry_t                     event_entry;
 
-  assign event_window = event_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
-
   always_comb begin
     for (int unsigned way = 0; way < BTB_WAYS; way++) begin
-      event_row[way] = event_window ? train_btb_ways[BTB_WAYS+way] : train_btb_ways[way];
-      event_match[way] = event_row[way].valid && event_row[way].tag == btb_tag(event_pc) &&
-          event_row[way].offset == event_pc[WINDOW_OFFSET_WIDTH-1:1];
-      event_free[way] = !event_row[way].valid;
-      event_changes[way] = event_row[way].cfi != train_event_cfi ||
-          event_row[way].compressed != train_event_compressed ||
-          (train_event_taken &&
-           event_row[way].target != train_event_target[TARGET_LOW+:BTB_TARGET_WIDTH]);
+      event_match[way] = btb_row_q[way].valid && btb_row_q[way].tag == btb_tag(btb_event_pc_q) &&
+          btb_row_q[way].offset == btb_event_pc_q[WINDOW_OFFSET_WIDTH-1:1];
+      event_free[way] = !btb_row_q[way].valid;
+      event_changes[way] = btb_row_q[way].cfi != btb_event_cfi_q ||
+          btb_row_q[way].compressed != btb_event_compressed_q ||
+          (btb_event_taken_q &&
+           btb_row_q[way].target != btb_event_target_q);
     end
 
     event_found   = 1'b0;
@@ -285,28 +329,28 @@ module kh_ftq_train
   always_comb begin
     event_entry                  = '0;
     event_entry.valid            = 1'b1;
-    event_entry.offset           = event_pc[WINDOW_OFFSET_WIDTH-1:1];
-    event_entry.cfi              = train_event_cfi;
-    event_entry.compressed       = train_event_compressed;
-    event_entry.tag              = btb_tag(event_pc);
-    event_entry.target           = train_event_target[TARGET_LOW+:BTB_TARGET_WIDTH];
+    event_entry.offset           = btb_event_pc_q[WINDOW_OFFSET_WIDTH-1:1];
+    event_entry.cfi              = btb_event_cfi_q;
+    event_entry.compressed       = btb_event_compressed_q;
+    event_entry.tag              = btb_tag(btb_event_pc_q);
+    event_entry.target           = btb_event_target_q;
 
     train_btb_update.force_write = 1'b0;
-    train_btb_update.set         = btb_set(event_pc);
-    train_btb_update.ways        = event_row;
+    train_btb_update.set         = btb_set(btb_event_pc_q);
+    train_btb_update.ways        = btb_row_q;
     train_btb_allocate           = 1'b0;
 
     if (event_found) begin
-      if (train_event_cfi == CFI_NONE) begin
+      if (btb_event_cfi_q == CFI_NONE) begin
         train_btb_update.ways[event_way] = '0;
       end else begin
-        train_btb_update.ways[event_way].cfi = train_event_cfi;
-        train_btb_update.ways[event_way].compressed = train_event_compressed;
-        if (train_event_taken) begin
+        train_btb_update.ways[event_way].cfi = btb_event_cfi_q;
+        train_btb_update.ways[event_way].compressed = btb_event_compressed_q;
+        if (btb_event_taken_q) begin
           train_btb_update.ways[event_way].target = event_entry.target;
         end
       end
-    end else if (train_event_taken && train_event_cfi != CFI_NONE) begin
+    end else if (btb_event_taken_q && btb_event_cfi_q != CFI_NONE) begin
       train_btb_update.ways[free_found?free_way : train_btb_victim] = event_entry;
       train_btb_allocate = !free_found;
     end
@@ -314,10 +358,10 @@ module kh_ftq_train
     // Write only a changed row. Clearing a found way and allocating always change it, because a
     // found way is valid and an equal victim would have been found, so only a corrected way is
     // compared, field by field beside the tag match rather than over the whole row.
-    train_btb_write = train_valid && train_event_valid &&
-        (event_found ? (train_event_cfi == CFI_NONE || found_changes) :
-                       (train_event_taken && train_event_cfi != CFI_NONE));
-    if (!(train_valid && train_event_valid)) train_btb_allocate = 1'b0;
+    train_btb_write = btb_valid_q &&
+        (event_found ? (btb_event_cfi_q == CFI_NONE || found_changes) :
+                       (btb_event_taken_q && btb_event_cfi_q != CFI_NONE));
+    if (!btb_valid_q) train_btb_allocate = 1'b0;
   end
 
   // Write an indirect target that the ITC did not give
