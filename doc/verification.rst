@@ -96,6 +96,31 @@ one or two bits flipped, and fully random words. The plusargs ``+valid_words``, 
 expected and the seen fields, at most three per instruction, and the run ends with ``TEST PASSED`` or
 ``TEST FAILED``.
 
+Other unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test`` runs every testbench under ``dv/unit`` (``make test-NAME`` runs one):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Testbench
+     - What it checks
+   * - ``ecc``
+     - SECDED (64,57) and the interleaved detection code against a reference encoder built from the
+       parity-check matrices: every single-bit error, random double-bit errors, every burst of up to
+       24 bits
+   * - ``ram``
+     - The RAM wrapper's tiling in depth and width and its backdoor hooks, on seven shapes
+   * - ``align``
+     - The aligner against a reference written from ``doc/units/align.rst``: straddlers joined, given
+       up and past a taken end, decode remainders at halfword 1 and in a block's second window
+   * - ``history_repair``
+     - The FTQ's history repair against a reference history for every combination of two conditional
+       slots, the folded histories of the four tagged tables and the indirect target cache, and the
+       return-stack repair
+
 Kernel traces
 ~~~~~~~~~~~~~
 
