@@ -635,6 +635,39 @@ Test list
 field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tells the runner to start
 ``kh_ifu`` from a random two-state register state seeded from the test's seed.
 
+Tests planned with the safety controller
+----------------------------------------
+
+These cases come from the design review (``doc/design_review.rst``) and wait for the safety
+controller, whose rules are in ``doc/units/safety.rst``. Each will run at the top level with every uop
+checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Planned test
+   * - R3
+     - Safe-state request in each of the 20 cycles after a back-end redirect, including during
+       return-stack repair: no lost, duplicated or old-path uop, restart at the resume PC
+   * - R8
+     - Stuck-at fault in one BTB way: the way retires, later BIST passes are clean and safe state is
+       not entered; a stuck-at fault in another array: safe state is entered and held
+   * - R9
+     - Upset injected into a slice under test, and a scrub racing a slice start: no safe-state entry
+   * - R10
+     - Safe-state request with a full FTQ, commit stalled and the L1I holding every fetch slot with a
+       long latency: the first safe-state iTLB request within 64 cycles
+   * - R14, D5
+     - A full BIST pass at SLICE_INTERVAL's reset value, outside CI, measuring the cycles against
+       4,194,304 and the throughput loss against 2%
+   * - D3
+     - A hot loop served from the micro-op cache while a BIST slice tests the rows of its lines: the
+       lines miss from the slice's start, fills wait for its end, and no zeroed uop reaches rename
+   * - Corner
+     - A redirect in the cycle a BIST slice starts, and safe-state entry during return-stack repair
+
 What the testbench does not check
 ---------------------------------
 
