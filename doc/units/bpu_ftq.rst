@@ -238,10 +238,11 @@ Training runs in two stages, and the BTB row in three. In the first, when the tr
 from the commit pointer, the entry at the train pointer is read into the training registers if it is
 trainable, and the train pointer moves on by one in either case. In the second, ``kh_ftq_train``
 forms every array's row from the registered entry and hands each row that differs from the row
-stored at prediction to that array's queue. For the BTB, the second stage only finds the
-transfer's PC and registers it with the ways of its window, and the third matches the way, corrects
-the row and decides the write. Every stage takes a new entry each cycle and never stalls, so the
-third stage costs one cycle of BTB training latency and loses no training. The array rules are those of the prediction specification (Training at commit). Row
+stored at prediction to that array's queue. For the BTB, the second stage only finds the transfer's
+PC and registers it with the ways of its window, and the third matches the way, corrects the row and
+decides the write. Every stage takes a new entry each cycle and never stalls, so the third stage
+costs one cycle of BTB training latency and loses no training. The array rules are those of the
+prediction specification (Training at commit). Row
 indices and tags come from the package's hash functions of ``start_pc`` and the history checkpoint.
 
 .. list-table::
