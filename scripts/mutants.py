@@ -331,6 +331,10 @@ def prepare_copy(row):
     (copy / "build").mkdir()
     (copy / "build" / "kernels").symlink_to(ROOT / "build" / "kernels")
 
+    # A control copy keeps the RTL as it is
+    if not row.get("file"):
+        return copy, None
+
     # Apply the row, following its text if the line moved
     path = copy / row["file"]
     if not path.exists():
@@ -406,6 +410,16 @@ def run(args):
     proved = read_waivers(args.equivalent)
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waivers in {args.waivers}, at most two are allowed")
+        return 1
+
+    # Run every named test on an unmutated copy first, so a test that cannot pass is never a kill
+    tests = sorted({row["test"] for row in rows})
+    controls = [{"id": f"control-{test}", "file": "", "test": test} for test in tests]
+    print(f"mutants: running {len(controls)} tests on the unmutated design first")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        failed = [row["test"] for row, outcome, _ in pool.map(run_row, controls) if outcome != "survived"]
+    if failed:
+        print(f"mutants: these tests do not pass on the unmutated design, so no row was judged: {' '.join(failed)}")
         return 1
 
     print(f"mutants: running {len(rows)} rows, {args.jobs} at a time")
