@@ -71,34 +71,22 @@ module kh_deliver
   // Queue pointer steps, depths need not be powers of two
   function automatic logic [DECODE_POINTER_WIDTH-1:0] decode_pointer_add(
       input logic [DECODE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= DECODE_QUEUE_DEPTH) sum = sum - DECODE_QUEUE_DEPTH;
-    return DECODE_POINTER_WIDTH'(sum);
+    return DECODE_POINTER_WIDTH'(ring_add(int'(pointer), step, DECODE_QUEUE_DEPTH));
   endfunction
 
   function automatic logic [CACHE_POINTER_WIDTH-1:0] cache_pointer_add(
       input logic [CACHE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= CACHE_QUEUE_DEPTH) sum = sum - CACHE_QUEUE_DEPTH;
-    return CACHE_POINTER_WIDTH'(sum);
+    return CACHE_POINTER_WIDTH'(ring_add(int'(pointer), step, CACHE_QUEUE_DEPTH));
   endfunction
 
   function automatic logic [ORDER_POINTER_WIDTH-1:0] order_pointer_add(
       input logic [ORDER_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= ORDER_QUEUE_DEPTH) sum = sum - ORDER_QUEUE_DEPTH;
-    return ORDER_POINTER_WIDTH'(sum);
+    return ORDER_POINTER_WIDTH'(ring_add(int'(pointer), step, ORDER_QUEUE_DEPTH));
   endfunction
 
   function automatic logic [DELIVERY_POINTER_WIDTH-1:0] delivery_pointer_add(
       input logic [DELIVERY_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= DELIVERY_QUEUE_DEPTH) sum = sum - DELIVERY_QUEUE_DEPTH;
-    return DELIVERY_POINTER_WIDTH'(sum);
+    return DELIVERY_POINTER_WIDTH'(ring_add(int'(pointer), step, DELIVERY_QUEUE_DEPTH));
   endfunction
 
   // Out of reset

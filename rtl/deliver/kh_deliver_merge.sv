@@ -70,26 +70,17 @@ module kh_deliver_merge
   // Queue pointer steps, depths need not be powers of two
   function automatic logic [DECODE_POINTER_WIDTH-1:0] decode_pointer_add(
       input logic [DECODE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= DECODE_QUEUE_DEPTH) sum = sum - DECODE_QUEUE_DEPTH;
-    return DECODE_POINTER_WIDTH'(sum);
+    return DECODE_POINTER_WIDTH'(ring_add(int'(pointer), step, DECODE_QUEUE_DEPTH));
   endfunction
 
   function automatic logic [CACHE_POINTER_WIDTH-1:0] cache_pointer_add(
       input logic [CACHE_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= CACHE_QUEUE_DEPTH) sum = sum - CACHE_QUEUE_DEPTH;
-    return CACHE_POINTER_WIDTH'(sum);
+    return CACHE_POINTER_WIDTH'(ring_add(int'(pointer), step, CACHE_QUEUE_DEPTH));
   endfunction
 
   function automatic logic [ORDER_POINTER_WIDTH-1:0] order_pointer_add(
       input logic [ORDER_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    int unsigned sum;
-    sum = int'(pointer) + step;
-    if (sum >= ORDER_QUEUE_DEPTH) sum = sum - ORDER_QUEUE_DEPTH;
-    return ORDER_POINTER_WIDTH'(sum);
+    return ORDER_POINTER_WIDTH'(ring_add(int'(pointer), step, ORDER_QUEUE_DEPTH));
   endfunction
 
   // Entries of the first n segments of a queue. The token counts keep n within MERGE_SEGMENTS,

@@ -94,25 +94,25 @@ package kh_pkg;
 
   // Micro-op classes
   typedef enum logic [4:0] {
-    OP_ALU       = 5'd0,
-    OP_LUI       = 5'd1,
-    OP_AUIPC     = 5'd2,
-    OP_BRANCH    = 5'd3,
-    OP_JAL       = 5'd4,
-    OP_JALR      = 5'd5,
-    OP_LOAD      = 5'd6,
-    OP_STORE     = 5'd7,
-    OP_MULDIV    = 5'd8,
-    OP_AMO       = 5'd9,
-    OP_FENCE     = 5'd10,
-    OP_FENCE_I   = 5'd11,
-    OP_CSR       = 5'd12,
-    OP_SYSTEM    = 5'd13,
-    OP_FP_LOAD   = 5'd14,
-    OP_FP_STORE  = 5'd15,
-    OP_FP_FMA    = 5'd16,
-    OP_FP_OP     = 5'd17,
-    OP_TRAP      = 5'd31
+    OP_ALU      = 5'd0,
+    OP_LUI      = 5'd1,
+    OP_AUIPC    = 5'd2,
+    OP_BRANCH   = 5'd3,
+    OP_JAL      = 5'd4,
+    OP_JALR     = 5'd5,
+    OP_LOAD     = 5'd6,
+    OP_STORE    = 5'd7,
+    OP_MULDIV   = 5'd8,
+    OP_AMO      = 5'd9,
+    OP_FENCE    = 5'd10,
+    OP_FENCE_I  = 5'd11,
+    OP_CSR      = 5'd12,
+    OP_SYSTEM   = 5'd13,
+    OP_FP_LOAD  = 5'd14,
+    OP_FP_STORE = 5'd15,
+    OP_FP_FMA   = 5'd16,
+    OP_FP_OP    = 5'd17,
+    OP_TRAP     = 5'd31
   } uop_op_e;
 
   // Function codes of OP_ALU, {funct7[5], funct3}
@@ -194,16 +194,16 @@ package kh_pkg;
 
   // Fetch block written by P3 and read by the router
   typedef struct packed {
-    logic [PC_WIDTH-1:0]                   start_pc;
-    logic [PC_WIDTH-1:0]                   end_pc;
-    block_end_e                            end_kind;
-    cfi_kind_e                             end_cfi;
-    logic [PC_WIDTH-1:0]                   next_pc;
-    logic [1:0]                            branch_valid;
-    logic [1:0][BLOCK_HALFWORD_WIDTH-1:0]  branch_offset;
-    logic [1:0]                            branch_taken;
-    logic                                  retry;
-    target_fault_e                         target_fault;
+    logic [PC_WIDTH-1:0]                  start_pc;
+    logic [PC_WIDTH-1:0]                  end_pc;
+    block_end_e                           end_kind;
+    cfi_kind_e                            end_cfi;
+    logic [PC_WIDTH-1:0]                  next_pc;
+    logic [1:0]                           branch_valid;
+    logic [1:0][BLOCK_HALFWORD_WIDTH-1:0] branch_offset;
+    logic [1:0]                           branch_taken;
+    logic                                 retry;
+    target_fault_e                        target_fault;
   } ftq_block_t;
 
   // Restart of the prediction pipeline
@@ -319,6 +319,14 @@ package kh_pkg;
     logic [FAULT_SOURCE_WIDTH-1:0] source;
     logic [1:0]                    severity;
   } fault_event_t;
+
+  // Step a ring pointer whose depth need not be a power of two
+  function automatic int unsigned ring_add(input int unsigned pointer, input int unsigned step,
+                                           input int unsigned depth);
+    int unsigned sum;
+    sum = pointer + step;
+    return (sum >= depth) ? sum - depth : sum;
+  endfunction
 
   // Window base of an address
   function automatic logic [PC_WIDTH-1:0] window_base(input logic [PC_WIDTH-1:0] pc);
