@@ -100,6 +100,55 @@ module kh_apb_bfm
     access(1, address, data, now, unused, error);
   endtask
 
+  // Register access with every strobe set, for tests that check the register block's answers
+  task automatic register_access(input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
+                                 input logic [APB_DATA_WIDTH-1:0] data,
+                                 output logic [APB_DATA_WIDTH-1:0] read_data, output logic error);
+    int waits = 0;
+    while (busy) @(posedge clk);
+    busy = 1;
+    read_data = '0;
+    error = 1'b1;
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= write ? 4'b1111 : 4'b0000;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) break;
+      if (pready) begin
+        read_data = prdata;
+        error = pslverr;
+        break;
+      end
+      waits++;
+      if (waits == MAX_WAIT) begin
+        fail($sformatf("APB access to %h not answered within %0d wait states", address, MAX_WAIT));
+        break;
+      end
+    end
+    idle();
+    if (rst_n && waits < MAX_WAIT) apb_accesses++;
+    busy = 0;
+  endtask
+
+  task automatic read_register(input logic [APB_ADDR_WIDTH-1:0] address,
+                               output logic [APB_DATA_WIDTH-1:0] data, output logic error);
+    register_access(0, address, '0, data, error);
+  endtask
+
+  task automatic write_register(input logic [APB_ADDR_WIDTH-1:0] address,
+                                input logic [APB_DATA_WIDTH-1:0] data, output logic error);
+    logic [APB_DATA_WIDTH-1:0] unused;
+    register_access(1, address, data, unused, error);
+  endtask
+
   // Background traffic
   initial begin
     forever begin

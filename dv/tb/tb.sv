@@ -254,6 +254,16 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_ecc_tests ecc_tests (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sm_fault_valid  (ifu_sm_fault_valid),
+      .sm_fault_ready  (sm_ifu_fault_ready),
+      .sm_fault        (ifu_sm_fault),
+      .sm_fault_pending(ifu_sm_fault_pending),
+      .sm_safe_state   (ifu_sm_safe_state)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -460,7 +470,8 @@ module tb;
       end
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
-            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name))
+            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
+            && !ecc_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -499,7 +510,9 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
-      default: random_program(make_mix(30, 12, 1, 50), 0);
+      default:
+        if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
+        else random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
              code.size(), trace.size(), trace.size() > 0 ? trace[0] : '0);
@@ -551,6 +564,7 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        ecc_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -588,6 +602,7 @@ module tb;
     predict_tests.report();
     quality_tests.report();
     bimodal_tests.report();
+    ecc_tests.report();
   endfunction
 
   initial begin
@@ -619,6 +634,7 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        ecc_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
