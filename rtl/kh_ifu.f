@@ -1,5 +1,6 @@
 rtl/pkg/kh_pkg.sv
 rtl/pkg/kh_bpu_pkg.sv
+rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv

@@ -3,6 +3,7 @@
 module kh_ifu
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -128,7 +129,6 @@ module kh_ifu
   logic                     [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
   logic                                                be_ucache_flush_valid;
   logic                                                regs_ucache_enable;
-  logic                                                ucache_safety_error_valid;
 
   // Delivered uops by path
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
@@ -136,6 +136,20 @@ module kh_ifu
 
   // Safe-state request pin
   logic                                                safe_request_sync;
+
+
+  // Safety controller
+  array_maint_t             [              ARRAYS-1:0] safety_array_maint;
+  array_report_t            [              ARRAYS-1:0] array_safety_report;
+  retire_mask_t                                        safety_retired_ways;
+  logic                                                safety_bpu_enable;
+  logic                                                safety_bpu_hold_p0;
+  logic                                                safety_ucache_flush_valid;
+  logic                                                safety_safe_state;
+  logic                                                safety_ftq_restart_valid;
+  logic                                                bpu_ftq_trainable_p3;
+  logic                                                fetch_ftq_idle;
+  resume_point_t                                       deliver_ftq_resume;
 
   // Prediction checkpoint, metadata and training
   bpu_repair_t                                         ftq_bpu_repair;
@@ -157,6 +171,12 @@ module kh_ifu
   kh_bpu u_bpu (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .safety_bpu_maint       (safety_array_maint[BPU_ARRAYS-1:0]),
+      .bpu_safety_report      (array_safety_report[BPU_ARRAYS-1:0]),
+      .safety_bpu_retired_ways(safety_retired_ways),
+      .safety_bpu_enable      (safety_bpu_enable),
+      .safety_bpu_hold_p0     (safety_bpu_hold_p0),
+      .bpu_ftq_trainable_p3   (bpu_ftq_trainable_p3),
       .soc_bpu_boot_pc             (soc_ifu_boot_pc),
       .ftq_bpu_restart_valid       (ftq_bpu_restart_valid),
       .ftq_bpu_restart             (ftq_bpu_restart),
@@ -183,6 +203,12 @@ module kh_ifu
   kh_ftq u_ftq (
       .clk                              (clk),
       .rst_n                            (rst_n),
+      .safety_ftq_restart_valid(safety_ftq_restart_valid),
+      .safety_ftq_safe_state   (safety_safe_state),
+      .fetch_ftq_idle          (fetch_ftq_idle),
+      .deliver_ftq_resume      (deliver_ftq_resume),
+      .bpu_ftq_trainable_p3    (bpu_ftq_trainable_p3),
+      .safety_ftq_retired_ways (safety_retired_ways),
       .be_ftq_redirect_valid            (be_ifu_redirect_valid),
       .be_ftq_redirect                  (be_ifu_redirect),
       .be_ftq_commit_valid              (be_ifu_commit_valid),
@@ -221,6 +247,8 @@ module kh_ifu
   kh_fetch u_fetch (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .safety_fetch_safe_state   (safety_safe_state),
+      .fetch_ftq_idle            (fetch_ftq_idle),
       .ftq_squash                (ftq_squash),
       .ftq_fetch_valid           (ftq_fetch_valid),
       .ftq_fetch_block           (ftq_fetch_block),
@@ -260,13 +288,16 @@ module kh_ifu
   );
 
   // Micro-op cache
-  assign be_ucache_flush_valid    = be_ifu_redirect_valid & be_ifu_redirect.cache_flush;
+  assign be_ucache_flush_valid    = (be_ifu_redirect_valid & be_ifu_redirect.cache_flush)
+                                  | safety_ucache_flush_valid;
   assign decode_ucache_fill_valid = decode_deliver_valid & {DECODE_WIDTH{deliver_decode_ready}};
   assign regs_ucache_enable       = 1'b1;
 
   kh_uop_cache u_uop_cache (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .safety_ucache_maint       (safety_array_maint[ARRAYS-1:UOP_CACHE_ARRAY_BASE]),
+      .ucache_safety_report      (array_safety_report[ARRAYS-1:UOP_CACHE_ARRAY_BASE]),
       .ftq_squash                (ftq_squash),
       .be_ucache_flush_valid     (be_ucache_flush_valid),
       .regs_ucache_enable        (regs_ucache_enable),
@@ -284,8 +315,7 @@ module kh_ifu
       .decode_ucache_fill_uop    (decode_deliver_uop),
       .l1i_ucache_evict_valid    (l1i_ifu_evict_valid),
       .ucache_l1i_evict_ready    (ifu_l1i_evict_ready),
-      .l1i_ucache_evict_paddr    (l1i_ifu_evict_paddr),
-      .ucache_safety_error_valid (ucache_safety_error_valid)
+      .l1i_ucache_evict_paddr    (l1i_ifu_evict_paddr)
   );
 
   // Instruction extraction
@@ -318,6 +348,7 @@ module kh_ifu
   kh_deliver u_deliver (
       .clk                              (clk),
       .rst_n                            (rst_n),
+      .deliver_ftq_resume               (deliver_ftq_resume),
       .soc_deliver_boot_pc              (soc_ifu_boot_pc),
       .ftq_squash                       (ftq_squash),
       .fetch_deliver_token_valid        (fetch_deliver_token_valid),
@@ -372,10 +403,18 @@ module kh_ifu
 
   assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
                            sm_ifu_fault_ready, safe_request_sync, deliver_resume_pc,
-                           ucache_safety_error_valid, deliver_regs_decode_count,
-                           deliver_regs_cache_count};
+                           deliver_regs_decode_count, deliver_regs_cache_count, array_safety_report,
+                           safety_safe_state};
 
-  // No fault source is connected yet
+  // Hold the controller's outputs idle until it is in place
+  assign safety_array_maint = '0;
+  assign safety_retired_ways = '0;
+  assign safety_bpu_enable = 1'b1;
+  assign safety_bpu_hold_p0 = 1'b0;
+  assign safety_ucache_flush_valid = 1'b0;
+  assign safety_safe_state = 1'b0;
+  assign safety_ftq_restart_valid = 1'b0;
+
   assign ifu_sm_fault_valid = 1'b0;
   assign ifu_sm_fault = '0;
   assign ifu_sm_fault_pending = 1'b0;

@@ -3,9 +3,18 @@
 module kh_bpu
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Safety controller, arrays indexed by array_id_e
+    input  array_maint_t  [BPU_ARRAYS-1:0] safety_bpu_maint,
+    output array_report_t [BPU_ARRAYS-1:0] bpu_safety_report,
+    input  retire_mask_t                   safety_bpu_retired_ways,
+    input  logic                           safety_bpu_enable,
+    input  logic                           safety_bpu_hold_p0,
+    output logic                           bpu_ftq_trainable_p3,
 
     // Boot strap
     input logic [PC_WIDTH-1:0] soc_bpu_boot_pc,
@@ -470,6 +479,8 @@ module kh_bpu
   kh_ubtb u_ubtb (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .safety_ubtb_maint (safety_bpu_maint[ARRAY_UBTB]),
+      .ubtb_safety_report(bpu_safety_report[ARRAY_UBTB]),
       .bpu_ubtb_lookup_valid_p0(lookup_valid_p0 && !sequential_p0),
       .bpu_ubtb_lookup_pc_p0   (pc_p0),
       .ubtb_bpu_guess_p0       (ubtb_guess_p0),
@@ -480,6 +491,9 @@ module kh_bpu
   kh_btb u_btb (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .safety_btb_maint       (safety_bpu_maint[ARRAY_BTB]),
+      .btb_safety_report      (bpu_safety_report[ARRAY_BTB]),
+      .safety_btb_retired_ways(safety_bpu_retired_ways),
       .bpu_btb_lookup_valid_p0(lookup_valid_p0),
       .bpu_btb_lookup_pc_p0   (pc_p0),
       .bpu_btb_hold_p1        (hold_p1),
@@ -492,6 +506,8 @@ module kh_bpu
   kh_tage u_tage (
       .clk                          (clk),
       .rst_n                        (rst_n),
+      .safety_tage_maint (safety_bpu_maint[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
+      .tage_safety_report(bpu_safety_report[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
       .bpu_tage_lookup_valid_p0     (lookup_valid_p0),
       .bpu_tage_lookup_pc_p0        (pc_p0),
       .bpu_tage_lookup_ghist_p0     (ghist_p0),
@@ -511,6 +527,8 @@ module kh_bpu
   kh_itc u_itc (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .safety_itc_maint (safety_bpu_maint[ARRAY_ITC]),
+      .itc_safety_report(bpu_safety_report[ARRAY_ITC]),
       .bpu_itc_lookup_valid_p0(lookup_valid_p0),
       .bpu_itc_lookup_pc_p0   (pc_p0),
       .bpu_itc_lookup_ghist_p0(ghist_p0),
@@ -525,6 +543,8 @@ module kh_bpu
   kh_ras u_ras (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .safety_ras_maint (safety_bpu_maint[ARRAY_RAS]),
+      .ras_safety_report(bpu_safety_report[ARRAY_RAS]),
       .ras_bpu_checkpoint_p2  (ras_checkpoint_p2),
       .bpu_ras_update_valid_p2(ras_update_p2),
       .bpu_ras_push_p2        (ras_push_p2),
@@ -533,5 +553,12 @@ module kh_bpu
       .bpu_ras_repair_valid   (restart_valid_q && repair_q.restore),
       .bpu_ras_repair         (repair_q.ras)
   );
+
+  // Modes not used yet
+  logic unused_safety;
+
+  assign unused_safety = ^{safety_bpu_enable, safety_bpu_hold_p0};
+
+  assign bpu_ftq_trainable_p3 = 1'b1;
 
 endmodule

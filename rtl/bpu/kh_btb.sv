@@ -4,9 +4,15 @@ module kh_btb
   import kh_pkg::*;
   import kh_bpu_pkg::*;
   import kh_ecc_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance and retirement
+    input  array_maint_t  safety_btb_maint,
+    output array_report_t btb_safety_report,
+    input  retire_mask_t  safety_btb_retired_ways,
 
     // Lookup launched in P0, ways returned in P1
     input  logic                         bpu_btb_lookup_valid_p0,
@@ -219,5 +225,12 @@ module kh_btb
     window_end_p0[PC_WIDTH-1],
     window_end_p0[WINDOW_OFFSET_WIDTH-1:0]
   };
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_btb_maint, safety_btb_retired_ways};
+
+  assign btb_safety_report = '0;
 
 endmodule

@@ -3,9 +3,14 @@
 module kh_itc
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance
+    input  array_maint_t  safety_itc_maint,
+    output array_report_t itc_safety_report,
 
     // Lookup launched in P0, result in P2
     input  logic                       bpu_itc_lookup_valid_p0,
@@ -129,5 +134,12 @@ module kh_itc
 
   assign itc_bpu_result_p2.hit    = hit_p2;
   assign itc_bpu_result_p2.target = target_p2;
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_itc_maint};
+
+  assign itc_safety_report = '0;
 
 endmodule

@@ -3,9 +3,14 @@
 module kh_ras
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance
+    input  array_maint_t  safety_ras_maint,
+    output array_report_t ras_safety_report,
 
     // Top of stack and pointer before the P2 block's update
     output ras_checkpoint_t ras_bpu_checkpoint_p2,
@@ -119,5 +124,12 @@ module kh_ras
   logic unused_address_bits;
 
   assign unused_address_bits = bpu_ras_push_address_p2[0] ^ bpu_ras_repair.push_address[0];
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_ras_maint};
+
+  assign ras_safety_report = '0;
 
 endmodule

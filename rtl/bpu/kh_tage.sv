@@ -3,9 +3,14 @@
 module kh_tage
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance, bimodal table first
+    input  array_maint_t  [TAGE_ARRAYS-1:0] safety_tage_maint,
+    output array_report_t [TAGE_ARRAYS-1:0] tage_safety_report,
 
     // Lookup launched in P0
     input logic                  bpu_tage_lookup_valid_p0,
@@ -289,5 +294,12 @@ module kh_tage
     assign tage_bpu_direction_p2[slot].alternate_used = provider_unsure;
     assign tage_bpu_direction_p2[slot].taken = provider_unsure ? alternate_taken : provider_taken;
   end
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_tage_maint};
+
+  assign tage_safety_report = '0;
 
 endmodule

@@ -3,9 +3,14 @@
 module kh_ubtb
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance
+    input  array_maint_t  safety_ubtb_maint,
+    output array_report_t ubtb_safety_report,
 
     // Lookup in P0
     input  logic                       bpu_ubtb_lookup_valid_p0,
@@ -180,5 +185,12 @@ module kh_ubtb
                                  bpu_ubtb_write_p3.start_pc[PC_WIDTH-1:UBTB_TAG_WIDTH+1],
                                  bpu_ubtb_lookup_pc_p0[0],
                                  bpu_ubtb_lookup_pc_p0[PC_WIDTH-1:UBTB_TAG_WIDTH+1], tree_q[0]};
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_ubtb_maint};
+
+  assign ubtb_safety_report = '0;
 
 endmodule

@@ -16,7 +16,7 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .ucache_deliver_uop        (ucache_deliver_uop),
     .deliver_ucache_ready      (deliver_ucache_ready),
     .ucache_l1i_evict_ready    (ucache_l1i_evict_ready),
-    .ucache_safety_error_valid (ucache_safety_error_valid),
+    .ucache_safety_error_valid (|error_lines_q),
     .line_valid_a              (line_valid_a_q),
     .line_valid_b              (line_valid_b_q),
     .hit_lines                 (hit_lines_u2),

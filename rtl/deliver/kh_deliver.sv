@@ -3,6 +3,7 @@
 module kh_deliver
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 #(
     parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
     parameter int unsigned CACHE_QUEUE_DEPTH    = 24,
@@ -12,6 +13,9 @@ module kh_deliver
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Resume point for a safe-state restart
+    output resume_point_t deliver_ftq_resume,
 
     input logic [PC_WIDTH-1:0] soc_deliver_boot_pc,
 
@@ -640,5 +644,8 @@ module kh_deliver
 
   assign deliver_regs_decode_count = decode_uop_count_q;
   assign deliver_regs_cache_count  = cache_uop_count_q;
+
+  // Resume point
+  assign deliver_ftq_resume = '{halted: 1'b0, entry_valid: 1'b0, entry: '0, pc: deliver_resume_pc};
 
 endmodule

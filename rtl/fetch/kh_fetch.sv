@@ -8,6 +8,10 @@ module kh_fetch
     input logic clk,
     input logic rst_n,
 
+    // Safe state
+    input  logic safety_fetch_safe_state,
+    output logic fetch_ftq_idle,
+
     // Squash, only its valid bit is used here
     // verilator lint_off UNUSEDSIGNAL
     input squash_t ftq_squash,
@@ -572,5 +576,12 @@ module kh_fetch
       .fetch_align_window          (fetch_align_window),
       .align_fetch_ready           (align_fetch_ready)
   );
+
+  // Maintenance port idle
+  logic unused_safety;
+
+  assign unused_safety = ^{safety_fetch_safe_state};
+
+  assign fetch_ftq_idle = 1'b0;
 
 endmodule

@@ -3,9 +3,18 @@
 module kh_ftq
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Safety controller
+    input logic          safety_ftq_restart_valid,
+    input logic          safety_ftq_safe_state,
+    input logic          fetch_ftq_idle,
+    input resume_point_t deliver_ftq_resume,
+    input logic          bpu_ftq_trainable_p3,
+    input retire_mask_t  safety_ftq_retired_ways,
 
     // Back end
     input logic                                    be_ftq_redirect_valid,
@@ -599,5 +608,10 @@ module kh_ftq
 
   assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.retry,
                            train_block.target_fault};
+
+  // Maintenance port idle
+  logic unused_safety;
+
+  assign unused_safety = ^{safety_ftq_restart_valid, safety_ftq_safe_state, fetch_ftq_idle, deliver_ftq_resume, bpu_ftq_trainable_p3, safety_ftq_retired_ways};
 
 endmodule

@@ -8,6 +8,7 @@ package kh_safety_pkg;
   localparam int unsigned ARRAYS = 11;
   localparam int unsigned BPU_ARRAYS = 9;
   localparam int unsigned UOP_CACHE_ARRAYS = 2;
+  localparam int unsigned TAGE_ARRAYS = 5;
   localparam int unsigned ARRAY_ID_WIDTH = 4;
 
   typedef enum logic [ARRAY_ID_WIDTH-1:0] {

@@ -3,9 +3,14 @@
 module kh_uop_cache
   import kh_pkg::*;
   import kh_uop_cache_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Maintenance, tags first
+    input  array_maint_t  [UOP_CACHE_ARRAYS-1:0] safety_ucache_maint,
+    output array_report_t [UOP_CACHE_ARRAYS-1:0] ucache_safety_report,
 
     // Squash, flush and enable
     input squash_t ftq_squash,
@@ -33,10 +38,7 @@ module kh_uop_cache
     // L1I eviction notices
     input  logic                l1i_ucache_evict_valid,
     output logic                ucache_l1i_evict_ready,
-    input  logic [PA_WIDTH-1:0] l1i_ucache_evict_paddr,
-
-    // Detected errors
-    output logic ucache_safety_error_valid
+    input  logic [PA_WIDTH-1:0] l1i_ucache_evict_paddr
 );
 
   localparam int unsigned WAYS = UOP_CACHE_WAYS;
@@ -300,7 +302,6 @@ module kh_uop_cache
     end
   end
 
-  assign ucache_safety_error_valid = |error_lines_q;
 
   // Only the squash strobe, the notice's set pair and the blocking state of the fill are used here;
   // the blocking state is read by the checker.
@@ -308,5 +309,12 @@ module kh_uop_cache
   assign unused_inputs = ^{ftq_squash.from_backend, ftq_squash.target,
                            l1i_ucache_evict_paddr[PA_WIDTH-1:PAIR_LSB+SET_WIDTH-1],
                            l1i_ucache_evict_paddr[PAIR_LSB-1:0], blocked_set, blocked_straddle};
+
+  // Maintenance port idle
+  logic unused_maint;
+
+  assign unused_maint = ^{safety_ucache_maint};
+
+  assign ucache_safety_report = '0;
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/pkg/kh_pkg.sv
 rtl/pkg/kh_bpu_pkg.sv
+rtl/pkg/kh_safety_pkg.sv
 rtl/ftq/kh_ftq_queue.sv
 rtl/ftq/kh_ftq_train.sv
 rtl/ftq/kh_ftq.sv

@@ -56,6 +56,12 @@ module tb;
   kh_ftq u_ftq (
       .clk                              (clk),
       .rst_n                            (rst_n),
+      .safety_ftq_restart_valid         (1'b0),
+      .safety_ftq_safe_state            (1'b0),
+      .fetch_ftq_idle                   (1'b0),
+      .deliver_ftq_resume               ('0),
+      .bpu_ftq_trainable_p3             (1'b1),
+      .safety_ftq_retired_ways          ('0),
       .be_ftq_redirect_valid            (be_ftq_redirect_valid),
       .be_ftq_redirect                  (be_ftq_redirect),
       .be_ftq_commit_valid              (be_ftq_commit_valid),
