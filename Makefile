@@ -170,10 +170,23 @@ $(THROUGHPUT_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
 	scripts/run_test.sh $* $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=throughput +kernel=$$kernel +commit_latency=$$latency)
 
-throughput: $(THROUGHPUT_RUNS)
+# Degraded throughput: each kernel replayed for about 160,000 instructions at the fixed commit latency,
+# healthy and with two BTB ways retired through RETIRE and one upset every 10,000 cycles
+THROUGHPUT_DEGRADED := $(foreach kernel,$(THROUGHPUT_KERNELS),$(THROUGHPUT_DIR)/$(kernel)_healthy.result \
+                         $(THROUGHPUT_DIR)/$(kernel)_degraded.result)
+
+$(THROUGHPUT_DIR)/%_healthy.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh $*_healthy $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_healthy +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
+$(THROUGHPUT_DIR)/%_degraded.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh $*_degraded $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
+throughput: $(THROUGHPUT_RUNS) $(THROUGHPUT_DEGRADED)
 	@status=0; \
 	python3 scripts/throughput_report.py --dir $(THROUGHPUT_DIR) --kernels '$(THROUGHPUT_KERNELS)' \
-	  --latency $(THROUGHPUT_LATENCY) --sweep '$(THROUGHPUT_SWEEP)' > $(THROUGHPUT_DIR)/report.txt || status=$$?; \
+	  --latency $(THROUGHPUT_LATENCY) --sweep '$(THROUGHPUT_SWEEP)' --degraded > $(THROUGHPUT_DIR)/report.txt || status=$$?; \
 	cat $(THROUGHPUT_DIR)/report.txt; exit $$status
 
 # Mutants: deliberate test bugs applied to copies of rtl/ in build/mutants

@@ -157,7 +157,9 @@ APB master and safety manager
 
 The APB master runs APB4 reads and writes with tasks and in the background. It expects the answer the
 interface specification gives for the registers that are not built yet: ``PREADY`` high within 16 wait
-states, ``PSLVERR`` high and read data zero. The safety-manager stub drives a random
+states, ``PSLVERR`` high and read data zero. Its tasks ``read_register`` and ``write_register`` send
+every strobe, wait for any access in progress, and return the read data and ``PSLVERR`` to the
+caller without judging them. The safety-manager stub drives a random
 ``sm_ifu_fault_ready``, toggles ``sm_ifu_safe_request_async`` between clock edges, and fails whenever
 ``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` or ``ifu_sm_safe_state`` is not low.
 
@@ -413,6 +415,66 @@ cycles, far longer than the commit latency and the training path.
 Row 22 of the mutant table (the bimodal direction with ``||`` for ``&&``) runs this test: seed 1
 gives 261 of 300 mispredicts at the branch taken 1 time in 8, against 38 for the design.
 
+Array protection
+~~~~~~~~~~~~~~~~
+
+The array protection tests (``dv/tb/kh_ecc_tests.sv``) upset the predictor arrays and the micro-op
+cache through the backdoors that the unit documents give, and read the results through APB. The RAM
+arrays are reached through ``kh_ram_registry.sv`` at their documented places, and the uBTB and return
+stack entries (``u_bpu.u_ubtb.entry_q[i]`` and ``u_bpu.u_ras.entry_q[i]``) are read, changed in one
+bit and written back whole from the testbench, without ``force``. Every upset is made at a falling
+clock edge. The register offsets, array numbers, fault sources and severities are written into the
+test module from the register map and the safety specification, not taken from the design's
+package. The register accesses use ``read_register`` and ``write_register`` of the APB master, which
+send every strobe and return ``PSLVERR``, and a test fails on any ``PSLVERR``.
+
+Every array protection test runs with seed 1, as ``dv/tests/top_tests.txt`` lists it. The tests
+watch the safety-manager port from their own module: every event taken (valid and ready
+high) is counted by source and severity, and the cycle in which ``ifu_sm_safe_state`` rises is
+recorded.
+
+The four BTB tests run a loop of five windows (158 bytes at 0x00_8003_4420) closed by a backward
+branch, whose BTB set (549, bank 1, row 137) lies in a slice that BIST reaches only after 40,000
+cycles. A loop of more than two windows makes every pass read the branch's set from its bank, because
+the reuse buffer holds only the two sets of the last lookup. The trace is extended by 100 passes at
+a time while the test's steps run, and ends once they are done. After 3,000 committed uops and 4,000
+cycles, the test finds the way that holds a clean entry for the branch (tag, offset and kind) and
+upsets it. It then samples the way every cycle and takes the first value that differs from the upset
+one as the scrub's write. ``SETTLE_CYCLES`` (600) later it reads the counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Upset
+     - Bits of the way
+   * - Double-bit error
+     - Target bits 3 and 10 (way bits 24 and 31)
+   * - Single-bit error
+     - A target bit (way bit 24 + round in ``ecc_retire_count``), Hamming check bit 59, and the
+       overall parity bit 63
+
+The upset tests run a kernel and replay it, with a flush after each pass, until their episodes end.
+An episode upsets one unit of one array where a recent block looked, chosen from the last 64 blocks
+that P3 wrote (``bpu_ftq_write_valid_p3``, with the start PC of ``bpu_ftq_block_p3`` and
+``bpu_ftq_meta_p3.ghist``) through the package hashes: the BTB set of the start PC, its bimodal row,
+the tagged-table rows and the ITC row of the start PC and history, a valid uBTB entry whose tag a
+recent block start carries (a bit below the tag, so the entry still matches), the return-stack entry
+at ``pointer_q``, and a valid micro-op cache line of a recent block start (``kh_uop_cache_probe``).
+The episode then reads ``ERROR_COUNT`` every 32 cycles for up to 3,000 cycles. An upset that is
+counted is found. An upset that is not counted in that time is taken back if its unit still holds
+it. ``SETTLE_CYCLES`` later the total of ``ERROR_COUNT`` must have grown by at most one, a found
+upset must be counted as corrected for the BTB and as detected for every other array, and the sticky
+bit of its array and severity must be set.
+
+The degraded-throughput test writes ``RETIRE`` with 0101 (ways 0 and 2) one cycle after reset and
+reads it back, and from then on upsets one random unit every 10,000 cycles, taking the arrays in turn
+from a start that differs per kernel (0 for the convolution, 3 for FIR, 6 for quicksort and 9 for
+Kalman), so that the four kernels together reach all eleven arrays. Its healthy twin (``ecc_healthy``)
+runs the same passes with neither. Both replay the kernel for about 160,000 instructions at a commit
+latency of 6, with the knobs of ``throughput_*``, and print a ``measure: ecc`` line over the passes after
+the first.
+
 Program generator
 -----------------
 
@@ -610,6 +672,52 @@ Test plan
    * - Commit latency
      - ``commit_sweep_*``
      - As ``throughput_quicksort`` at a commit latency of 2, 4, 7, 10, 14 and 20 cycles
+   * - Double-bit BTB error
+     - ``ecc_btb_double``
+     - Two target bits of the way that holds the loop branch are flipped. The first write to the way
+       must be the scrub's zero, within 4,000 cycles. ``ERROR_COUNT`` must read corrected 0 and
+       detected 1, ``ERROR_STATUS_0`` exactly its BTB detected bit and ``ERROR_STATUS_1`` zero,
+       ``WAY_COUNT`` zero, the way's ``UNCORRECTABLE`` record valid with the set, ``RETIRE`` zero,
+       exactly one event (BTB, detected) and ``ifu_sm_fault_pending`` high. The unit must not enter
+       safe state, and every uop must match the reference, so no corrupt target reaches rename
+   * - Single-bit BTB error
+     - ``ecc_btb_single``
+     - Three single-bit errors in the way of the loop branch: a target bit, a Hamming check bit and
+       the overall parity bit. After each, the first write to the way must restore the original code,
+       ``ERROR_COUNT.CORRECTED`` must grow by one and ``DETECTED`` hold, and only the way's
+       ``WAY_COUNT`` field must grow, by one. At the end only the BTB corrected bit is sticky, one
+       event (BTB, corrected) was sent, ``ifu_sm_fault_pending`` is low (corrected errors are not in
+       ``PENDING_ENABLE``'s reset value) and no way is retired
+   * - Retirement by count
+     - ``ecc_retire_count``
+     - ``WAY_LIMIT`` is written with 3, and three corrected errors are made in the way of the loop
+       branch. ``RETIRE`` must stay zero after the first two and read that way alone after the third,
+       with one event (BTB, retired) and the sticky bit. The branch must then be trained into another
+       way within 20,000 cycles, and an upset in the retired way must leave ``ERROR_COUNT`` and
+       ``WAY_COUNT`` unchanged. No safe state
+   * - Retirement by repeated uncorrectable errors and the limit
+     - ``ecc_retire_repeat``
+     - ``RETIRE_LIMIT`` is written with 1. A double-bit error in the branch's way records the set in
+       ``UNCORRECTABLE`` and retires nothing. A second one in the same way and set retires it (one
+       event (BTB, retired), no safe state). A double-bit error in the next way at the same set
+       records it, and a second one there is a retirement beyond the limit: ``ifu_sm_safe_state`` must
+       rise within 4,000 cycles, ``SAFE_STATUS`` must show safe state, source 12 (retirement limit)
+       and one entry, ``STATUS.SAFE_STATE`` must be set, ``RETIRE`` must still name the first way
+       only, ``DETECTED`` must be 4, and the retirement-limit fatal bit and one event (retirement
+       limit, fatal) must be seen. The run goes on for 3,000 uops in safe state, each checked
+   * - Upsets in every array
+     - ``ecc_upsets_*``
+     - Each kernel, replayed, with three rounds of one upset episode in each of the eleven arrays
+       (see Array protection). Every uop must match the reference, no upset may be counted twice, a
+       found upset must be counted with its severity and sticky bit, every upset at the return-stack
+       top must be found, an upset in each array must be found at least once, the final
+       ``ERROR_COUNT`` total must equal the number of upsets found, and the unit must stay out of safe
+       state
+   * - Degraded throughput
+     - ``ecc_degraded_*``
+     - Each kernel with two BTB ways retired and one upset every 10,000 cycles (see Array protection).
+       The test fails only on a wrong uop, the watchdog or the cycle limit, and its throughput is
+       compared in ``make throughput``
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.
@@ -627,6 +735,12 @@ kind, and for every run the rise of the FTQ's training counters (``btb_drop_coun
 counter lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
 and the report says for each whether it was met or missed. The figures are not compared in CI. The
 target fails only when a run fails or a figure is missing from a log.
+
+The report also runs ``ecc_healthy`` and ``ecc_degraded`` on each kernel and gives their uops per
+cycle, the ratio of degraded to healthy, the number of upsets and the arrays they hit. The
+requirements allow the degraded figure to be at most 15 % below the healthy one, and the report says
+whether each kernel met that. A degraded run whose log does not show ``RETIRE`` read back as 0101, or
+that made no upset, fails the report, because its figure would not be a degraded one.
 
 Test list
 ~~~~~~~~~
@@ -711,3 +825,11 @@ What the testbench does not check
   and stalls, so their figures are not the unit's throughput.
 - Safety-manager events, the safe-state entry and the APB registers are checked only for the values
   the specification gives until those units exist.
+- The upset tests cannot tell in advance whether a lookup will read an upset, except at the
+  return-stack top, so an upset that no lookup finds in 3,000 cycles is taken back and only reported.
+  An upset that a lookup finds while it is taken back is counted after the episode's first reading
+  and is then accepted as found.
+- The scrub's write is seen in the backdoor as the first change of the way, so a training write that
+  reached the way first would be taken for the scrub and fail the test.
+- The degraded test's upsets are random units, which a lookup may never read, and their counts are
+  not checked.

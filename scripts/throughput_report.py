@@ -22,6 +22,13 @@ TRAINING = re.compile(
 TRAINING_FIELDS = ("btb_drop", "bimodal_drop", "tage1", "tage2", "tage3", "tage4", "itc_drop", "btb_force")
 TRAINING_HEADINGS = ("BTB", "bimodal", "tagged 1", "tagged 2", "tagged 3", "tagged 4", "ITC", "BTB forced")
 NOTES = ("ftq full stalls:",)
+DEGRADED_TARGET = 0.15
+DEGRADED_RETIRED = "0101"
+ECC_MEASURE = re.compile(
+    r"^measure: ecc mode=(?P<mode>healthy|degraded) kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) "
+    r"passes=(?P<passes>\d+) uops=(?P<uops>\d+) cycles=(?P<cycles>\d+) upc=\S+ retired=(?P<retired>\S+) "
+    r"upsets=(?P<upsets>\d+)$")
+UPSETS = re.compile(r"^upsets by array:(?P<text>.*)$")
 
 
 def read_run(directory, kernel, latency):
@@ -54,6 +61,80 @@ def read_run(directory, kernel, latency):
     return run
 
 
+def read_ecc_run(directory, kernel, mode, latency):
+    """Figures of one healthy or degraded run, or the reason they are missing."""
+    name = f"{kernel}_{mode}"
+    result = directory / f"{name}.result"
+    log = directory / f"{name}.log"
+    verdict = result.read_text().strip() if result.exists() else "FAIL no result"
+    run = {"name": name, "verdict": verdict}
+    if not log.exists():
+        run["verdict"] = "FAIL no log"
+        return run
+    for line in log.read_text(errors="replace").splitlines():
+        match = ECC_MEASURE.match(line)
+        if match and match["kernel"] == kernel and match["mode"] == mode and int(match["latency"]) == latency:
+            for key in ("passes", "uops", "cycles", "upsets"):
+                run[key] = int(match[key])
+            run["retired"] = match["retired"]
+        match = UPSETS.match(line)
+        if match:
+            run["arrays"] = match["text"].strip()
+    if verdict != "PASS":
+        return run
+    if "uops" not in run:
+        run["verdict"] = "FAIL no measure line in the log"
+    elif mode == "degraded" and run["retired"] != DEGRADED_RETIRED:
+        run["verdict"] = f"FAIL RETIRE read back {run['retired']}, not {DEGRADED_RETIRED}"
+    elif mode == "degraded" and run["upsets"] == 0:
+        run["verdict"] = "FAIL no upset was injected"
+    return run
+
+
+def degraded_section(directory, kernels, latency):
+    """Lines of the degraded-throughput table and whether every run gave its figures."""
+    lines = ["Degraded throughput (make throughput)", ""]
+    lines.append("Each kernel is replayed for about 160,000 instructions, with a flush after each pass, at the")
+    lines.append(f"fixed commit latency of {latency} cycles, once healthy and once with BTB ways 0 and 2 retired")
+    lines.append("through RETIRE and one upset every 10,000 cycles, taken in turn across the eleven arrays.")
+    lines.append("Each figure covers the passes after the first.")
+    lines.append("")
+    lines.append(f"{'kernel':12} {'healthy':>9} {'degraded':>9} {'ratio':>7} {'upsets':>7}  arrays")
+    complete = True
+    sums = {"healthy": [0, 0], "degraded": [0, 0]}
+    runs = []
+    for kernel in kernels:
+        healthy = read_ecc_run(directory, kernel, "healthy", latency)
+        degraded = read_ecc_run(directory, kernel, "degraded", latency)
+        runs += [healthy, degraded]
+        if healthy["verdict"] != "PASS" or degraded["verdict"] != "PASS":
+            lines.append(f"{kernel:12} healthy {healthy['verdict']}, degraded {degraded['verdict']}")
+            complete = False
+            continue
+        for mode, run in (("healthy", healthy), ("degraded", degraded)):
+            sums[mode][0] += run["uops"]
+            sums[mode][1] += run["cycles"]
+        healthy_rate = rate(healthy["uops"], healthy["cycles"])
+        degraded_rate = rate(degraded["uops"], degraded["cycles"])
+        ratio = degraded_rate / healthy_rate if healthy_rate else 0.0
+        lines.append(f"{kernel:12} {healthy_rate:9.3f} {degraded_rate:9.3f} {ratio:7.3f} {degraded['upsets']:7}  "
+                     f"{degraded.get('arrays', '')}")
+    lines.append("")
+    if complete:
+        healthy_rate = rate(*sums["healthy"])
+        degraded_rate = rate(*sums["degraded"])
+        ratio = degraded_rate / healthy_rate if healthy_rate else 0.0
+        lines.insert(-1, f"{'all four':12} {healthy_rate:9.3f} {degraded_rate:9.3f} {ratio:7.3f}")
+        worst = min(rate(run["uops"], run["cycles"]) / rate(other["uops"], other["cycles"])
+                    for other, run in zip(runs[0::2], runs[1::2]))
+        verdict = "met" if worst >= 1 - DEGRADED_TARGET else "missed"
+        lines.append(f"Requirement of at most {DEGRADED_TARGET:.0%} below healthy, each kernel: {verdict} "
+                     f"(worst kernel at {1 - worst:.1%} below, all four at {1 - ratio:.1%} below)")
+    else:
+        lines.append("The degraded figures are missing, because a run failed or gave no figures")
+    return lines, complete, [run for run in runs if run["verdict"] != "PASS"]
+
+
 def rate(uops, cycles):
     return uops / cycles if cycles else 0.0
 
@@ -72,6 +153,7 @@ def main():
     parser.add_argument("--kernels", required=True, help="kernel names, space separated")
     parser.add_argument("--latency", type=int, required=True, help="fixed commit latency of the main table")
     parser.add_argument("--sweep", required=True, help="commit latencies of the sweep, space separated")
+    parser.add_argument("--degraded", action="store_true", help="add the healthy and degraded runs")
     args = parser.parse_args()
 
     kernels = args.kernels.split()
@@ -161,8 +243,16 @@ def main():
         complete = False
 
     failed = [run for run in runs.values() if run["verdict"] != "PASS"]
+    total = len(runs)
+    if args.degraded:
+        degraded_lines, degraded_complete, degraded_failed = degraded_section(args.dir, kernels, args.latency)
+        lines.append("")
+        lines.extend(degraded_lines)
+        complete = complete and degraded_complete
+        failed += degraded_failed
+        total += 2 * len(kernels)
     lines.append("")
-    lines.append(f"Runs: {len(runs) - len(failed)} passed, {len(failed)} failed")
+    lines.append(f"Runs: {total - len(failed)} passed, {len(failed)} failed")
     lines.extend(f"  {run['name']}: {run['verdict']}" for run in failed)
     print("\n".join(lines))
     return 1 if failed or not complete else 0
