@@ -521,7 +521,7 @@ module kh_ecc_tests
     localparam int unsigned LIMIT = 3;
     counts_t prior, later;
     logic [31:0] value32;
-    int way, first_way, set, new_way;
+    int first_way, set, new_way;
     logic [BTB_CODE_WIDTH-1:0] code, value;
     bit changed;
 
@@ -536,9 +536,13 @@ module kh_ecc_tests
       @(negedge clk);
       code = way_code(set, first_way);
       flip_way_bits(set, first_way, TARGET_BIT_LOW + round);
-      wait_way_change(set, first_way, way_code(set, first_way), changed, value);
-      require(changed && value == code, $sformatf("round %0d: the scrub corrected way %0d of set %0d", round,
-                                                  first_way, set));
+      // The error that retires the way may find it retired at its scrub, which then writes it back as
+      // read, and a retired way's contents are free, so only the earlier rounds check the scrub
+      if (round < LIMIT) begin
+        wait_way_change(set, first_way, way_code(set, first_way), changed, value);
+        require(changed && value == code, $sformatf("round %0d: the scrub corrected way %0d of set %0d", round,
+                                                    first_way, set));
+      end
       wait_cycles(SETTLE_CYCLES);
       read_counts(later);
       require(way_field(later.way_count, first_way) == round,
@@ -1015,7 +1019,7 @@ module kh_ecc_tests
     $display("ecc: %0d fault events, %0d upsets injected, %0d found", events_total, episodes_done, found_total);
     if (test_name == "ecc_upsets")
       for (int array = 0; array < ARRAYS; array++)
-        $display("ecc: %-15s injected %0d found %0d", array_name(array), injected[array], found[array]);
+        $display("ecc: %s injected %0d found %0d", array_name(array), injected[array], found[array]);
     if (test_name inside {"ecc_degraded", "ecc_healthy"}) begin
       longint unsigned uops, cycles;
       string arrays;
