@@ -711,8 +711,9 @@ Test plan
        (see Array protection). Every uop must match the reference, no upset may be counted twice, a
        found upset must be counted with its severity and sticky bit, every upset at the return-stack
        top must be found, an upset in each array must be found at least once, the final
-       ``ERROR_COUNT`` total must equal the number of upsets found, and the unit must stay out of safe
-       state
+       ``ERROR_COUNT`` total must equal the number of upsets found, every sticky bit that is set must
+       have sent exactly one event and no event may come without its sticky bit, and the unit must
+       stay out of safe state
    * - Degraded throughput
      - ``ecc_degraded_*``
      - Each kernel with two BTB ways retired and one upset every 10,000 cycles (see Array protection).

@@ -914,6 +914,17 @@ module kh_ecc_tests
     require(last.corrected + last.detected == found_total,
             $sformatf("ERROR_COUNT totals %0d, the number of upsets found (%0d)", last.corrected + last.detected,
                       found_total));
+
+    // One event for each sticky bit, and none without one
+    for (int source = 0; source < FAULT_SOURCES; source++) begin
+      for (int severity = 0; severity < SEVERITIES; severity++) begin
+        bit sticky;
+        sticky = status_bit(last, fault_source_e'(source), fault_severity_e'(severity));
+        require(events[source][severity] == (sticky ? 1 : 0),
+                $sformatf("%0d events of source %0d and severity %0d for a sticky bit that reads %0d",
+                          events[source][severity], source, severity, sticky));
+      end
+    end
     require(!safe_seen, "the unit stayed out of safe state");
     steps_done++;
   endtask
