@@ -100,6 +100,17 @@ module kh_apb_bfm
     access(1, address, data, now, unused, error);
   endtask
 
+  // Background traffic
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && !busy && $urandom_range(999, 0) < apb_permille) begin
+        if ($urandom_range(1, 0)) read(APB_ADDR_WIDTH'($urandom) & 12'hffc);
+        else write(APB_ADDR_WIDTH'($urandom) & 12'hffc, $urandom);
+      end
+    end
+  end
+
   // Register access with every strobe set, for tests that check the register block's answers
   task automatic register_access(input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
                                  input logic [APB_DATA_WIDTH-1:0] data,
@@ -148,16 +159,5 @@ module kh_apb_bfm
     logic [APB_DATA_WIDTH-1:0] unused;
     register_access(1, address, data, unused, error);
   endtask
-
-  // Background traffic
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (rst_n && !busy && $urandom_range(999, 0) < apb_permille) begin
-        if ($urandom_range(1, 0)) read(APB_ADDR_WIDTH'($urandom) & 12'hffc);
-        else write(APB_ADDR_WIDTH'($urandom) & 12'hffc, $urandom);
-      end
-    end
-  end
 
 endmodule
