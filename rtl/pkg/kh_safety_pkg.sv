@@ -8,6 +8,7 @@ package kh_safety_pkg;
   localparam int unsigned ARRAYS = 11;
   localparam int unsigned BPU_ARRAYS = 9;
   localparam int unsigned UOP_CACHE_ARRAYS = 2;
+  localparam int unsigned TAGE_ARRAYS = 5;
   localparam int unsigned ARRAY_ID_WIDTH = 4;
 
   typedef enum logic [ARRAY_ID_WIDTH-1:0] {
@@ -218,7 +219,8 @@ package kh_safety_pkg;
 
   localparam logic [APB_DATA_WIDTH-1:0] REG_ID_VALUE = 32'h4B48_0100;
 
-  // Register values seen by the controller; safe_request and reenable are one-cycle strobes
+  // Register values seen by the controller; safe_request, reenable and error_clear are the
+  // strobes of a write in its access phase
   typedef struct packed {
     logic                                        predict_enable;
     logic                                        ucache_enable;
@@ -229,6 +231,7 @@ package kh_safety_pkg;
     logic [SLICE_INTERVAL_WIDTH-1:0]             slice_interval;
     logic                                        bist_enable;
     fault_bits_t                                 error_status;
+    fault_bits_t                                 error_clear;
     logic [15:0]                                 corrected_count;
     logic [15:0]                                 detected_count;
     logic [15:0]                                 corrected_limit;
