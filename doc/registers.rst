@@ -4,8 +4,8 @@ Registers
 The register block (``kh_regs``) is an APB4 slave with a 12-bit address and 32-bit data, clocked by
 ``clk`` and reset by ``rst_n`` like the rest of the unit. It holds the control, status, error and BIST
 registers of the safety controller (``doc/units/safety.rst``) and the two uop counters of delivery.
-The register block is not built yet. Until it is, the APB port answers as ``doc/interface.rst``
-states under Ports.
+``kh_safety`` instantiates the block, and until ``kh_ifu`` instantiates ``kh_safety`` the APB port of
+the unit answers as ``doc/interface.rst`` states under Ports.
 
 Every register is 32 bits wide at a word-aligned offset. Bits that the map does not name read as
 zero and ignore writes.
@@ -16,8 +16,9 @@ Access
 Every access takes one access phase: ``PREADY`` is high in every cycle in which ``PSEL`` and
 ``PENABLE`` are both high, so the block adds no wait state. Read data and ``PSLVERR`` are valid in
 that cycle. A write takes effect at the clock edge that ends its access phase, and a read returns the
-values held at the start of that cycle. ``PPROT`` is ignored. ``PREADY`` is low while ``rst_n`` is low,
-and an access in the first cycle after reset is answered normally.
+values held at the start of that cycle. ``PPROT`` is ignored. ``PREADY`` is low while ``rst_n`` is low
+and rises at the first clock edge after reset, so an access whose setup phase falls in the first
+cycle after reset is answered normally. A reset in the middle of an access ends it without effect.
 
 .. list-table:: Access types
    :header-rows: 1
@@ -55,8 +56,10 @@ The map below is also kept as a table in ``rtl/regs/kh_regs.csv``, one row per f
 columns register, offset, field, msb, lsb, access, reset and description. That file is the source
 for software: ``scripts/gen_regs_header.py`` generates the C header ``include/kh_ifu_regs.h`` from it,
 with an offset, a mask, a shift and a reset value for every field, and marks the header as generated
-by that script. The offsets in ``rtl/pkg/kh_safety_pkg.sv`` must equal those of the table. The
-generator and the header are not written yet.
+by that script. The offsets in ``rtl/pkg/kh_safety_pkg.sv`` must equal those of the table. After you
+change the table, run ``make regs-header`` and commit the table and the header together. ``make lint``
+fails when the committed header differs from a fresh generation or when a ``REG_*`` offset of the
+package differs from the table.
 
 Sticky status bits are numbered by fault source and severity: bit ``4 s + v`` of the 64 bits formed
 by ``ERROR_STATUS_1`` above ``ERROR_STATUS_0`` belongs to source ``s`` (``fault_source_e``) and
@@ -591,13 +594,20 @@ update records a fault, so that no fault is lost to a write.
        is never undone by a write in the same cycle
    * - ``BIST_FAULT``, ``UNCORRECTABLE_0``, ``UNCORRECTABLE_1``
      - A hardware record in the cycle that software clears ``VALID`` wins: the new record is stored
-       with ``VALID`` set
+       with ``VALID`` set. The two ways of an ``UNCORRECTABLE`` register are handled apart, so a
+       record of one way does not stop the clear of the other
    * - ``STATUS``, ``SAFE_STATUS``, ``BIST_STATUS``, ``BIST_SLICE``, ``DECODE_UOPS``,
        ``CACHE_UOPS``, ``ID``
      - Read only. The write answers ``PSLVERR`` and the hardware update takes place
 
 Notes on fields
 ---------------
+
+Clearing ``VALID`` in ``BIST_FAULT`` or ``UNCORRECTABLE_0`` and ``UNCORRECTABLE_1`` leaves the other
+fields of the record as they were, so the last fault stays readable. The writes to
+``SAFE_CONTROL`` and the clears of ``ERROR_STATUS_0`` and ``ERROR_STATUS_1`` reach the controller in
+the cycle of their access phase (``regs_control_t`` fields ``safe_request``, ``reenable`` and
+``error_clear``), which is the cycle that the rules above compare with the hardware update.
 
 ``SLICE_INTERVAL`` is stored as written. The BIST scheduler uses 1,024 in place of any smaller value,
 because a run needs 640 operations and its margin. The reset value, 40,960, keeps a full pass of the

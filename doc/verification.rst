@@ -120,6 +120,12 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``regs``
+     - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
+       rules of ``doc/registers.rst``: every field's reset value and access type, every error
+       response, the saturating and wrapping counts, each rule of a write meeting a hardware update
+       (the run fails when a rule saw no such write), random traffic with random hardware updates,
+       and a reset in the middle of an access followed by an access in the first cycle after reset
 
 Kernel traces
 ~~~~~~~~~~~~~

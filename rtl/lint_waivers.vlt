@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*.sv"
 
 // Checkers sample the asynchronous reset at the clock to check the outputs held during reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/kh_ifu.sv" -match "*'rst_n'*"
+// The warning names the unit's own file when the unit is linted alone.
+lint_off -rule SYNCASYNCNET -file "*rtl/regs/kh_regs.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/safety/kh_bist.sv" -match "*'rst_n'*"
