@@ -36,10 +36,13 @@ TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
         kernels check-lists check-test-list mutants mutants-ci mutants-draw synth clean FORCE \
+        regs-header regs-check \
         $(UNIT_TESTS:%=test-%) test-ref-model
 
 help:
-	@echo "make lint           Verilator and slang on the design, alone and with its checkers"
+	@echo "make lint           Verilator and slang on the design, alone and with its checkers,"
+	@echo "                    and the register header and offsets against $(REGS_TABLE)"
+	@echo "make regs-header    generate $(REGS_HEADER) from $(REGS_TABLE)"
 	@echo "make elab           synthesis elaboration check of $(TOP)"
 	@echo "make test           every unit test and every line of $(TEST_LIST)"
 	@echo "make test-NAME      one unit test: $(UNIT_TESTS:%=test-%) test-ref-model"
@@ -61,11 +64,23 @@ check-lists:
 	done; \
 	exit $$status
 
+# Register header: generated from the register table, and checked against a fresh generation and
+# the package's offsets
+REGS_TABLE    := rtl/regs/kh_regs.csv
+REGS_HEADER   := include/kh_ifu_regs.h
+REGS_GEN      := scripts/gen_regs_header.py
+
+regs-header:
+	python3 $(REGS_GEN) --csv $(REGS_TABLE) --header $(REGS_HEADER)
+
+regs-check:
+	python3 $(REGS_GEN) --csv $(REGS_TABLE) --header $(REGS_HEADER) --check
+
 # Lint: Verilator and slang, each on the design alone and on the design with its bound checkers
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(LINT_WAIVERS)
 SLANG_LINT     := slang -q -Werror --error-limit 0
 
-lint: lint-verilator lint-slang
+lint: regs-check lint-verilator lint-slang
 
 lint-verilator: check-lists
 	@echo "lint: Verilator on $(TOP)"
