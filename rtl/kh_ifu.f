@@ -27,4 +27,6 @@ rtl/uop_cache/kh_uop_cache_lookup.sv
 rtl/uop_cache/kh_uop_cache_fill.sv
 rtl/uop_cache/kh_uop_cache.sv
 rtl/regs/kh_regs.sv
+rtl/safety/kh_bist_march.sv
+rtl/safety/kh_bist.sv
 rtl/kh_ifu.sv

@@ -3,6 +3,7 @@
 // Package constants serve every unit, the checkers and the testbench, so a build that leaves some
 // of them unused is normal.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/uop_cache/kh_uop_cache_pkg.sv"
 
 // The macro models take the PDK's macro names, several to a file.
 lint_off -rule DECLFILENAME -file "*dv/ram/kh_fakeram_shells.sv"
