@@ -12,6 +12,7 @@ rtl/checkers/kh_deliver_checker.sv
 rtl/checkers/kh_ifu_checker.sv
 rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_regs_checker.sv
+rtl/checkers/kh_bist_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
 rtl/checkers/kh_tage_bind.sv
@@ -26,3 +27,4 @@ rtl/checkers/kh_deliver_bind.sv
 rtl/checkers/kh_ifu_bind.sv
 rtl/checkers/kh_uop_cache_bind.sv
 rtl/checkers/kh_regs_bind.sv
+rtl/checkers/kh_bist_bind.sv

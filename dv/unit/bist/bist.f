@@ -5,4 +5,6 @@ rtl/pkg/kh_ecc_pkg.sv
 rtl/uop_cache/kh_uop_cache_pkg.sv
 rtl/safety/kh_bist_march.sv
 rtl/safety/kh_bist.sv
+rtl/checkers/kh_bist_checker.sv
+rtl/checkers/kh_bist_bind.sv
 dv/unit/bist/kh_bist_tb.sv

@@ -197,6 +197,8 @@ module tb;
   // Upsets planned per slice: rows hit by the first runs of a slice
   int unsigned                        upset_slice;
   int unsigned                        upset_runs_left;
+  bit                                 upset_same_row;
+  int unsigned                        upset_row_offset;
 
   // Outcome checks
   outcome_t                           outcome_expected;
@@ -381,6 +383,11 @@ module tb;
       run_upset_armed = 1'b1;
       run_upset_row   = slices[index].first_row + $urandom_range(slices[index].rows - 1);
       run_upset_bit   = $urandom_range(WIDTHS[slices[index].array] - 1);
+      // A storm hits one row at a new bit each run, so no run repeats the last one's miscompare
+      if (upset_same_row) begin
+        run_upset_row = slices[index].first_row + upset_row_offset;
+        run_upset_bit = upset_runs_left % WIDTHS[slices[index].array];
+      end
       upset_runs_left--;
     end
     if (!rerun) begin
@@ -828,6 +835,7 @@ module tb;
     pass_counting = 1'b0;
     previous_start_valid = 1'b0;
     upset_runs_left = 0;
+    upset_same_row = 1'b0;
     slice_valid_before = 1'b0;
     runs_ended = 0;
     sweep_done_cycle = 0;
@@ -925,9 +933,12 @@ module tb;
     $display("test bist: upset storm");
     upset_slice = expected_index;
     upset_runs_left = RERUNS;
+    upset_same_row = 1'b1;
+    upset_row_offset = $urandom_range(slices[upset_slice].rows - 1);
     start_runs = hard_faults;
     wait_run_end(RERUNS + 1);
     if (hard_faults != start_runs + 1) report("upset storm did not end in one hard fault");
+    upset_same_row = 1'b0;
     $display("test bist: upset storm, %0d errors", errors);
 
     // Safe state in the middle of a run

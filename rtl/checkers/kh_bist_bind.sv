@@ -1,0 +1,31 @@
+// BIST scheduler checker binding
+
+bind kh_bist kh_bist_checker u_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .safety_bist_safe_state     (safety_bist_safe_state),
+    .safety_bist_new_pass       (safety_bist_new_pass),
+    .safety_bist_retired_ways   (safety_bist_retired_ways),
+    .bist_safety_maint          (bist_safety_maint),
+    .safety_bist_report         (safety_bist_report),
+    .bist_safety_slice_valid    (bist_safety_slice_valid),
+    .bist_safety_slice_array    (bist_safety_slice_array),
+    .bist_safety_slice          (bist_safety_slice),
+    .safety_bist_slice_clear    (safety_bist_slice_clear),
+    .bist_safety_hold_p0        (bist_safety_hold_p0),
+    .bist_safety_init_done      (bist_safety_init_done),
+    .bist_safety_running        (bist_safety_running),
+    .bist_safety_transient_valid(bist_safety_transient_valid),
+    .bist_safety_fault_valid    (bist_safety_fault_valid),
+    .bist_safety_fault          (bist_safety_fault),
+    .bist_safety_fault_retire   (bist_safety_fault_retire),
+    .bist_safety_fault_way      (bist_safety_fault_way),
+    .bist_safety_late_valid     (bist_safety_late_valid),
+    .bist_safety_pass_start     (bist_safety_pass_start),
+    .bist_safety_pass_end       (bist_safety_pass_end),
+    .bist_safety_slice_index    (bist_safety_slice_index),
+    .forced                     (forced),
+    .operation_taken            (operation_taken),
+    .run_request                (run_request),
+    .slot_left_q                (slot_left_q)
+);
