@@ -120,6 +120,16 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``bist``
+     - The BIST scheduler against array models that withhold ``request_ready`` from idle requests at
+       random, answer reads with the compare two cycles later and carry stuck cells and one-shot
+       upsets, and against a reference order built from the Slices table. It checks the init sweep
+       (every row once, done in the 1,025th cycle), every operation of every run against March C-,
+       one first run of each of the 92 slices per pass, the slot spacing, the cycle of the switch to
+       forced operations and the hold, a late run, the rerun, transient, hard-fault and retirement
+       outcomes with their records, an upset in each of four runs of one slice, the enable, and a
+       safe-state entry in the middle of a run followed by a back-to-back pass (57,972 cycles at
+       seed 1, ``make test-bist``)
    * - ``regs``
      - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
        rules of ``doc/registers.rst``: every field's reset value and access type, every error

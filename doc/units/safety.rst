@@ -1,8 +1,9 @@
 Safety controller
 =================
 
-The safety controller is not built yet. This page is its specification, and it gives the rules
-that the units built so far must follow to leave room for it.
+``kh_bist`` and ``kh_regs`` are built, and ``kh_safety`` is not built yet. This page is the
+specification of all three, and it gives the rules that the other units must follow to leave room
+for the controller.
 
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
@@ -13,8 +14,7 @@ register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``, w
 other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``, compiled after
 ``kh_bpu_pkg``).
 
-The controller is not built yet. This page is its specification and the contract that the other
-units must meet for it. The port changes that the existing units need are listed, unit by unit, in
+The port changes that the existing units need are listed, unit by unit, in
 section Changes to the existing units.
 
 Arrays
@@ -440,6 +440,17 @@ have no other user while they are offline.
 While ``BIST_CONTROL.ENABLE`` is low outside safe state, slots open but no run starts, and the slice
 order keeps its place.
 
+The scheduler reads ``SLICE_INTERVAL`` and ``BIST_CONTROL.ENABLE`` when a slot opens, so a change
+acts from the next slot. The slice is shown on ``bist_safety_slice`` from the cycle after its slot
+opens until ``offline`` falls. A run is late when its slice is still shown in the last cycle of its
+slot. A late run is forced at once, because its slot has no cycles left. In safe state every run
+opens a slot of its own as it starts, and runs are never forced or late. After the exit, the next
+slot opens one interval after the start of the last run in safe state.
+
+The init sweep advances each array on its own ``request_ready``. It ends when every array has taken
+its last row, and ``bist_safety_init_done`` rises in the next cycle, the 1,025th after reset when no
+request is refused.
+
 Throughput loss
 ~~~~~~~~~~~~~~~
 
@@ -468,6 +479,21 @@ A hard fault is stored in ``BIST_FAULT``. It is then handled as follows:
   with the way masked.
 - Any other hard fault sets the array's sticky bit with ``SEVERITY_FATAL``, and the unit enters safe
   state with the array as its source.
+
+A run ends when ``offline`` falls, and its outcome is shown in the next cycle as one-cycle pulses of
+``kh_bist``: ``bist_safety_transient_valid`` for a transient, ``bist_safety_fault_valid`` with the
+record for every hard fault, and ``bist_safety_fault_retire`` with the one-hot way in the same cycle
+when the fault retires a BTB way. A rerun repeats the recorded miscompare only when the bank, the
+row and ``mismatch_bit`` all match. The run after a retirement is shown as a rerun
+(``BIST_SLICE.RERUN``) but starts with no recorded miscompare. After a hard fault that does not
+retire a way, the order moves on to the next slice. ``bist_safety_pass_start`` pulses when the first
+run of slice 0 in a pass is shown, and ``bist_safety_pass_end`` with the outcome of the last slice
+when it needs no rerun.
+
+``safety_bist_new_pass`` ends a run at once. The run offers no further operation, ``offline`` falls in
+the next cycle, its outcome is dropped together with any pending rerun, and the responses still in
+flight are ignored. A run that has already ended still shows its outcome. The next run starts a pass
+at slice 0.
 
 Micro-op cache rows under test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
