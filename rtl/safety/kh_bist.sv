@@ -257,7 +257,7 @@ module kh_bist
       slot_over_q <= 1'b0;
     end else if (run_start) begin
       slot_over_q <= 1'b0;
-    end else if (run_active && slot_left_q == '0 && !safety_bist_safe_state) begin
+    end else if (run_active && slot_left_q <= interval_t'(1) && !safety_bist_safe_state) begin
       slot_over_q <= 1'b1;
     end
   end
