@@ -127,9 +127,10 @@ Other unit testbenches
        (every row once, done in the 1,025th cycle), every operation of every run against March C-,
        one first run of each of the 92 slices per pass, the slot spacing, the cycle of the switch to
        forced operations and the hold, a late run, the rerun, transient, hard-fault and retirement
-       outcomes with their records, an upset in each of four runs of one slice, the enable, and a
-       safe-state entry in the middle of a run followed by a back-to-back pass (57,972 cycles at
-       seed 1, ``make test-bist``)
+       outcomes with their records, an upset at one row in each of four runs of one slice, the
+       enable, and two safe-state entries, one in the middle of a run and one while a run waits for
+       ``slice_clear``, each followed by a back-to-back pass (57,971 and 58,031 cycles at seed 1,
+       ``make test-bist``)
    * - ``regs``
      - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
        rules of ``doc/registers.rst``: every field's reset value and access type, every error

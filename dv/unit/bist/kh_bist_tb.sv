@@ -138,23 +138,24 @@ module tb;
   end
 
   // Test state
-  slice_t                             slices               [SLICES];
+  slice_t                             slices                 [SLICES];
   int unsigned                        errors;
   int unsigned                        cycle;
   ready_mode_e                        ready_mode;
   int unsigned                        ready_permille;
+  int unsigned                        forced_refuse_permille;
   int unsigned                        clear_hold;
   int unsigned                        offline_stall;
 
   // Array models
-  bit                                 row_background       [int unsigned];
-  int unsigned                        row_flips            [int unsigned] [$];
-  stuck_t                             stuck                [     $];
-  maint_response_t                    pipeline_response    [ARRAYS]       [$];
-  int unsigned                        pipeline_due         [ARRAYS]       [$];
-  int unsigned                        offline_since        [ARRAYS];
-  logic                               offline_before       [ARRAYS];
-  int unsigned                        sweep_next           [ARRAYS];
+  bit                                 row_background         [int unsigned];
+  int unsigned                        row_flips              [int unsigned] [$];
+  stuck_t                             stuck                  [     $];
+  maint_response_t                    pipeline_response      [ARRAYS]       [$];
+  int unsigned                        pipeline_due           [ARRAYS]       [$];
+  int unsigned                        offline_since          [ARRAYS];
+  logic                               offline_before         [ARRAYS];
+  int unsigned                        sweep_next             [ARRAYS];
   int unsigned                        sweep_done_cycle;
 
   // Reference scheduler
@@ -179,7 +180,7 @@ module tb;
   int unsigned                        run_start;
   int unsigned                        run_slot_length;
   int unsigned                        run_end;
-  operation_t                         run_operations       [     $];
+  operation_t                         run_operations         [     $];
   int unsigned                        run_taken;
   bit                                 run_miss;
   int unsigned                        run_miss_bank;
@@ -220,7 +221,7 @@ module tb;
   int unsigned                        passes;
   int unsigned                        operations_checked;
   int unsigned                        slots_checked;
-  int unsigned                        pass_runs            [SLICES];
+  int unsigned                        pass_runs              [SLICES];
   bit                                 pass_counting;
   int unsigned                        pass_start_cycle;
   int unsigned                        last_pass_cycles;
@@ -330,7 +331,9 @@ module tb;
   // Ready of a request, from its kind and the mode
   function automatic logic decide_ready(int unsigned array);
     array_maint_t maint = bist_safety_maint[array];
-    if (maint.request.forced) return 1'b1;
+    if (maint.request.forced) begin
+      return !bist_safety_init_done || $urandom_range(999) >= forced_refuse_permille;
+    end
     if (!prediction_ram(array) || safety_bist_safe_state) return 1'b1;
     if (ready_mode == READY_FORCED_ONLY) return 1'b0;
     return $urandom_range(999) < ready_permille;
@@ -453,7 +456,7 @@ module tb;
     outcome.fault_record.bank = MAINT_BANK_WIDTH'(repeated ? last_bank : run_miss_bank);
     outcome.fault_record.row = MAINT_ROW_WIDTH'(repeated ? last_row : run_miss_row);
     outcome.fault_record.bit_index = MAINT_BIT_WIDTH'(repeated ? last_bit : run_miss_bit);
-    outcome.late = !run_safe && cycle >= run_start + run_slot_length;
+    outcome.late = !run_safe && cycle >= run_start + run_slot_length - 1;
     rerun = outcome.retire || (run_miss && !hard);
     outcome.pass_end = !rerun && run_slice == SLICES - 1;
     if (outcome.late && !run_safe) late_runs++;
@@ -822,6 +825,7 @@ module tb;
     passes = 0;
     ready_mode = READY_RANDOM;
     ready_permille = 700;
+    forced_refuse_permille = 0;
     clear_hold = 0;
     offline_stall = 0;
     expected_index = 0;
@@ -898,9 +902,11 @@ module tb;
     // Forced runs: idle requests are never taken
     $display("test bist: forced runs");
     ready_mode = READY_FORCED_ONLY;
+    forced_refuse_permille = 2;
     safety_bist_interval = SLICE_INTERVAL_WIDTH'(1024);
     wait_run_end(12);
     ready_mode = READY_RANDOM;
+    forced_refuse_permille = 0;
     if (forced_runs < 10 || late_runs != 0) begin
       report($sformatf("forced phase: %0d forced runs, %0d late", forced_runs, late_runs));
     end
@@ -961,6 +967,24 @@ module tb;
     safety_bist_enable = 1'b1;
     previous_start_valid = 1'b0;
     wait_run_end(3);
+
+    // Safe state while a run waits for slice_clear
+    $display("test bist: safe state while a run waits");
+    while (!bist_safety_slice_valid) @(negedge clk);
+    clear_hold = 40;
+    wait_cycles(5);
+    if (bist_safety_running) report("run went offline with slice_clear held low");
+    safety_bist_safe_state = 1'b1;
+    pulse_new_pass();
+    wait_pass_end();
+    if (last_pass_cycles > SAFE_PASS_LIMIT) begin
+      report($sformatf("safe-state pass took %0d cycles", last_pass_cycles));
+    end
+    safety_bist_safe_state = 1'b0;
+    previous_start_valid   = 1'b0;
+    wait_run_end(2);
+    $display("test bist: second safe-state pass in %0d cycles, %0d errors", last_pass_cycles,
+             errors);
 
     $display(
         "result: %0d runs, %0d reruns, %0d forced, %0d late, %0d transients, %0d hard faults, %0d retirements, %0d passes, %0d operations, %0d errors",
