@@ -1,5 +1,6 @@
 rtl/pkg/kh_pkg.sv
 rtl/pkg/kh_bpu_pkg.sv
+rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
@@ -25,4 +26,6 @@ rtl/uop_cache/kh_uop_cache_pkg.sv
 rtl/uop_cache/kh_uop_cache_lookup.sv
 rtl/uop_cache/kh_uop_cache_fill.sv
 rtl/uop_cache/kh_uop_cache.sv
+rtl/safety/kh_safety_scrub.sv
+rtl/safety/kh_safety.sv
 rtl/kh_ifu.sv

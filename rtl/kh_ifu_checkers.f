@@ -11,6 +11,8 @@ rtl/checkers/kh_decode_checker.sv
 rtl/checkers/kh_deliver_checker.sv
 rtl/checkers/kh_ifu_checker.sv
 rtl/checkers/kh_uop_cache_checker.sv
+rtl/checkers/kh_safety_checker.sv
+rtl/checkers/kh_safety_scrub_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
 rtl/checkers/kh_tage_bind.sv
@@ -24,3 +26,4 @@ rtl/checkers/kh_decode_bind.sv
 rtl/checkers/kh_deliver_bind.sv
 rtl/checkers/kh_ifu_bind.sv
 rtl/checkers/kh_uop_cache_bind.sv
+rtl/checkers/kh_safety_bind.sv

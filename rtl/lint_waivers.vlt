@@ -16,3 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*.sv"
 
 // Checkers sample the asynchronous reset at the clock to check the outputs held during reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/kh_ifu.sv" -match "*'rst_n'*"
+// The safety controller is linted as its own top until kh_ifu instantiates it.
+lint_off -rule SYNCASYNCNET -file "*rtl/safety/kh_safety.sv" -match "*'rst_n'*"

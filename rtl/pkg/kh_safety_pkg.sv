@@ -9,6 +9,8 @@ package kh_safety_pkg;
   localparam int unsigned BPU_ARRAYS = 9;
   localparam int unsigned UOP_CACHE_ARRAYS = 2;
   localparam int unsigned ARRAY_ID_WIDTH = 4;
+  // Arrays of kh_tage: the bimodal table, then tagged tables 1 to 4
+  localparam int unsigned TAGE_ARRAYS = 5;
 
   typedef enum logic [ARRAY_ID_WIDTH-1:0] {
     ARRAY_UBTB     = 4'd0,
@@ -218,7 +220,8 @@ package kh_safety_pkg;
 
   localparam logic [APB_DATA_WIDTH-1:0] REG_ID_VALUE = 32'h4B48_0100;
 
-  // Register values seen by the controller; safe_request and reenable are one-cycle strobes
+  // Register values seen by the controller; safe_request and reenable are one-cycle strobes, and
+  // error_clear holds the sticky bits that a write clears in the cycle of its access phase
   typedef struct packed {
     logic                                        predict_enable;
     logic                                        ucache_enable;
@@ -229,6 +232,7 @@ package kh_safety_pkg;
     logic [SLICE_INTERVAL_WIDTH-1:0]             slice_interval;
     logic                                        bist_enable;
     fault_bits_t                                 error_status;
+    fault_bits_t                                 error_clear;
     logic [15:0]                                 corrected_count;
     logic [15:0]                                 detected_count;
     logic [15:0]                                 corrected_limit;
