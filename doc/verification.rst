@@ -120,6 +120,12 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``safety``
+     - ``kh_safety`` against a reference written from ``doc/units/safety.rst`` and
+       ``doc/registers.rst``, every output and APB read compared in every cycle: scrub counting and
+       dedup, two BTB rows a cycle, the hold levels, offline rows, event order and handshake, sticky
+       bits against W1C writes, retirement, every safe-state cause with its source priority and the
+       exit. ``kh_bist`` and ``kh_regs`` are stand-ins in ``dv/unit/safety`` until they are built
 
 Kernel traces
 ~~~~~~~~~~~~~

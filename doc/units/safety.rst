@@ -1,9 +1,6 @@
 Safety controller
 =================
 
-The safety controller is not built yet. This page is its specification, and it gives the rules
-that the units built so far must follow to leave room for it.
-
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
 contained. It has three modules. ``kh_safety`` takes the error reports of the arrays, keeps the scrub
@@ -13,9 +10,12 @@ register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``, w
 other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``, compiled after
 ``kh_bpu_pkg``).
 
-The controller is not built yet. This page is its specification and the contract that the other
-units must meet for it. The port changes that the existing units need are listed, unit by unit, in
-section Changes to the existing units.
+``kh_safety`` is built (``rtl/safety``). ``kh_bist``, ``kh_regs`` and the port changes of the existing
+units are not built yet, so this page is also their specification and the contract that the other
+units must meet. The changes are listed, unit by unit, in section Changes to the existing units.
+``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
+mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
+(``regs_status_t``) and keeps the event queue and the safe-state sequence itself.
 
 Arrays
 ------
@@ -296,6 +296,12 @@ is computed from the queue flops. The hold is high, so that no lookup is launche
 
 A scrub is dropped only when its row goes offline, because the slice then rewrites the row.
 
+A queue offers its head only while no scrub of the head's bank is in progress, so a bank has at most
+one scrub in progress, and a response ends the scrub of its bank and row. A reported row that is
+offline is counted but not queued, queued rows leave the queue when their rows go offline, and a scrub
+in progress is forgotten when its row goes offline. ``safety_bist_slice_clear`` is computed from the
+queue flops and the slice that ``kh_bist`` shows.
+
 Main BTB
 --------
 
@@ -324,6 +330,13 @@ rules above count. A way is retired when either of these holds:
 A retirement is made only while fewer than ``RETIRE_LIMIT`` ways are retired. A retirement that would
 pass the limit is refused, and the unit enters safe state with source ``FAULT_SOURCE_RETIRE_LIMIT``.
 Software sets and clears ways in ``RETIRE`` freely, and the limit does not apply to it.
+
+The counted units reach the counters and these rules one cycle after their report, from flops. A
+counter reaches ``WAY_LIMIT`` when the stored count plus the increment of the cycle is at least the
+limit, so a lowered limit retires the way at its next corrected error. When a way has uncorrectable
+units in both sets of one report, either set can hit the record, and otherwise set A + 1 replaces it.
+Ways that retire in one cycle, by count, by record or by BIST, are taken in way order while fewer than
+``RETIRE_LIMIT`` are retired, and the rest are refused. A way already retired is not retired again.
 
 A retired way is masked from lookup, from allocation and from the BIST compare. The BTB forces its
 ``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ never
@@ -511,8 +524,15 @@ in this list:
    * - ``SAFE_CONTROL.REQUEST`` written with 1
      - ``FAULT_SOURCE_REQUEST``
 
+The pin is a cause in the cycle in which it rises after its synchronizer, so a pin held high is one
+cause. ``ERROR_COUNT`` reaches a limit when the stored count plus the increment of the cycle is at
+least the limit, so every counted unit at or above the limit is a cause. Every cause present sets its
+own sticky bit with ``SEVERITY_FATAL``, in safe state too, and the entry records the source of the
+first in the list.
+
 The cause is registered in ``kh_safety``. In the next cycle the safe-state level, the mode outputs and
-a one-cycle restart command all rise from flops. The restart squashes everything behind the
+a one-cycle restart command all rise from flops. ``deliver_safety_resume.halted`` is sampled in the
+cycle in which the cause is registered. The restart squashes everything behind the
 delivery queue and restarts fetch at the resume PC, as a decoder redirect would:
 
 - ``kh_ftq`` drives ``ftq_squash`` with ``from_backend`` = 0 and ``target`` = the resume PC, and
@@ -601,6 +621,17 @@ The exit uses the same restart as the entry, with the mode outputs falling in th
 flushes the micro-op cache in that cycle (``safety_ucache_flush_valid``). Prediction and the cache then
 follow ``CONTROL``, and BIST returns to slots.
 
+A pass counts when ``bist_safety_pass_start`` comes after the cycle of ``safety_bist_new_pass``, and it
+is clean when ``bist_safety_pass_end`` follows with no BIST hard fault that would enter safe state in
+between: a hard fault other than a retired way, or a BIST retirement refused at the limit. Such a
+fault also clears a clean pass that has already ended. The permission is latched only in safe state.
+The exit is decided from flops and the pin, so a request or an error limit in the cycle before the
+exit records its sticky bit and event and does not hold the unit in safe state.
+
+``safety_bpu_enable`` is high out of safe state once ``STATUS.INIT_DONE`` and
+``CONTROL.PREDICT_ENABLE`` are set, and ``safety_ucache_enable`` out of safe state while
+``CONTROL.UCACHE_ENABLE`` is set. Both are ANDs of flops.
+
 Fault reporting
 ---------------
 
@@ -639,6 +670,14 @@ event of highest severity, and among those the lowest source, on ``ifu_sm_fault`
 ``ERROR_COUNT`` adds the units counted by the scrub rules in each cycle, corrected and detected
 apart, and saturates. The micro-op cache, uBTB and return stack units count in ``DETECTED`` as
 reported. BIST miscompares do not count there.
+
+The counted units are registered and reach ``ERROR_COUNT``, ``WAY_COUNT``, the sticky bits and the
+limits one cycle after their report. Only the BTB reports corrected units, and units above an
+array's count in the table of section Error reports are ignored. ``kh_regs`` shows the sticky bits
+that a write clears in its access phase (``error_clear`` of ``regs_control_t``), from which
+``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
+set at the earliest, and a presented event stays until it is taken even when software clears its
+bit. ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Changes to the existing units
 -----------------------------
