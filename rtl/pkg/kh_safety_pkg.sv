@@ -8,6 +8,7 @@ package kh_safety_pkg;
   localparam int unsigned ARRAYS = 11;
   localparam int unsigned BPU_ARRAYS = 9;
   localparam int unsigned UOP_CACHE_ARRAYS = 2;
+  localparam int unsigned TAGE_ARRAYS = 5;
   localparam int unsigned ARRAY_ID_WIDTH = 4;
   // Arrays of kh_tage: the bimodal table, then tagged tables 1 to 4
   localparam int unsigned TAGE_ARRAYS = 5;
