@@ -10,8 +10,6 @@ package kh_safety_pkg;
   localparam int unsigned UOP_CACHE_ARRAYS = 2;
   localparam int unsigned TAGE_ARRAYS = 5;
   localparam int unsigned ARRAY_ID_WIDTH = 4;
-  // Arrays of kh_tage: the bimodal table, then tagged tables 1 to 4
-  localparam int unsigned TAGE_ARRAYS = 5;
 
   typedef enum logic [ARRAY_ID_WIDTH-1:0] {
     ARRAY_UBTB     = 4'd0,
