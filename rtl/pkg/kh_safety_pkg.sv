@@ -219,8 +219,8 @@ package kh_safety_pkg;
 
   localparam logic [APB_DATA_WIDTH-1:0] REG_ID_VALUE = 32'h4B48_0100;
 
-  // Register values seen by the controller; safe_request and reenable are one-cycle strobes, and
-  // error_clear holds the sticky bits that a write clears in the cycle of its access phase
+  // Register values seen by the controller; safe_request, reenable and error_clear are the
+  // strobes of a write in its access phase
   typedef struct packed {
     logic                                        predict_enable;
     logic                                        ucache_enable;
