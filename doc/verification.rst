@@ -137,6 +137,13 @@ Other unit testbenches
        response, the saturating and wrapping counts, each rule of a write meeting a hardware update
        (the run fails when a rule saw no such write), random traffic with random hardware updates,
        and a reset in the middle of an access followed by an access in the first cycle after reset
+   * - ``safety``
+     - ``kh_safety`` against a reference written from ``doc/units/safety.rst`` and
+       ``doc/registers.rst``, every output and APB read compared in every cycle: scrub counting and
+       dedup, two BTB rows a cycle, the hold levels, offline rows, event order and handshake, sticky
+       bits against W1C writes, retirement, every safe-state cause with its source priority and the
+       exit. ``kh_bist`` and ``kh_regs`` are stand-in models in ``dv/unit/safety``, so the test covers
+       ``kh_safety`` alone
 
 Kernel traces
 ~~~~~~~~~~~~~

@@ -29,4 +29,6 @@ rtl/uop_cache/kh_uop_cache.sv
 rtl/regs/kh_regs.sv
 rtl/safety/kh_bist_march.sv
 rtl/safety/kh_bist.sv
+rtl/safety/kh_safety_scrub.sv
+rtl/safety/kh_safety.sv
 rtl/kh_ifu.sv

@@ -291,7 +291,6 @@ module kh_ifu
   assign be_ucache_flush_valid    = (be_ifu_redirect_valid & be_ifu_redirect.cache_flush)
                                   | safety_ucache_flush_valid;
   assign decode_ucache_fill_valid = decode_deliver_valid & {DECODE_WIDTH{deliver_decode_ready}};
-  assign regs_ucache_enable       = 1'b1;
 
   kh_uop_cache u_uop_cache (
       .clk                       (clk),
@@ -383,41 +382,43 @@ module kh_ifu
       .sync_out(safe_request_sync)
   );
 
-  // Answer APB with an error until the register block is in place
-  logic apb_out_of_reset;
+  // Safety controller and register block
+  kh_safety u_safety (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apb_ifu_psel             (apb_ifu_psel),
+      .apb_ifu_penable          (apb_ifu_penable),
+      .apb_ifu_pwrite           (apb_ifu_pwrite),
+      .apb_ifu_paddr            (apb_ifu_paddr),
+      .apb_ifu_pwdata           (apb_ifu_pwdata),
+      .apb_ifu_pstrb            (apb_ifu_pstrb),
+      .apb_ifu_pprot            (apb_ifu_pprot),
+      .ifu_apb_prdata           (ifu_apb_prdata),
+      .ifu_apb_pready           (ifu_apb_pready),
+      .ifu_apb_pslverr          (ifu_apb_pslverr),
+      .sync_safety_safe_request (safe_request_sync),
+      .ifu_sm_fault_valid       (ifu_sm_fault_valid),
+      .sm_ifu_fault_ready       (sm_ifu_fault_ready),
+      .ifu_sm_fault             (ifu_sm_fault),
+      .ifu_sm_fault_pending     (ifu_sm_fault_pending),
+      .ifu_sm_safe_state        (ifu_sm_safe_state),
+      .safety_array_maint       (safety_array_maint),
+      .array_safety_report      (array_safety_report),
+      .safety_retired_ways      (safety_retired_ways),
+      .safety_bpu_enable        (safety_bpu_enable),
+      .safety_bpu_hold_p0       (safety_bpu_hold_p0),
+      .safety_ucache_enable     (regs_ucache_enable),
+      .safety_ucache_flush_valid(safety_ucache_flush_valid),
+      .safety_safe_state        (safety_safe_state),
+      .safety_ftq_restart_valid (safety_ftq_restart_valid),
+      .deliver_safety_resume    (deliver_ftq_resume),
+      .deliver_regs_decode_count(deliver_regs_decode_count),
+      .deliver_regs_cache_count (deliver_regs_cache_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_out_of_reset <= 1'b0;
-    end else begin
-      apb_out_of_reset <= 1'b1;
-    end
-  end
+  // The resume PC reaches the controller inside the resume point
+  logic unused_resume_pc;
 
-  assign ifu_apb_pready  = apb_out_of_reset & apb_ifu_psel & apb_ifu_penable;
-  assign ifu_apb_pslverr = ifu_apb_pready;
-  assign ifu_apb_prdata  = '0;
-
-  // Collect inputs that no unit reads yet
-  logic unused_inputs;
-
-  assign unused_inputs = ^{apb_ifu_pwrite, apb_ifu_paddr, apb_ifu_pwdata, apb_ifu_pstrb, apb_ifu_pprot,
-                           sm_ifu_fault_ready, safe_request_sync, deliver_resume_pc,
-                           deliver_regs_decode_count, deliver_regs_cache_count, array_safety_report,
-                           safety_safe_state};
-
-  // Hold the controller's outputs idle until it is in place
-  assign safety_array_maint = '0;
-  assign safety_retired_ways = '0;
-  assign safety_bpu_enable = 1'b1;
-  assign safety_bpu_hold_p0 = 1'b0;
-  assign safety_ucache_flush_valid = 1'b0;
-  assign safety_safe_state = 1'b0;
-  assign safety_ftq_restart_valid = 1'b0;
-
-  assign ifu_sm_fault_valid = 1'b0;
-  assign ifu_sm_fault = '0;
-  assign ifu_sm_fault_pending = 1'b0;
-  assign ifu_sm_safe_state = 1'b0;
+  assign unused_resume_pc = ^deliver_resume_pc;
 
 endmodule
