@@ -27,21 +27,48 @@ module kh_btb
 );
 
   localparam int unsigned LOOKUP_SETS = 2;
+  localparam int unsigned ROW_BIT_WIDTH = $clog2(BTB_ROW_WIDTH);
 
   typedef logic [BTB_SET_WIDTH-1:0] btb_set_t;
   typedef logic [BTB_BANK_ROW_WIDTH-1:0] bank_row_t;
+  typedef logic [BTB_BANK_WIDTH-1:0] bank_index_t;
   typedef logic [BTB_BANKS-1:0] bank_mask_t;
   typedef logic [BTB_TAG_WIDTH-1:0] btb_tag_t;
   typedef secded_code_t [BTB_WAYS-1:0] btb_row_t;
 
   // Decode the bank bits of a set
-  function automatic bank_mask_t bank_of(logic [BTB_BANK_WIDTH-1:0] set_bank);
+  function automatic bank_mask_t bank_of(bank_index_t set_bank);
     bank_mask_t mask;
     for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
       mask[bank] = set_bank == BTB_BANK_WIDTH'(bank);
     end
     return mask;
   endfunction
+
+  // Each helper takes a whole set or row and uses part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_index_t set_bank(btb_set_t set);
+    return set[BTB_BANK_WIDTH-1:0];
+  endfunction
+
+  function automatic bank_row_t set_row(btb_set_t set);
+    return set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
+  endfunction
+
+  // Test whether a row belongs to the slice under test
+  function automatic logic row_offline(maint_offline_t rows, bank_index_t bank, bank_row_t row);
+    return rows.valid && rows.bank == bank &&
+        rows.slice == MAINT_SLICE_WIDTH'(row[BTB_BANK_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  maint_offline_t offline;
+  maint_request_t request;
+  retire_mask_t   retired;
+
+  assign offline = safety_btb_maint.offline;
+  assign request = safety_btb_maint.request;
+  assign retired = safety_btb_retired_ways;
 
   // Sets and tags of the start window and the next window
 
@@ -57,9 +84,9 @@ module kh_btb
   assign lookup_tag_p0[0] = btb_tag(bpu_btb_lookup_pc_p0);
   assign lookup_tag_p0[1] = btb_tag(window_end_p0);
 
-  // Reuse buffer: the two sets of the last launched lookup
+  // Reuse buffer: the two sets of the last launched lookup, each valid on its own
 
-  logic                                          reuse_valid_q;
+  logic       [LOOKUP_SETS-1:0]                  reuse_valid_q;
   btb_set_t   [LOOKUP_SETS-1:0]                  reuse_set_q;
   btb_row_t   [LOOKUP_SETS-1:0]                  reuse_row_q;
   bank_mask_t [LOOKUP_SETS-1:0]                  read_bank_p1;
@@ -69,41 +96,120 @@ module kh_btb
   // Find each set of the lookup in the buffer
   logic       [LOOKUP_SETS-1:0][LOOKUP_SETS-1:0] reuse_hit_p0;
   logic       [LOOKUP_SETS-1:0]                  reuse_p0;
-  logic       [LOOKUP_SETS-1:0]                  read_p0;
-  bank_mask_t [LOOKUP_SETS-1:0]                  read_bank_p0;
+  logic       [LOOKUP_SETS-1:0]                  lookup_offline_p0;
+  bank_mask_t [LOOKUP_SETS-1:0]                  want_bank_p0;
+  bank_mask_t                                    lookup_want_bank;
 
   always_comb begin
     for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
       for (int unsigned held = 0; held < LOOKUP_SETS; held++) begin
-        reuse_hit_p0[set][held] = reuse_valid_q && reuse_set_q[held] == lookup_set_p0[set];
+        reuse_hit_p0[set][held] = reuse_valid_q[held] && reuse_set_q[held] == lookup_set_p0[set];
       end
-      reuse_p0[set]     = |reuse_hit_p0[set];
-      read_p0[set]      = bpu_btb_lookup_valid_p0 && !reuse_p0[set];
-      read_bank_p0[set] = read_p0[set] ? bank_of(lookup_set_p0[set][BTB_BANK_WIDTH-1:0]) : '0;
+      reuse_p0[set] = |reuse_hit_p0[set];
+      lookup_offline_p0[set] =
+          row_offline(offline, set_bank(lookup_set_p0[set]), set_row(lookup_set_p0[set]));
+      want_bank_p0[set] = bpu_btb_lookup_valid_p0 && !reuse_p0[set] && !lookup_offline_p0[set] ?
+          bank_of(set_bank(lookup_set_p0[set])) : '0;
     end
   end
 
-  // Bank reads of the lookup
-  // The two sets are consecutive, so they never share a bank.
-  bank_mask_t                 bank_read_p0;
-  bank_row_t  [BTB_BANKS-1:0] bank_row_p0;
-  bank_mask_t                 start_bank_p0;
+  assign lookup_want_bank = want_bank_p0[0] | want_bank_p0[1];
 
-  assign bank_read_p0  = read_bank_p0[0] | read_bank_p0[1];
-  assign start_bank_p0 = bank_of(lookup_set_p0[0][BTB_BANK_WIDTH-1:0]);
+  // Maintenance pipeline: a read or scrub is taken in M0, checked in M1 and answered in M2
+
+  logic        check_valid_m1;
+  maint_op_e   check_op_m1;
+  bank_index_t check_bank_m1;
+  bank_row_t   check_row_m1;
+  logic        check_background_m1;
+  logic        check_drop_m1;
+
+  logic        scrub_write_m2;
+  bank_index_t scrub_bank_m2;
+  bank_row_t   scrub_row_m2;
+  btb_row_t    scrub_data_m2;
+
+  // A scrub holds its bank in M1 against every user but a forced request, and writes in M2 against
+  // every user. Keeping the write cycle fixed puts every response two cycles after its request,
+  // so a read's response and a scrub's response never fall in one cycle.
+  bank_mask_t  scrub_hold_bank;
+  bank_mask_t  scrub_write_bank;
+
+  assign scrub_hold_bank = check_valid_m1 && check_op_m1 == MAINT_SCRUB && !check_drop_m1 ? bank_of(
+      check_bank_m1
+  ) : '0;
+  assign scrub_write_bank = scrub_write_m2 ? bank_of(scrub_bank_m2) : '0;
+
+  // Banks of the offered request; a scrub or invalidate skips offline rows
+  bank_row_t  request_row;
+  logic       request_repair;
+  logic       request_high;
+  bank_mask_t request_bank;
+  bank_mask_t request_blocked;
+  logic       request_taken;
+  bank_mask_t maint_bank;
+  bank_mask_t maint_high_bank;
+  logic       update_offline;
+  bank_mask_t update_bank;
+  bank_mask_t update_want_bank;
+
+  assign request_row    = request.row[BTB_BANK_ROW_WIDTH-1:0];
+  assign request_repair = request.op inside {MAINT_SCRUB, MAINT_INVALIDATE};
+  assign request_high   = request.forced || request_repair;
 
   always_comb begin
     for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
-      bank_row_p0[bank] = start_bank_p0[bank] ?
-          lookup_set_p0[0][BTB_SET_WIDTH-1:BTB_BANK_WIDTH] :
-          lookup_set_p0[1][BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
+      request_bank[bank] =
+          (request.op == MAINT_INVALIDATE && request.all_banks) ||
+          request.bank == MAINT_BANK_WIDTH'(bank);
+      if (request_repair && row_offline(offline, BTB_BANK_WIDTH'(bank), request_row)) begin
+        request_bank[bank] = 1'b0;
+      end
     end
   end
 
-  // Training write on a bank that the lookup leaves free
+  assign update_offline = row_offline(
+      offline, set_bank(bpu_btb_update.set), set_row(bpu_btb_update.set)
+  );
+  assign update_bank = bank_of(set_bank(bpu_btb_update.set));
+  assign update_want_bank = bpu_btb_update_valid && !update_offline ? update_bank : '0;
+
+  // Take the request when no user of a higher rank has its banks
+  always_comb begin
+    request_blocked = scrub_write_bank;
+    if (!request.forced || request.op == MAINT_SCRUB) request_blocked |= scrub_hold_bank;
+    if (!request_high) request_blocked |= lookup_want_bank | update_want_bank;
+  end
+
+  assign btb_safety_report.request_ready = (request_bank & request_blocked) == '0;
+  assign request_taken = safety_btb_maint.request_valid && btb_safety_report.request_ready;
+  assign maint_bank = request_taken ? request_bank : '0;
+  assign maint_high_bank = request_high ? maint_bank : '0;
+
+  // Lookup reads on the banks that maintenance leaves free
+  // The two sets are consecutive, so they never share a bank.
+  bank_mask_t                   busy_bank;
+  bank_mask_t [LOOKUP_SETS-1:0] read_bank_p0;
+  bank_mask_t                   bank_read_p0;
+  bank_row_t  [  BTB_BANKS-1:0] bank_row_p0;
+  bank_mask_t                   start_bank_p0;
+
+  assign busy_bank = maint_high_bank | scrub_hold_bank | scrub_write_bank;
+  assign read_bank_p0[0] = want_bank_p0[0] & ~busy_bank;
+  assign read_bank_p0[1] = want_bank_p0[1] & ~busy_bank;
+  assign bank_read_p0 = read_bank_p0[0] | read_bank_p0[1];
+  assign start_bank_p0 = bank_of(set_bank(lookup_set_p0[0]));
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
+      bank_row_p0[bank] = start_bank_p0[bank] ? set_row(lookup_set_p0[0]) :
+          set_row(lookup_set_p0[1]);
+    end
+  end
+
+  // Training write on a bank that no user of a higher rank takes; an offline row is dropped
 
   btb_row_t   update_row;
-  bank_mask_t update_bank;
   logic       update_fire;
   bank_mask_t bank_write;
 
@@ -113,27 +219,56 @@ module kh_btb
     end
   end
 
-  assign update_bank          = bank_of(bpu_btb_update.set[BTB_BANK_WIDTH-1:0]);
-  assign btb_bpu_update_ready = (update_bank & bank_read_p0) == '0;
-  assign update_fire          = bpu_btb_update_valid && btb_bpu_update_ready;
-  assign bank_write           = update_fire ? update_bank : '0;
+  assign btb_bpu_update_ready = update_offline || (update_bank & (busy_bank | bank_read_p0)) == '0;
+  assign update_fire = bpu_btb_update_valid && btb_bpu_update_ready;
+  assign bank_write = update_fire && !update_offline ? update_bank : '0;
 
-  // Banks
+  // Bank ports, one user each in the order scrub write, request, lookup, training write
 
-  btb_row_t [BTB_BANKS-1:0] bank_read_data;
+  logic      [BTB_BANKS-1:0] bank_enable;
+  logic      [BTB_BANKS-1:0] bank_write_enable;
+  bank_row_t [BTB_BANKS-1:0] bank_address;
+  btb_row_t  [BTB_BANKS-1:0] bank_write_data;
+  btb_row_t  [BTB_BANKS-1:0] bank_read_data;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
+      bank_enable[bank]       = 1'b0;
+      bank_write_enable[bank] = 1'b0;
+      bank_address[bank]      = set_row(bpu_btb_update.set);
+      bank_write_data[bank]   = update_row;
+      if (scrub_write_bank[bank]) begin
+        bank_enable[bank]       = 1'b1;
+        bank_write_enable[bank] = 1'b1;
+        bank_address[bank]      = scrub_row_m2;
+        bank_write_data[bank]   = scrub_data_m2;
+      end else if (maint_bank[bank]) begin
+        bank_enable[bank] = 1'b1;
+        bank_write_enable[bank] = request.op inside {MAINT_WRITE, MAINT_INVALIDATE};
+        bank_address[bank] = request_row;
+        bank_write_data[bank]   = request.op == MAINT_WRITE ?
+            {BTB_ROW_WIDTH{request.background}} : '0;
+      end else if (bank_read_p0[bank]) begin
+        bank_enable[bank]  = 1'b1;
+        bank_address[bank] = bank_row_p0[bank];
+      end else if (bank_write[bank]) begin
+        bank_enable[bank]       = 1'b1;
+        bank_write_enable[bank] = 1'b1;
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < BTB_BANKS; bank++) begin : g_bank
     kh_ram_1rw #(
         .DEPTH(BTB_BANK_ROWS),
         .WIDTH(BTB_ROW_WIDTH)
     ) u_ram (
-        .clk(clk),
-        .enable(bank_read_p0[bank] || bank_write[bank]),
-        .write_enable(bank_write[bank]),
-        .address     (bank_read_p0[bank] ? bank_row_p0[bank] :
-                                           bpu_btb_update.set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH]),
-        .write_data(update_row),
-        .read_data(bank_read_data[bank])
+        .clk         (clk),
+        .enable      (bank_enable[bank]),
+        .write_enable(bank_write_enable[bank]),
+        .address     (bank_address[bank]),
+        .write_data  (bank_write_data[bank]),
+        .read_data   (bank_read_data[bank])
     );
   end
 
@@ -149,39 +284,49 @@ module kh_btb
 
   // Refill the buffer
   // A row read from a bank is captured at the end of its read cycle, so a held P1 never needs the
-  // bank again and a write to that bank can go ahead. A write to a buffered set replaces the row.
+  // bank again and a write to that bank can go ahead. Every bank write to a buffered set, from any
+  // user, replaces the buffered row at the same edge.
   btb_set_t [LOOKUP_SETS-1:0] reuse_set_next;
+  logic     [LOOKUP_SETS-1:0] reuse_valid_next;
   btb_row_t [LOOKUP_SETS-1:0] reuse_row_next;
   logic     [LOOKUP_SETS-1:0] reuse_row_enable;
-  logic     [LOOKUP_SETS-1:0] update_hit;
+  logic     [LOOKUP_SETS-1:0] write_hit;
 
   assign reuse_set_next = bpu_btb_lookup_valid_p0 ? lookup_set_p0 : reuse_set_q;
 
   always_comb begin
     for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
-      update_hit[set] = update_fire && (bpu_btb_lookup_valid_p0 || reuse_valid_q) &&
-          bpu_btb_update.set == reuse_set_next[set];
+      bank_index_t bank;
+      bank = set_bank(reuse_set_next[set]);
+      write_hit[set] = bank_write_enable[bank] &&
+          bank_address[bank] == set_row(reuse_set_next[set]);
+
+      // Keep a set that was reused or read, and drop one that lost its bank or went offline
+      reuse_valid_next[set] = bpu_btb_lookup_valid_p0 ?
+          reuse_p0[set] || read_bank_p0[set] != '0 : reuse_valid_q[set];
+      if (row_offline(offline, bank, set_row(reuse_set_next[set]))) begin
+        reuse_valid_next[set] = 1'b0;
+      end
+
       if (bpu_btb_lookup_valid_p0) begin
         reuse_row_next[set]   = reuse_hit_p0[set][0] ? row_p1[0] : row_p1[1];
-        reuse_row_enable[set] = reuse_p0[set];
+        reuse_row_enable[set] = reuse_p0[set] || write_hit[set];
       end else begin
         reuse_row_next[set]   = row_p1[set];
-        reuse_row_enable[set] = read_bank_p1[set] != '0 || update_hit[set];
+        reuse_row_enable[set] = read_bank_p1[set] != '0 || write_hit[set];
       end
-      if (update_hit[set]) reuse_row_next[set] = update_row;
+      if (write_hit[set]) reuse_row_next[set] = bank_write_data[bank];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reuse_valid_q <= 1'b0;
+      reuse_valid_q <= '0;
       reuse_set_q   <= '0;
       read_bank_p1  <= '0;
     end else begin
-      if (bpu_btb_lookup_valid_p0) begin
-        reuse_valid_q <= 1'b1;
-        reuse_set_q   <= lookup_set_p0;
-      end
+      reuse_valid_q <= reuse_valid_next;
+      if (bpu_btb_lookup_valid_p0) reuse_set_q <= lookup_set_p0;
       read_bank_p1 <= read_bank_p0;
     end
   end
@@ -197,6 +342,9 @@ module kh_btb
   end
 
   // Tag compare on the raw entry, with the code check beside it
+  logic [LOOKUP_SETS-1:0][BTB_WAYS-1:0] parity_error_p1;
+  logic [LOOKUP_SETS-1:0][BTB_WAYS-1:0] syndrome_error_p1;
+
   always_comb begin
     for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
       for (int unsigned way = 0; way < BTB_WAYS; way++) begin
@@ -207,13 +355,159 @@ module kh_btb
         entry = btb_entry_t'(code[SECDED_DATA_WIDTH-1:0]);
         syndrome = secded_hamming(code[SECDED_DATA_WIDTH-1:0]) ^
             code[SECDED_HAMMING_LSB+:SECDED_HAMMING_WIDTH];
+        parity_error_p1[set][way] = ^code;
+        syndrome_error_p1[set][way] = syndrome != '0;
         btb_bpu_ways_p1[set*BTB_WAYS+way].entry = entry;
-        btb_bpu_ways_p1[set*BTB_WAYS+way].hit = reuse_valid_q && entry.valid &&
-            entry.tag == tag_p1[set];
-        btb_bpu_ways_p1[set*BTB_WAYS+way].error = reuse_valid_q && (syndrome != '0 || ^code);
+        btb_bpu_ways_p1[set*BTB_WAYS+way].hit = reuse_valid_q[set] && !retired[way] &&
+            entry.valid && entry.tag == tag_p1[set];
+        btb_bpu_ways_p1[set*BTB_WAYS+way].error = reuse_valid_q[set] && !retired[way] &&
+            (syndrome_error_p1[set][way] || parity_error_p1[set][way]);
       end
     end
   end
+
+  // Report the errors of sets read from a bank, one cycle after the check
+  array_error_t error_next;
+  array_error_t error_q;
+
+  always_comb begin
+    error_next = '0;
+    error_next.index = ERROR_INDEX_WIDTH'(reuse_set_q[0]);
+    for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
+      for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+        if (read_bank_p1[set] != '0 && !retired[way]) begin
+          error_next.corrected[set*BTB_WAYS+way] = parity_error_p1[set][way];
+          error_next.detected[set*BTB_WAYS+way] =
+              !parity_error_p1[set][way] && syndrome_error_p1[set][way];
+        end
+      end
+    end
+    error_next.valid = error_next.corrected != '0 || error_next.detected != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+    end else begin
+      error_q <= error_next;
+    end
+  end
+
+  // Register a taken read or scrub for its check
+  logic check_enable_m0;
+
+  assign check_enable_m0 = request_taken && request.op inside {MAINT_READ, MAINT_SCRUB};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_m1      <= 1'b0;
+      check_op_m1         <= MAINT_READ;
+      check_bank_m1       <= '0;
+      check_row_m1        <= '0;
+      check_background_m1 <= 1'b0;
+      check_drop_m1       <= 1'b0;
+    end else begin
+      check_valid_m1 <= check_enable_m0;
+      if (check_enable_m0) begin
+        check_op_m1         <= request.op;
+        check_bank_m1       <= request.bank;
+        check_row_m1        <= request_row;
+        check_background_m1 <= request.background;
+        check_drop_m1       <= request_bank == '0;
+      end
+    end
+  end
+
+  // Repair the scrubbed row: correct one flipped bit, zero an uncorrectable way, keep retired ways
+  btb_row_t check_row_data_m1;
+  btb_row_t repaired_m1;
+
+  assign check_row_data_m1 = bank_read_data[check_bank_m1];
+
+  always_comb begin
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      secded_result_t result;
+      result = secded_decode(check_row_data_m1[way]);
+      repaired_m1[way] = check_row_data_m1[way];
+      if (!retired[way]) begin
+        if (result.uncorrectable) begin
+          repaired_m1[way] = '0;
+        end else if (result.corrected) begin
+          repaired_m1[way] = secded_encode(result.data);
+        end
+      end
+    end
+  end
+
+  // Compare the read row with the background, retired ways left out
+  logic            [BTB_ROW_WIDTH-1:0] difference_m1;
+  maint_response_t                     response_next;
+
+  always_comb begin
+    difference_m1 = check_row_data_m1 ^ {BTB_ROW_WIDTH{check_background_m1}};
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      if (retired[way]) difference_m1[way*BTB_CODE_WIDTH+:BTB_CODE_WIDTH] = '0;
+    end
+
+    response_next      = '0;
+    response_next.op   = check_op_m1;
+    response_next.bank = check_bank_m1;
+    response_next.row  = MAINT_ROW_WIDTH'(check_row_m1);
+    if (check_op_m1 == MAINT_READ) begin
+      response_next.mismatch = difference_m1 != '0;
+      for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+        response_next.mismatch_groups[way] =
+            difference_m1[way*BTB_CODE_WIDTH+:BTB_CODE_WIDTH] != '0;
+      end
+      for (int bit_index = BTB_ROW_WIDTH - 1; bit_index >= 0; bit_index--) begin
+        if (difference_m1[bit_index]) begin
+          response_next.mismatch_bit = MAINT_BIT_WIDTH'(ROW_BIT_WIDTH'(bit_index));
+        end
+      end
+    end
+  end
+
+  // Answer in M2, where a scrub also writes
+  logic            response_valid_m2;
+  maint_response_t response_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid_m2 <= 1'b0;
+      response_m2       <= '0;
+      scrub_write_m2    <= 1'b0;
+      scrub_bank_m2     <= '0;
+      scrub_row_m2      <= '0;
+    end else begin
+      response_valid_m2 <= check_valid_m1;
+      scrub_write_m2    <= check_valid_m1 && check_op_m1 == MAINT_SCRUB && !check_drop_m1;
+      if (check_valid_m1) begin
+        response_m2   <= response_next;
+        scrub_bank_m2 <= check_bank_m1;
+        scrub_row_m2  <= check_row_m1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid_m1 && check_op_m1 == MAINT_SCRUB) scrub_data_m2 <= repaired_m1;
+  end
+
+  // Give up the offline rows in the cycle after they go offline
+  logic offline_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offline_ready_q <= 1'b0;
+    end else begin
+      offline_ready_q <= offline.valid;
+    end
+  end
+
+  assign btb_safety_report.response_valid = response_valid_m2;
+  assign btb_safety_report.response       = response_m2;
+  assign btb_safety_report.offline_ready  = offline_ready_q && offline.valid;
+  assign btb_safety_report.error          = error_q;
 
   // A held P1 has its rows in the buffer after the read cycle, so the hold blocks no bank. A forced
   // write needs nothing here, because kh_bpu launches no lookup in its cycle.
@@ -223,14 +517,8 @@ module kh_btb
     bpu_btb_hold_p1,
     bpu_btb_update.force_write,
     window_end_p0[PC_WIDTH-1],
-    window_end_p0[WINDOW_OFFSET_WIDTH-1:0]
+    window_end_p0[WINDOW_OFFSET_WIDTH-1:0],
+    request.row[MAINT_ROW_WIDTH-1:BTB_BANK_ROW_WIDTH]
   };
-
-  // Maintenance port idle
-  logic unused_maint;
-
-  assign unused_maint = ^{safety_btb_maint, safety_btb_retired_ways};
-
-  assign btb_safety_report = '0;
 
 endmodule

@@ -3,6 +3,9 @@
 bind kh_btb kh_btb_checker u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .safety_btb_maint       (safety_btb_maint),
+    .btb_safety_report      (btb_safety_report),
+    .safety_btb_retired_ways(safety_btb_retired_ways),
     .bpu_btb_lookup_valid_p0(bpu_btb_lookup_valid_p0),
     .bpu_btb_lookup_pc_p0   (bpu_btb_lookup_pc_p0),
     .bpu_btb_hold_p1        (bpu_btb_hold_p1),
@@ -16,5 +19,13 @@ bind kh_btb kh_btb_checker u_checker (
     .reuse_p0               (reuse_p0),
     .read_bank_p1           (read_bank_p1),
     .bank_read_p0           (bank_read_p0),
-    .bank_write             (bank_write)
+    .bank_write             (bank_write),
+    .bank_enable            (bank_enable),
+    .bank_write_enable      (bank_write_enable),
+    .bank_address           (bank_address),
+    .maint_bank             (maint_bank),
+    .busy_bank              (busy_bank),
+    .scrub_write_bank       (scrub_write_bank),
+    .write_hit              (write_hit),
+    .update_offline         (update_offline)
 );

@@ -4,9 +4,14 @@ module kh_btb_checker
   import kh_pkg::*;
   import kh_bpu_pkg::*;
   import kh_ecc_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    input array_maint_t  safety_btb_maint,
+    input array_report_t btb_safety_report,
+    input retire_mask_t  safety_btb_retired_ways,
 
     input logic                         bpu_btb_lookup_valid_p0,
     input logic     [     PC_WIDTH-1:0] bpu_btb_lookup_pc_p0,
@@ -18,13 +23,21 @@ module kh_btb_checker
     input logic        btb_bpu_update_ready,
 
     // Internal state
-    input logic                                    reuse_valid_q,
-    input logic [          1:0][BTB_SET_WIDTH-1:0] reuse_set_q,
-    input logic [          1:0][BTB_SET_WIDTH-1:0] lookup_set_p0,
-    input logic [          1:0]                    reuse_p0,
-    input logic [          1:0][    BTB_BANKS-1:0] read_bank_p1,
-    input logic [BTB_BANKS-1:0]                    bank_read_p0,
-    input logic [BTB_BANKS-1:0]                    bank_write
+    input logic [          1:0]                         reuse_valid_q,
+    input logic [          1:0][     BTB_SET_WIDTH-1:0] reuse_set_q,
+    input logic [          1:0][     BTB_SET_WIDTH-1:0] lookup_set_p0,
+    input logic [          1:0]                         reuse_p0,
+    input logic [          1:0][         BTB_BANKS-1:0] read_bank_p1,
+    input logic [BTB_BANKS-1:0]                         bank_read_p0,
+    input logic [BTB_BANKS-1:0]                         bank_write,
+    input logic [BTB_BANKS-1:0]                         bank_enable,
+    input logic [BTB_BANKS-1:0]                         bank_write_enable,
+    input logic [BTB_BANKS-1:0][BTB_BANK_ROW_WIDTH-1:0] bank_address,
+    input logic [BTB_BANKS-1:0]                         maint_bank,
+    input logic [BTB_BANKS-1:0]                         busy_bank,
+    input logic [BTB_BANKS-1:0]                         scrub_write_bank,
+    input logic [          1:0]                         write_hit,
+    input logic                                         update_offline
 );
 
   // The entry must fill the data bits of the code exactly
@@ -38,14 +51,23 @@ module kh_btb_checker
     );
   end
 
-  logic update_taken;
-  logic update_to_p1_set;
-  logic [BTB_SET_WIDTH-1:0] next_set;
+  logic                               update_taken;
+  logic                               update_bank_busy;
+  logic           [BTB_SET_WIDTH-1:0] next_set;
+  logic                               request_taken;
+  maint_offline_t                     offline;
 
+  assign offline = safety_btb_maint.offline;
   assign update_taken = bpu_btb_update_valid && btb_bpu_update_ready;
-  assign update_to_p1_set = update_taken &&
-      (bpu_btb_update.set == reuse_set_q[0] || bpu_btb_update.set == reuse_set_q[1]);
+  assign update_bank_busy = busy_bank[bpu_btb_update.set[BTB_BANK_WIDTH-1:0]];
   assign next_set = reuse_set_q[0] + 1'b1;
+  assign request_taken = safety_btb_maint.request_valid && btb_safety_report.request_ready;
+
+  function automatic logic row_offline(logic [BTB_BANK_WIDTH-1:0] bank,
+                                       logic [BTB_BANK_ROW_WIDTH-1:0] row);
+    return offline.valid && offline.bank == bank &&
+        offline.slice == MAINT_SLICE_WIDTH'(row[BTB_BANK_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH]);
+  endfunction
 
   // Known values after reset
   a_ways_known :
@@ -67,11 +89,28 @@ module kh_btb_checker
       btb_bpu_update_ready
   ));
 
+  a_request_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    safety_btb_maint.request_valid |-> !$isunknown(
+      btb_safety_report.request_ready
+  ));
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        btb_safety_report.response_valid,
+        btb_safety_report.error.valid,
+        btb_safety_report.offline_ready
+      }
+  ));
+
   a_bank_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bank_read_p0, bank_write}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {bank_read_p0, bank_write, bank_enable, bank_write_enable}
+  ));
 
   a_no_hit_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !reuse_valid_q && read_bank_p1 == '0);
+  assert property (@(posedge clk) !rst_n |-> reuse_valid_q == '0 && read_bank_p1 == '0);
 
   // Training handshake
   // The wait count may set force_write while the write waits, so only the row must hold
@@ -84,21 +123,32 @@ module kh_btb_checker
       bpu_btb_update.ways
   ));
 
+  // A forced write waits only for maintenance on its bank
   a_forced_write_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_btb_update_valid && bpu_btb_update.force_write |-> btb_bpu_update_ready);
+    bpu_btb_update_valid && bpu_btb_update.force_write && !update_bank_busy |->
+      btb_bpu_update_ready);
 
   a_ready_without_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !bpu_btb_lookup_valid_p0 |-> btb_bpu_update_ready);
+    !bpu_btb_lookup_valid_p0 && !update_bank_busy |-> btb_bpu_update_ready);
 
   a_write_when_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bank_write == (update_taken ? (BTB_BANKS'(1) << bpu_btb_update.set[BTB_BANK_WIDTH-1:0]) : '0));
+    bank_write == (update_taken && !update_offline ?
+                   (BTB_BANKS'(1) << bpu_btb_update.set[BTB_BANK_WIDTH-1:0]) : '0));
 
-  // Port use: one read or one write per bank
+  // Port use: one user per bank
   a_read_or_write :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_read_p0 & bank_write) == '0);
+
+  a_maint_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (maint_bank & (bank_read_p0 | bank_write | scrub_write_bank)) == '0);
+
+  a_lookup_not_on_busy_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bank_read_p0 & busy_bank) == '0 && (bank_write & busy_bank) == '0);
 
   a_read_only_for_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,7 +157,7 @@ module kh_btb_checker
   a_lookup_bank_count :
   assert property (@(posedge clk) disable iff (!rst_n) bpu_btb_lookup_valid_p0 |-> $countones(
       bank_read_p0
-  ) == 2 - $countones(
+  ) <= 2 - $countones(
       reuse_p0
   ));
 
@@ -115,27 +165,82 @@ module kh_btb_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     bpu_btb_hold_p1 |-> !bpu_btb_lookup_valid_p0);
 
+  // Offline rows: no lookup read and no training write reaches them
+  for (genvar bank = 0; bank < BTB_BANKS; bank++) begin : g_offline
+    a_no_lookup_offline :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_read_p0[bank] |-> !row_offline(
+        BTB_BANK_WIDTH'(bank), bank_address[bank]
+    ));
+
+    a_no_training_offline :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_write[bank] |-> !row_offline(
+        BTB_BANK_WIDTH'(bank), bank_address[bank]
+    ));
+  end
+
+  a_offline_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offline.valid |=> btb_safety_report.offline_ready == offline.valid);
+
+  a_offline_ready_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !offline.valid |-> !btb_safety_report.offline_ready);
+
+  // Responses: a read and a scrub answer two cycles after they are taken, nothing else answers
+  a_read_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_taken && safety_btb_maint.request.op inside {MAINT_READ, MAINT_SCRUB} |-> ##2
+      btb_safety_report.response_valid &&
+      btb_safety_report.response.op == $past(
+      safety_btb_maint.request.op, 2
+  ) && btb_safety_report.response.bank == $past(
+      safety_btb_maint.request.bank, 2
+  ));
+
+  a_response_only_when_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) btb_safety_report.response_valid |-> $past(
+      request_taken, 2
+  ) && $past(
+      safety_btb_maint.request.op, 2
+  ) inside {MAINT_READ, MAINT_SCRUB});
+
+  // Retired ways never hit, never report and never compare
+  for (genvar way = 0; way < BTB_WAYS; way++) begin : g_retired
+    a_retired_silent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      safety_btb_retired_ways[way] |->
+        !btb_bpu_ways_p1[way].hit && !btb_bpu_ways_p1[way].error &&
+        !btb_bpu_ways_p1[BTB_WAYS+way].hit && !btb_bpu_ways_p1[BTB_WAYS+way].error);
+
+    a_retired_not_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        safety_btb_retired_ways[way]
+    ) |-> !btb_safety_report.error.corrected[way] && !btb_safety_report.error.detected[way] &&
+        !btb_safety_report.error.corrected[BTB_WAYS+way] &&
+        !btb_safety_report.error.detected[BTB_WAYS+way]);
+  end
+
   // Set reuse: a buffered set is never read, and the buffer holds the last lookup's two sets
   a_reuse_is_buffered :
   assert property (@(posedge clk) disable iff (!rst_n)
     bpu_btb_lookup_valid_p0 |->
-      reuse_p0 == {reuse_valid_q && (lookup_set_p0[1] == reuse_set_q[0] ||
-                                     lookup_set_p0[1] == reuse_set_q[1]),
-                   reuse_valid_q && (lookup_set_p0[0] == reuse_set_q[0] ||
-                                     lookup_set_p0[0] == reuse_set_q[1])});
+      reuse_p0 == {(reuse_valid_q[0] && lookup_set_p0[1] == reuse_set_q[0]) ||
+                   (reuse_valid_q[1] && lookup_set_p0[1] == reuse_set_q[1]),
+                   (reuse_valid_q[0] && lookup_set_p0[0] == reuse_set_q[0]) ||
+                   (reuse_valid_q[1] && lookup_set_p0[0] == reuse_set_q[1])});
 
   a_lookup_sets_adjacent :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_set_p0[1] == lookup_set_p0[0] + 1'b1);
 
   a_buffer_is_last_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_btb_lookup_valid_p0 |=> reuse_valid_q && reuse_set_q == $past(
+    bpu_btb_lookup_valid_p0 |=> reuse_set_q == $past(
       lookup_set_p0
   ));
 
   a_buffer_sets_adjacent :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reuse_valid_q |-> reuse_set_q[1] == next_set);
+    reuse_valid_q != '0 |-> reuse_set_q[1] == next_set);
 
   a_read_bank_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,11 +253,28 @@ module kh_btb_checker
       read_bank_p1[1]
   ) && (read_bank_p1[0] & read_bank_p1[1]) == '0);
 
-  // A held P1 keeps its ways unless a write replaces one of its sets
+  // A held P1 keeps its ways unless a write replaces one of its sets, its rows go offline or the
+  // retired ways change
   a_held_ways_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bpu_btb_hold_p1 && reuse_valid_q && !update_to_p1_set |=> $stable(
+    bpu_btb_hold_p1 && write_hit == '0 && !offline.valid |=>
+      $stable(
+      safety_btb_retired_ways
+  ) |-> $stable(
       btb_bpu_ways_p1
   ));
+
+  // Cover the maintenance operations
+  c_scrub_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    request_taken && safety_btb_maint.request.op == MAINT_SCRUB);
+
+  c_lookup_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bpu_btb_lookup_valid_p0 && bank_read_p0 == '0 && reuse_p0 != 2'b11);
+
+  c_forced_write_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bpu_btb_update_valid && bpu_btb_update.force_write && !btb_bpu_update_ready);
 
 endmodule
