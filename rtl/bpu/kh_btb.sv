@@ -461,7 +461,7 @@ module kh_btb
       end
       for (int bit_index = BTB_ROW_WIDTH - 1; bit_index >= 0; bit_index--) begin
         if (difference_m1[bit_index]) begin
-          response_next.mismatch_bit = MAINT_BIT_WIDTH'(ROW_BIT_WIDTH'(bit_index));
+          response_next.mismatch_bit = MAINT_BIT_WIDTH'(ROW_BIT_WIDTH'(unsigned'(bit_index)));
         end
       end
     end
