@@ -50,9 +50,11 @@ module kh_bpu
 
   logic         pipeline_advance;
   logic         force_hold;
+  logic         hold_p0;
   logic         advance_p0;
   logic         override_p1;
   logic         override_p2;
+  logic         cancel_p2;
 
   logic         valid_p0;
   logic         valid_p1;
@@ -89,30 +91,33 @@ module kh_bpu
   // Stall everything while P3 waits for the FTQ
   assign pipeline_advance = !valid_p3 || ftq_bpu_ready;
 
-  // A forced BTB write takes the port, so P0 launches nothing this cycle
+  // Launch nothing while a forced BTB write takes the port or the controller holds P0
   assign force_hold = ftq_bpu_btb_update_valid && ftq_bpu_btb_update.force_write;
-  assign advance_p0 = pipeline_advance && !force_hold;
+  assign hold_p0    = force_hold || safety_bpu_hold_p0;
+  assign advance_p0 = pipeline_advance && !hold_p0;
 
   // P0: next PC and speculative history
 
-  logic          [PC_WIDTH-1:0] pc_p0;
-  logic                         retry_p0;
-  logic                         sequential_p0;
-  target_fault_e                target_fault_p0;
-  ghist_t                       ghist_p0;
+  logic          [     PC_WIDTH-1:0] pc_p0;
+  logic                              retry_p0;
+  logic                              sequential_p0;
+  target_fault_e                     target_fault_p0;
+  ghist_t                            ghist_p0;
+  logic                              marked_p0;
+  logic          [BTB_READ_WAYS-1:0] ignore_ways_p0;
 
-  logic          [PC_WIDTH-1:0] window_end_p0;
-  ubtb_guess_t                  ubtb_guess_p0;
-  ubtb_guess_t                  guess_p0;
+  logic          [     PC_WIDTH-1:0] window_end_p0;
+  ubtb_guess_t                       ubtb_guess_p0;
+  ubtb_guess_t                       guess_p0;
 
   assign window_end_p0 = {
     pc_p0[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1, {WINDOW_OFFSET_WIDTH{1'b0}}
   };
 
-  // Take the uBTB guess, or the window end on a miss or a sequential block
+  // Take the uBTB guess, or the window end on a miss, a sequential block or with prediction off
   always_comb begin
     guess_p0 = ubtb_guess_p0;
-    if (!ubtb_guess_p0.hit || sequential_p0) begin
+    if (!ubtb_guess_p0.hit || sequential_p0 || !safety_bpu_enable) begin
       guess_p0.hit          = 1'b0;
       guess_p0.end_halfword = BLOCK_WINDOW_END;
       guess_p0.history      = HISTORY_NONE;
@@ -123,23 +128,30 @@ module kh_bpu
   // Blocks that P0 follows on an override. P0 takes only the successor and the history shift of
   // the P1 block.
   /* verilator lint_off UNUSEDSIGNAL */
-  bpu_formed_t                  formed_p1;
+  bpu_formed_t                       formed_p1;
   /* verilator lint_on UNUSEDSIGNAL */
-  bpu_formed_t                  formed_p2;
-  ghist_t                       ghist_p1;
-  ghist_t                       ghist_p2;
+  bpu_formed_t                       formed_p2;
+  ghist_t                            ghist_p1;
+  ghist_t                            ghist_p2;
+  logic          [     PC_WIDTH-1:0] pc_p2;
+  logic                              retry_p2;
+  logic                              sequential_p2;
+  target_fault_e                     target_fault_p2;
+  logic          [BTB_READ_WAYS-1:0] error_ways_p2;
 
   // Select the next P0 state
-  logic                         load_p0;
-  logic          [PC_WIDTH-1:0] pc_next_p0;
-  logic                         retry_next_p0;
-  logic                         sequential_next_p0;
-  target_fault_e                target_fault_next_p0;
-  ghist_t                       ghist_next_p0;
-  logic                         take_p1_override;
+  logic                              load_p0;
+  logic          [     PC_WIDTH-1:0] pc_next_p0;
+  logic                              retry_next_p0;
+  logic                              sequential_next_p0;
+  target_fault_e                     target_fault_next_p0;
+  ghist_t                            ghist_next_p0;
+  logic                              marked_next_p0;
+  logic          [BTB_READ_WAYS-1:0] ignore_ways_next_p0;
+  logic                              take_p1_override;
 
   assign take_p1_override = override_p1 && valid_p0 && pipeline_advance && !restart_valid_q &&
-      !override_p2;
+      !override_p2 && !cancel_p2;
 
   always_comb begin
     load_p0              = 1'b1;
@@ -148,6 +160,8 @@ module kh_bpu
     sequential_next_p0   = 1'b0;
     target_fault_next_p0 = TARGET_FAULT_NONE;
     ghist_next_p0        = ghist_shift(ghist_p0, guess_p0.history);
+    marked_next_p0       = 1'b0;
+    ignore_ways_next_p0  = '0;
     if (restart_valid_q) begin
       pc_next_p0           = restart_q.pc;
       retry_next_p0        = restart_q.retry;
@@ -157,12 +171,23 @@ module kh_bpu
     end else if (!valid_p0) begin
       pc_next_p0    = soc_bpu_boot_pc;
       ghist_next_p0 = '0;
-    end else if (!pipeline_advance || fault_stop_p0) begin
+    end else if (!pipeline_advance) begin
+      load_p0 = 1'b0;
+    end else if (cancel_p2) begin
+      // Replay the cancelled block with the ways in error marked
+      pc_next_p0           = pc_p2;
+      retry_next_p0        = retry_p2;
+      sequential_next_p0   = sequential_p2;
+      target_fault_next_p0 = target_fault_p2;
+      ghist_next_p0        = ghist_p2;
+      marked_next_p0       = 1'b1;
+      ignore_ways_next_p0  = error_ways_p2;
+    end else if (fault_stop_p0) begin
       load_p0 = 1'b0;
     end else if (override_p2) begin
       pc_next_p0    = formed_p2.block.next_pc;
       ghist_next_p0 = ghist_shift(ghist_p2, formed_p2.history);
-    end else if (force_hold) begin
+    end else if (hold_p0) begin
       load_p0 = 1'b0;
     end
 
@@ -182,6 +207,8 @@ module kh_bpu
       sequential_p0   <= 1'b0;
       target_fault_p0 <= TARGET_FAULT_NONE;
       ghist_p0        <= '0;
+      marked_p0       <= 1'b0;
+      ignore_ways_p0  <= '0;
     end else if (load_p0) begin
       valid_p0        <= 1'b1;
       pc_p0           <= pc_next_p0;
@@ -189,13 +216,17 @@ module kh_bpu
       sequential_p0   <= sequential_next_p0;
       target_fault_p0 <= target_fault_next_p0;
       ghist_p0        <= ghist_next_p0;
+      marked_p0       <= marked_next_p0;
+      ignore_ways_p0  <= ignore_ways_next_p0;
     end
   end
 
-  // Launch every array read when P0 moves into P1
+  // Launch every array read when P0 moves into P1 with prediction enabled
+  logic launch_p0;
   logic lookup_valid_p0;
 
-  assign lookup_valid_p0 = valid_p0 && advance_p0 && !fault_stop_p0;
+  assign launch_p0       = valid_p0 && advance_p0 && !fault_stop_p0;
+  assign lookup_valid_p0 = launch_p0 && safety_bpu_enable;
 
   // Stop after a target-fault block until the next restart. Its first instruction traps, so no
   // block behind it is delivered, and fetching them would only send requests into the faulting
@@ -203,9 +234,9 @@ module kh_bpu
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_stop_p0 <= 1'b0;
-    end else if (restart_valid_q) begin
+    end else if (restart_valid_q || (cancel_p2 && pipeline_advance)) begin
       fault_stop_p0 <= 1'b0;
-    end else if (lookup_valid_p0 && target_fault_p0 != TARGET_FAULT_NONE) begin
+    end else if (launch_p0 && target_fault_p0 != TARGET_FAULT_NONE) begin
       fault_stop_p0 <= 1'b1;
     end
   end
@@ -222,23 +253,34 @@ module kh_bpu
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
     end else if (pipeline_advance) begin
-      valid_p1 <= valid_p0 && !fault_stop_p0 && !force_hold && !override_p1 && !override_p2;
-      valid_p2 <= valid_p1 && !override_p2;
-      valid_p3 <= valid_p2;
+      valid_p1 <= valid_p0 && !fault_stop_p0 && !hold_p0 && !override_p1 && !override_p2 &&
+          !cancel_p2;
+      valid_p2 <= valid_p1 && !override_p2 && !cancel_p2;
+      valid_p3 <= valid_p2 && !cancel_p2;
     end
   end
 
   // P1: block formation from the BTB and the bimodal table
 
-  logic          [PC_WIDTH-1:0] pc_p1;
-  logic          [PC_WIDTH-1:0] window_end_p1;
-  logic                         retry_p1;
-  logic                         sequential_p1;
-  target_fault_e                target_fault_p1;
-  ubtb_guess_t                  guess_p1;
+  logic          [     PC_WIDTH-1:0] pc_p1;
+  logic          [     PC_WIDTH-1:0] window_end_p1;
+  logic                              retry_p1;
+  logic                              sequential_p1;
+  target_fault_e                     target_fault_p1;
+  ubtb_guess_t                       guess_p1;
+  logic                              predict_p1;
+  logic                              results_unused_p1;
+  logic                              marked_p1;
+  logic          [BTB_READ_WAYS-1:0] ignore_ways_p1;
+
+  // Carry the enable sampled at launch; a block without a lookup is formed as a sequential one
+  assign results_unused_p1 = sequential_p1 || !predict_p1;
 
   always_ff @(posedge clk) begin
     if (advance_p0) begin
+      predict_p1      <= safety_bpu_enable;
+      marked_p1       <= marked_p0;
+      ignore_ways_p1  <= ignore_ways_p0;
       pc_p1           <= pc_p0;
       window_end_p1   <= window_end_p0;
       retry_p1        <= retry_p0;
@@ -255,9 +297,20 @@ module kh_bpu
   bpu_candidate_t                      second_branch_p1;
   bpu_candidate_t                      transfer_p1;
   logic                                guess_match_p1;
-  logic                                btb_error_p1;
-  logic                                first_taken_p1;
-  logic                                second_taken_p1;
+  btb_way_t        [BTB_READ_WAYS-1:0] select_ways_p1;
+  logic            [BTB_READ_WAYS-1:0] error_ways_p1;
+
+  // A replay takes the ways that were in error on its first pass as misses. The mask comes from
+  // flops, so the late code check stays off the hit path.
+  always_comb begin
+    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
+      select_ways_p1[way]     = btb_ways_p1[way];
+      select_ways_p1[way].hit = btb_ways_p1[way].hit && !ignore_ways_p1[way];
+      error_ways_p1[way]      = btb_ways_p1[way].error;
+    end
+  end
+  logic first_taken_p1;
+  logic second_taken_p1;
 
   assign first_taken_p1  = bimodal_p1[0].taken;
   assign second_taken_p1 = bimodal_p1[1].taken;
@@ -266,17 +319,16 @@ module kh_bpu
   kh_bpu_select u_select (
       .bpu_select_pc_p1           (pc_p1),
       .bpu_select_window_end_p1   (window_end_p1),
-      .bpu_select_sequential_p1   (sequential_p1),
+      .bpu_select_sequential_p1   (results_unused_p1),
       .bpu_select_guess_end_p1    (guess_p1.end_halfword),
       .bpu_select_guess_history_p1(guess_p1.history),
       .bpu_select_guess_next_pc_p1(guess_p1.next_pc),
-      .bpu_select_ways_p1         (btb_ways_p1),
+      .bpu_select_ways_p1         (select_ways_p1),
       .bpu_select_taken_p1        ({second_taken_p1, first_taken_p1}),
       .select_bpu_first_branch_p1 (first_branch_p1),
       .select_bpu_second_branch_p1(second_branch_p1),
       .select_bpu_transfer_p1     (transfer_p1),
-      .select_bpu_guess_match_p1  (guess_match_p1),
-      .select_bpu_error_p1        (btb_error_p1)
+      .select_bpu_guess_match_p1  (guess_match_p1)
   );
 
   assign formed_p1 = form_block(
@@ -289,22 +341,21 @@ module kh_bpu
       second_taken_p1
   );
 
-  assign override_p1 = valid_p1 && !sequential_p1 && !guess_match_p1;
+  assign override_p1 = valid_p1 && !results_unused_p1 && !guess_match_p1;
 
   // P2: TAGE directions, indirect and return targets, return stack
 
-  logic             [     PC_WIDTH-1:0] pc_p2;
   logic             [     PC_WIDTH-1:0] window_end_p2;
-  logic                                 retry_p2;
-  logic                                 sequential_p2;
-  target_fault_e                        target_fault_p2;
   ubtb_guess_t                          guess_p2;
+  logic                                 predict_p2;
+  logic                                 results_unused_p2;
+  logic                                 marked_p2;
+  logic             [BTB_READ_WAYS-1:0] ignore_ways_p2;
   bpu_candidate_t                       first_branch_p2;
   bpu_candidate_t                       second_branch_p2;
   bpu_candidate_t                       transfer_p2;
   logic                                 first_taken_bimodal_p2;
   logic                                 second_taken_bimodal_p2;
-  logic                                 btb_error_p2;
   logic             [BTB_READ_WAYS-1:0] btb_hit_p2;
   btb_entry_t       [BTB_READ_WAYS-1:0] btb_entries_p2;
   bimodal_counter_t [ BRANCH_SLOTS-1:0] bimodal_counters_p2;
@@ -323,7 +374,11 @@ module kh_bpu
       transfer_p2             <= transfer_p1;
       first_taken_bimodal_p2  <= first_taken_p1;
       second_taken_bimodal_p2 <= second_taken_p1;
-      btb_error_p2            <= btb_error_p1 && !sequential_p1;
+      predict_p2              <= predict_p1;
+      results_unused_p2       <= results_unused_p1;
+      marked_p2               <= marked_p1;
+      ignore_ways_p2          <= ignore_ways_p1;
+      error_ways_p2           <= error_ways_p1;
       for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
         btb_hit_p2[way]     <= btb_ways_p1[way].hit;
         btb_entries_p2[way] <= btb_ways_p1[way].entry;
@@ -378,8 +433,15 @@ module kh_bpu
        second_taken_p2 != second_taken_bimodal_p2);
   assign target_changed_p2 = transfer_ends_p2 && transfer_target_p2 != transfer_p2.target;
 
-  assign override_p2 = valid_p2 && !sequential_p2 &&
-      (btb_error_p2 || direction_changed_p2 || target_changed_p2);
+  // Cancel a block whose lookup read a way in error, unless it is already a replay. A replay that
+  // meets an error in a way it did not mask takes the whole BTB as a miss.
+  logic btb_fallback_p2;
+
+  assign cancel_p2 = valid_p2 && predict_p2 && !marked_p2 && error_ways_p2 != '0;
+  assign btb_fallback_p2 = marked_p2 && (error_ways_p2 & ~ignore_ways_p2) != '0;
+
+  assign override_p2 = valid_p2 && !results_unused_p2 && !cancel_p2 &&
+      (btb_fallback_p2 || direction_changed_p2 || target_changed_p2);
 
   // Form the final block, or the window-end block after a BTB error
   bpu_candidate_t no_candidate;
@@ -387,7 +449,7 @@ module kh_bpu
   assign no_candidate = '0;
 
   always_comb begin
-    if (btb_error_p2) begin
+    if (btb_fallback_p2) begin
       formed_p2 =
           form_block(pc_p2, window_end_p2, no_candidate, no_candidate, no_candidate, 1'b0, 1'b0);
     end else begin
@@ -410,7 +472,8 @@ module kh_bpu
   logic ras_push_p2;
   logic ras_pop_p2;
 
-  assign ras_update_p2 = valid_p2 && pipeline_advance && !ftq_bpu_restart_valid && !sequential_p2;
+  assign ras_update_p2 = valid_p2 && pipeline_advance && !ftq_bpu_restart_valid && !results_unused_p2 &&
+      !cancel_p2;
   assign ras_push_p2 = formed_p2.block.end_kind == END_TAKEN &&
       formed_p2.block.end_cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
   assign ras_pop_p2 = formed_p2.block.end_kind == END_TAKEN &&
@@ -420,18 +483,23 @@ module kh_bpu
 
   bpu_formed_t formed_p3;
   ubtb_guess_t guess_p3;
-  logic        sequential_p3;
+  logic        results_unused_p3;
+  logic        predict_p3;
   bpu_meta_t   meta_p3;
 
+  // Keep no way in error in the training metadata, so training never writes one back
   always_ff @(posedge clk) begin
     if (pipeline_advance) begin
-      formed_p3                <= formed_p2;
-      guess_p3                 <= guess_p2;
-      sequential_p3            <= sequential_p2;
-      meta_p3.ghist            <= ghist_p2;
-      meta_p3.ras              <= ras_checkpoint_p2;
-      meta_p3.btb_hit          <= btb_hit_p2;
-      meta_p3.btb_ways         <= btb_entries_p2;
+      formed_p3         <= formed_p2;
+      guess_p3          <= guess_p2;
+      results_unused_p3 <= results_unused_p2;
+      predict_p3        <= predict_p2;
+      meta_p3.ghist     <= ghist_p2;
+      meta_p3.ras       <= ras_checkpoint_p2;
+      for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
+        meta_p3.btb_hit[way]  <= btb_hit_p2[way] && !error_ways_p2[way];
+        meta_p3.btb_ways[way] <= error_ways_p2[way] ? '0 : btb_entries_p2[way];
+      end
       meta_p3.bimodal_counters <= bimodal_counters_p2;
       meta_p3.tage_slots       <= tage_slots_p2;
       meta_p3.tage_directions  <= tage_direction_p2;
@@ -457,7 +525,7 @@ module kh_bpu
       (guess_p3.end_halfword != formed_p3.end_halfword ||
        guess_p3.next_pc != formed_p3.block.next_pc || guess_p3.history != formed_p3.history) :
       !plain_p3;
-  assign ubtb_write_valid_p3 = write_fire_p3 && !sequential_p3 && guess_differs_p3;
+  assign ubtb_write_valid_p3 = write_fire_p3 && !results_unused_p3 && guess_differs_p3;
 
   always_comb begin
     ubtb_write_p3              = '0;
@@ -479,8 +547,8 @@ module kh_bpu
   kh_ubtb u_ubtb (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .safety_ubtb_maint (safety_bpu_maint[ARRAY_UBTB]),
-      .ubtb_safety_report(bpu_safety_report[ARRAY_UBTB]),
+      .safety_ubtb_maint       (safety_bpu_maint[ARRAY_UBTB]),
+      .ubtb_safety_report      (bpu_safety_report[ARRAY_UBTB]),
       .bpu_ubtb_lookup_valid_p0(lookup_valid_p0 && !sequential_p0),
       .bpu_ubtb_lookup_pc_p0   (pc_p0),
       .ubtb_bpu_guess_p0       (ubtb_guess_p0),
@@ -506,8 +574,8 @@ module kh_bpu
   kh_tage u_tage (
       .clk                          (clk),
       .rst_n                        (rst_n),
-      .safety_tage_maint (safety_bpu_maint[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
-      .tage_safety_report(bpu_safety_report[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
+      .safety_tage_maint            (safety_bpu_maint[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
+      .tage_safety_report           (bpu_safety_report[ARRAY_TAGGED_4:ARRAY_BIMODAL]),
       .bpu_tage_lookup_valid_p0     (lookup_valid_p0),
       .bpu_tage_lookup_pc_p0        (pc_p0),
       .bpu_tage_lookup_ghist_p0     (ghist_p0),
@@ -527,8 +595,8 @@ module kh_bpu
   kh_itc u_itc (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .safety_itc_maint (safety_bpu_maint[ARRAY_ITC]),
-      .itc_safety_report(bpu_safety_report[ARRAY_ITC]),
+      .safety_itc_maint       (safety_bpu_maint[ARRAY_ITC]),
+      .itc_safety_report      (bpu_safety_report[ARRAY_ITC]),
       .bpu_itc_lookup_valid_p0(lookup_valid_p0),
       .bpu_itc_lookup_pc_p0   (pc_p0),
       .bpu_itc_lookup_ghist_p0(ghist_p0),
@@ -543,8 +611,8 @@ module kh_bpu
   kh_ras u_ras (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .safety_ras_maint (safety_bpu_maint[ARRAY_RAS]),
-      .ras_safety_report(bpu_safety_report[ARRAY_RAS]),
+      .safety_ras_maint       (safety_bpu_maint[ARRAY_RAS]),
+      .ras_safety_report      (bpu_safety_report[ARRAY_RAS]),
       .ras_bpu_checkpoint_p2  (ras_checkpoint_p2),
       .bpu_ras_update_valid_p2(ras_update_p2),
       .bpu_ras_push_p2        (ras_push_p2),
@@ -554,11 +622,6 @@ module kh_bpu
       .bpu_ras_repair         (repair_q.ras)
   );
 
-  // Modes not used yet
-  logic unused_safety;
-
-  assign unused_safety = ^{safety_bpu_enable, safety_bpu_hold_p0};
-
-  assign bpu_ftq_trainable_p3 = 1'b1;
+  assign bpu_ftq_trainable_p3 = predict_p3;
 
 endmodule

@@ -20,8 +20,7 @@ module kh_bpu_select
     output bpu_candidate_t select_bpu_first_branch_p1,
     output bpu_candidate_t select_bpu_second_branch_p1,
     output bpu_candidate_t select_bpu_transfer_p1,
-    output logic           select_bpu_guess_match_p1,
-    output logic           select_bpu_error_p1
+    output logic           select_bpu_guess_match_p1
 );
 
   localparam int unsigned LIMIT_WIDTH = BLOCK_HALFWORD_WIDTH + 1;
@@ -30,7 +29,6 @@ module kh_bpu_select
   logic     [     PC_WIDTH-1:0] pc_p1;
   logic                         sequential_p1;
   btb_way_t [BTB_READ_WAYS-1:0] btb_ways_p1;
-  logic                         btb_error_p1;
 
   assign pc_p1         = bpu_select_pc_p1;
   assign sequential_p1 = bpu_select_sequential_p1;
@@ -249,23 +247,19 @@ module kh_bpu_select
     end
   end
 
-  // A way that hit with a check error cancels the BTB prediction in P2
-  always_comb begin
-    btb_error_p1 = 1'b0;
-    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      btb_error_p1 |= way_hit_p1[way] && btb_ways_p1[way].error;
-    end
-  end
-
   assign select_bpu_first_branch_p1  = first_branch_p1;
   assign select_bpu_second_branch_p1 = second_branch_p1;
   assign select_bpu_transfer_p1      = transfer_p1;
   assign select_bpu_guess_match_p1   = guess_match_p1;
-  assign select_bpu_error_p1         = btb_error_p1;
 
-  // Bit 0 of a PC is always zero
+  // Bit 0 of a PC is always zero, and kh_bpu handles the code check itself
   logic unused_pc_bit;
 
-  assign unused_pc_bit = pc_p1[0];
+  always_comb begin
+    unused_pc_bit = pc_p1[0];
+    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
+      unused_pc_bit ^= btb_ways_p1[way].error;
+    end
+  end
 
 endmodule

@@ -28,9 +28,17 @@ module kh_bpu_checker
     input logic                       fault_stop_p0,
     input logic                       sequential_p1,
     input logic                       sequential_p2,
-    input logic                       sequential_p3,
+    input logic                       results_unused_p3,
     input logic                       pipeline_advance,
-    input logic                       force_hold,
+    input logic                       hold_p0,
+    input logic                       cancel_p2,
+    input logic                       marked_p2,
+    input logic        [PC_WIDTH-1:0] pc_p2,
+    input logic                       marked_p0,
+    input logic                       lookup_valid_p0,
+    input logic                       safety_bpu_enable,
+    input logic                       bpu_ftq_trainable_p3,
+    input logic                       ubtb_write_valid_p3,
     input logic                       override_p1,
     input bpu_formed_t                formed_p1,
     input ubtb_guess_t                guess_p1,
@@ -92,7 +100,7 @@ module kh_bpu_checker
   assert property (bpu_ftq_write_valid_p3 |-> !$isunknown(bpu_ftq_block_p3));
 
   overrides_known :
-  assert property (!$isunknown({override_p1, override_p2, force_hold}));
+  assert property (!$isunknown({override_p1, override_p2, cancel_p2, hold_p0}));
 
   // Check the inputs
   boot_pc_aligned :
@@ -131,7 +139,8 @@ module kh_bpu_checker
   // Expect one block a cycle while nothing makes a bubble
   full_rate :
   assert property ((valid_p0 && !fault_stop_p0 && pipeline_advance && !restart_active &&
-                    !override_p1 && !override_p2 && !force_hold) [* 3] |=> bpu_ftq_write_valid_p3);
+                    !override_p1 && !override_p2 && !cancel_p2 && !hold_p0) [* 3] |=>
+                   bpu_ftq_write_valid_p3);
 
   // Expect nothing after a target-fault block until the next restart
   logic fault_block_written;
@@ -150,7 +159,8 @@ module kh_bpu_checker
   assert property (fault_block_written |-> !bpu_ftq_write_valid_p3);
 
   fault_stop_until_restart :
-  assert property (fault_stop_p0 && !restart_pending |=> fault_stop_p0);
+  assert property (fault_stop_p0 && !restart_pending && !(cancel_p2 && pipeline_advance) |=>
+                   fault_stop_p0);
 
   fault_stop_feeds_nothing :
   assert property (fault_stop_p0 && !ftq_bpu_restart_valid && pipeline_advance |=> !valid_p1);
@@ -173,10 +183,40 @@ module kh_bpu_checker
                    !valid_p1 && !valid_p2);
 
   force_holds_p0 :
-  assert property (force_hold && pipeline_advance && !restart_active && !override_p1 &&
-                   !override_p2 |=> $stable(
+  assert property (hold_p0 && pipeline_advance && !restart_active && !override_p1 &&
+                   !override_p2 && !cancel_p2 |=> $stable(
       pc_p0
   ) && !valid_p1);
+
+  hold_launches_nothing :
+  assert property (hold_p0 |-> !lookup_valid_p0);
+
+  // Check the cancel: nothing of it reaches the FTQ, P0 replays it marked, and a replay is never
+  // cancelled
+  cancel_replays_block :
+  assert property (cancel_p2 && pipeline_advance && !ftq_bpu_restart_valid && !restart_active |=>
+                   valid_p0 && marked_p0 && pc_p0 == $past(
+      pc_p2
+  ) && !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
+
+  replay_never_cancelled :
+  assert property (marked_p2 |-> !cancel_p2);
+
+  cancel_no_return_stack :
+  assert property (cancel_p2 |-> !ras_update_p2);
+
+  // Check the prediction enable: no lookup while low, and its blocks are plain and untrained
+  disabled_no_lookup :
+  assert property (!safety_bpu_enable |-> !lookup_valid_p0);
+
+  untrainable_block_plain :
+  assert property (bpu_ftq_write_valid_p3 && !bpu_ftq_trainable_p3 |-> results_unused_p3 &&
+                   sequential_block_ok(
+      bpu_ftq_block_p3
+  ));
+
+  untrainable_no_ubtb_write :
+  assert property (ubtb_write_valid_p3 |-> bpu_ftq_trainable_p3);
 
   p1_override_exact :
   assert property (valid_p1 && !sequential_p1 |-> override_p1 == (
@@ -230,7 +270,7 @@ module kh_bpu_checker
   assert property (bpu_ftq_write_valid_p3 |-> block_ok(bpu_ftq_block_p3));
 
   write_block_sequential :
-  assert property (bpu_ftq_write_valid_p3 && sequential_p3 |-> sequential_block_ok(
+  assert property (bpu_ftq_write_valid_p3 && results_unused_p3 |-> sequential_block_ok(
       bpu_ftq_block_p3
   ));
 
@@ -315,7 +355,13 @@ module kh_bpu_checker
   cover property (override_p1 && override_p2 && pipeline_advance);
 
   force_hold_seen :
-  cover property (force_hold && pipeline_advance);
+  cover property (hold_p0 && pipeline_advance);
+
+  cancel_seen :
+  cover property (cancel_p2 && pipeline_advance && !ftq_bpu_restart_valid);
+
+  replay_written :
+  cover property (write_fire && marked_p2);
 
   taken_block_seen :
   cover property (write_fire && bpu_ftq_block_p3.end_kind == END_TAKEN);
