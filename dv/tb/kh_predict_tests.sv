@@ -154,7 +154,7 @@ module kh_predict_tests
 
   function automatic bit is_test(string name);
     return name inside {"btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "ras_leaf_calls",
-                        "loop7_offsets", "throughput"};
+                        "loop7_offsets", "throughput", "btb_ecc_replay"};
   endfunction
 
   // Port and position monitor
@@ -215,7 +215,7 @@ module kh_predict_tests
   function automatic bit set_knobs(string name);
     if (!is_test(name)) return 0;
     case (name)
-      "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump": watchdog_cycles = 5000;
+      "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "btb_ecc_replay": watchdog_cycles = 5000;
       "ras_leaf_calls", "loop7_offsets", "throughput": begin
         l1i_max_latency = 2;
         l1i_ready_percent = 100;
@@ -739,6 +739,10 @@ module kh_predict_tests
   function automatic void build(string name);
     warmup_position = 0;
     case (name)
+      "btb_ecc_replay": begin
+        tb.kernel_program();
+        code_range_from_trace();
+      end
       "btb_bogus_kernel", "throughput": begin
         tb.kernel_program();
         code_range_from_trace();
@@ -776,8 +780,71 @@ module kh_predict_tests
     case (name)
       "btb_bogus_kernel", "btb_bogus_random": plant_events(1'b0);
       "btb_straddle_jump": plant_events(1'b1);
+      "btb_ecc_replay": flip_events();
       default: ;
     endcase
+  endtask
+
+  // Flips of one or two bits in BTB ways that hit, while the kernel runs without the scrubs of the
+  // safety controller
+  int unsigned ecc_flips[3];
+  int unsigned ecc_cancels;
+  int unsigned ecc_replays_written;
+
+  always @(posedge clk) begin
+    if (rst_n && tb.dut.u_bpu.cancel_p2 && tb.dut.u_bpu.pipeline_advance &&
+        !tb.dut.u_bpu.ftq_bpu_restart_valid)
+      ecc_cancels++;
+    if (rst_n && tb.dut.u_bpu.valid_p2 && tb.dut.u_bpu.marked_p2 && !tb.dut.u_bpu.cancel_p2 &&
+        !tb.dut.u_bpu.override_p2 && tb.dut.u_bpu.pipeline_advance && !tb.dut.u_bpu.ftq_bpu_restart_valid)
+      ecc_replays_written++;
+  end
+
+  task automatic flip_events();
+    if (!find_banks()) begin
+      fail("the BTB banks are not where their backdoor map places them");
+      return;
+    end
+    while (running() && committed_uops < PLANT_WARMUP_UOPS) @(posedge clk);
+    $display("progress: flips start after %0d committed uops at cycle %0d", committed_uops, run_cycles);
+    while (running()) begin
+      int found_way;
+      logic [BTB_SET_WIDTH-1:0] set;
+      repeat ($urandom_range(300, 40)) @(posedge clk);
+
+      // Wait for a P1 way that hits
+      found_way = -1;
+      for (int tries = 0; tries < 400 && running() && found_way < 0; tries++) begin
+        @(negedge clk);
+        for (int way = 0; way < BTB_READ_WAYS; way++) begin
+          if (found_way < 0 && tb.dut.u_bpu.u_btb.btb_bpu_ways_p1[way].hit &&
+              !tb.dut.u_bpu.u_btb.btb_bpu_ways_p1[way].error)
+            found_way = way;
+        end
+      end
+      if (found_way < 0) continue;
+
+      // Flip one or two bits of that way in its bank
+      set = tb.dut.u_bpu.u_btb.reuse_set_q[found_way / BTB_WAYS];
+      begin
+        kh_ram_registry_pkg::word_t row_bits;
+        int unsigned row, bits, first;
+        row = set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
+        bits = $urandom_range(2, 1);
+        first = $urandom_range(BTB_CODE_WIDTH - 2, 0);
+        row_bits = btb_bank[set[BTB_BANK_WIDTH-1:0]].peek(row);
+        for (int flip = 0; flip < bits; flip++)
+          row_bits[BTB_CODE_WIDTH * (found_way % BTB_WAYS) + first + flip] ^= 1'b1;
+        btb_bank[set[BTB_BANK_WIDTH-1:0]].poke(row, row_bits);
+        ecc_flips[bits]++;
+        if (tb.backend.verbose)
+          $display("cycle %0d: flipped %0d bits of set %0d way %0d", tb.backend.cycle, bits, set,
+                   found_way % BTB_WAYS);
+      end
+      if ((ecc_flips[1] + ecc_flips[2]) % 20 == 0)
+        $display("progress: %0d single and %0d double flips, %0d cancels, %0d replays written",
+                 ecc_flips[1], ecc_flips[2], ecc_cancels, ecc_replays_written);
+    end
   endtask
 
   function automatic real ratio(longint unsigned numerator, longint unsigned denominator);
@@ -812,6 +879,14 @@ module kh_predict_tests
             require(plants[kind] > 0, $sformatf("a bogus entry of kind %s planted", kind_value.name()));
           end
         end
+      end
+      "btb_ecc_replay": begin
+        $display("progress: %0d single and %0d double flips, %0d cancels, %0d replays written",
+                 ecc_flips[1], ecc_flips[2], ecc_cancels, ecc_replays_written);
+        require(ecc_flips[1] >= 10, "at least 10 single-bit flips in hit ways");
+        require(ecc_flips[2] >= 10, "at least 10 double-bit flips in hit ways");
+        require(ecc_cancels > 0, "blocks cancelled for a BTB error");
+        require(ecc_replays_written > 0, "replayed blocks written into the FTQ");
       end
       "ras_leaf_calls": begin
         require(warm_seen, "the warm-up ended");

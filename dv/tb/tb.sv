@@ -495,7 +495,8 @@ module tb;
       "ucache_r1_straddle_loop", "ucache_r6_valid_flip", "ucache_r7_line_errors", "ucache_flush_during_fill", "ucache_evict_during_fill", "ucache_long_blocks", "ucache_path_switch",
       "ucache_random", "high_address":
         cache_tests.build(test_name);
-      "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "ras_leaf_calls", "loop7_offsets", "throughput":
+      "btb_bogus_kernel", "btb_bogus_random", "btb_straddle_jump", "ras_leaf_calls", "loop7_offsets", "throughput",
+      "btb_ecc_replay":
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
