@@ -22,14 +22,77 @@ Reuse buffer
 ~~~~~~~~~~~~
 
 The buffer holds the sets and the rows of the last launched lookup (``reuse_set_q``,
-``reuse_row_q``, valid from the first lookup after reset). When a lookup names a set that the buffer
-holds, that set's bank is not read and P1 gets the buffered row. A row read from a bank is copied into
-the buffer at the end of its read cycle, so from the second P1 cycle on the buffer alone feeds P1. A
-training write to a buffered set replaces the buffered row at the same clock edge as the bank, so the
-buffer never holds an older row than its bank.
+``reuse_row_q``), each set with its own valid bit (``reuse_valid_q``). When a lookup names a valid
+buffered set, that set's bank is not read and P1 gets the buffered row. A row read from a bank is
+copied into the buffer at the end of its read cycle, so from the second P1 cycle on the buffer alone
+feeds P1. Every bank write to a buffered set, from training, a maintenance write, an invalidate or a
+scrub, replaces the buffered row at the same clock edge as the bank, so the buffer never holds an
+older row than its bank. A set whose lookup lost its bank or hit an offline row is not valid, and a
+buffered set is dropped while its row is offline.
 
 Sequential code reads one bank a lookup, because set B of one block is set A of the next. A loop of
 one block reads no bank.
+
+Bank users
+~~~~~~~~~~
+
+Each bank serves one user a cycle, in this order:
+
+1. the write of a scrub (two cycles after the scrub was taken),
+2. a forced maintenance request,
+3. a scrub or invalidate that is not forced, and the cycle after a scrub's read, which the scrub
+   holds,
+4. the lookup,
+5. the training write,
+6. a maintenance read or write that is not forced.
+
+The scrub's write cycle is kept even against a forced request, which then waits one cycle. This keeps
+every response exactly two cycles after its request, so a read's response and a scrub's response can
+never fall in the same cycle. A forced request may take the bank in the cycle between a scrub's read
+and its write, so BIST must not write a row whose scrub is in progress, which it never does.
+
+A lookup set whose bank goes to a higher user reads as a miss, reports no error and is not kept in
+the buffer. ``request_ready`` is computed from the request's bank, row, operation and ``forced`` bit
+and from the other users of the cycle, never from ``request_valid``.
+
+Maintenance
+~~~~~~~~~~~
+
+A read or scrub is taken in M0, checked in M1 from the bank's read data and answered from flops in M2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Behaviour
+   * - ``MAINT_WRITE``
+     - Writes all 256 bits of the row with ``background``, check bits included
+   * - ``MAINT_READ``
+     - Compares all 256 bits with ``background``, leaving retired ways out. The response in M2 gives
+       ``mismatch``, ``mismatch_groups`` (bit *w* for way *w*) and the lowest differing bit of the row
+   * - ``MAINT_SCRUB``
+     - Decodes every way in M1. A way with odd parity is corrected and re-encoded, a way with even
+       parity and a nonzero syndrome is written as zero, and retired ways are written back as read.
+       The write and the response are made in M2
+   * - ``MAINT_INVALIDATE``
+     - Writes the row as zero, in every bank at once when ``all_banks`` is set
+
+While ``offline.valid`` is high, the 64 rows of ``offline.slice`` in ``offline.bank`` are not read by
+lookups, a training write to them is taken and dropped, and a scrub or invalidate to them is taken and
+not performed. A dropped scrub still answers in M2 without a write, so the controller never waits on
+it. ``offline_ready`` is high from the cycle after ``offline.valid`` rises until it falls.
+
+Errors and retired ways
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In P1, each way of a set read from a bank is checked. One cycle later ``error`` reports the set A
+index and, for set A in units 0 to 3 and set B in units 4 to 7, ``corrected`` for a way with odd
+parity and ``detected`` for a way with even parity and a nonzero syndrome. Sets served from the buffer
+and held P1 cycles are not reported again.
+
+A way whose bit is set in ``safety_btb_retired_ways`` never shows ``hit`` or ``error``, is never
+reported, and is left out of every compare.
 
 Ports
 -----
@@ -58,16 +121,22 @@ Ports
        ``kh_bpu`` launches no lookup in its cycle
    * - ``btb_bpu_update_ready``
      - out
-     - High when the lookup of this cycle reads no row from the bank of ``bpu_btb_update.set``. It
-       depends on the lookup and on the set, never on ``bpu_btb_update_valid``. The write is taken
-       in a cycle in which valid and ready are both high
+     - High when neither the lookup nor a maintenance user takes the bank of
+       ``bpu_btb_update.set``, or when that row is offline. It never depends on
+       ``bpu_btb_update_valid``. A forced write waits only for maintenance on its bank
+   * - ``safety_btb_maint``, ``btb_safety_report``
+     - in, out
+     - The maintenance port of ``doc/units/safety.rst``
+   * - ``safety_btb_retired_ways``
+     - in
+     - Retired ways, one bit per way
 
 While P1 holds, the ways change only when a training write replaces one of P1's two sets. The new
 row is then seen from the next cycle on, which is the row that a lookup launched in that cycle would
 read.
 
-An entry with ``error`` set and ``hit`` set makes P2 drop the BTB prediction, so the block reads as a
-BTB miss. Correction, scrub and replay are not built yet.
+A block that read a way with ``error`` set is cancelled in P2 and replayed (see the prediction
+document, section Main BTB).
 
 Testbench backdoor
 ------------------
@@ -110,27 +179,38 @@ table pokes every row first.
 Checker
 -------
 
-``kh_btb_checker`` is bound by ``kh_btb_bind``. It asserts that the hit bits are known after reset,
-that ``ready`` is known while a write is offered, that a waiting write keeps its set and ways, that a
-forced write and every write without a lookup are taken, that exactly the named bank is written when
-a write is taken, that no bank is read and written in one cycle, that reads come only from lookups
-and number two less the reused sets, that no lookup is launched while P1 holds, that a set is reused
-exactly when the buffer holds it, that the buffer holds the last lookup's two consecutive sets, that
-a row is on a bank output for one cycle only, and that the ways of a held P1 stay stable unless a
-write replaces one of its sets. It also stops elaboration if ``btb_entry_t`` does not fill the 57
-data bits of the code.
+``kh_btb_checker`` is bound by ``kh_btb_bind``. It asserts that the hit bits, both ready outputs and
+the report flags are known, that a waiting write keeps its set and ways, that a forced write and
+every write without a lookup are taken unless maintenance holds the bank, that exactly the named bank
+is written when a training write is taken and the row is online, that each bank has one user a cycle,
+that no lookup or training write reaches an offline row or a busy bank, that a read or scrub answers
+exactly two cycles after it is taken and nothing else answers, that ``offline_ready`` follows
+``offline.valid`` by one cycle, that retired ways never hit, show an error or are reported, that a set
+is reused exactly when the buffer holds it, that the buffer holds the last lookup's two consecutive
+sets, and that the ways of a held P1 stay stable unless a write, an offline slice or the retired
+ways change them. It also stops elaboration if ``btb_entry_t`` does not fill the 57 data bits of the
+code.
+
+Unit testbench
+--------------
+
+``make test-btb`` runs ``dv/unit/btb`` (top ``tb``). Its model keeps the table, the two kept copies
+and the M1 and M2 stages, and computes the code with its own Hamming tables, which it compares once
+with ``kh_ecc_pkg``. Over 40,000 random cycles it offers every operation, forced and not, training
+writes that are forced after a wait, lookups and held P1 cycles, offline slices, retired ways and one
+or two flipped bits in pool rows, and checks every cycle the ways of P1, both ready outputs, the
+responses, the error report and ``offline_ready``. A directed part then scrubs each way with one
+flipped bit, with two, and as a retired way with two, and the whole table is compared at the end. The
+test fails when a rule in its coverage list was never exercised.
 
 Known limits
 ------------
 
 - ``bpu_btb_hold_p1`` is unused, because the buffer takes every row at the end of its read cycle and
   a held P1 never needs a bank. The port stays in the list that ``kh_bpu`` connects.
-- A way that hits with ``error`` set is returned with its raw, possibly corrupt, entry, and
-  ``kh_bpu`` stores it in the block's metadata. A training write that merges from that stored row
-  writes the corrupt entry back with new check bits, so it becomes a clean entry. Correction or a
-  cleared way on error is needed before training relies on stored rows.
+- A three-bit error in one way has odd parity, so it is reported as corrected and a scrub
+  rewrites it with a wrong correction. This is the limit of the (64,57) code.
 - ``btb_bpu_update_ready`` is unknown when ``bpu_btb_update.set`` is unknown, even while
   ``bpu_btb_update_valid`` is low.
-- No unit test of the BTB is committed. A scratch testbench with an independent model of the table
-  and of the code (random lookups, holds, training and forced writes, planted rows and flipped bits)
-  was run, but it is not part of ``make test``.
+- The unit testbench drives the controller's side as the specification allows it, and is not run
+  against ``kh_safety``.

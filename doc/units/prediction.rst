@@ -67,6 +67,12 @@ cycle (``*_hold_p1``). The tagged-table and ITC results move from P1 to P2 on ``
 Every lookup is launched even for a block flagged ``sequential``, so that the FTQ gets the rows it
 needs to train. Only the use of the results is suppressed.
 
+P0 samples ``safety_bpu_enable`` when a block moves into P1. A block launched with it low reads no
+array and is formed as a sequential block: it ends at the window end, it writes no uBTB entry, it
+neither pushes nor pops the return stack, and it reaches P3 with ``bpu_ftq_trainable_p3`` low. While
+``safety_bpu_hold_p0`` is high, P0 holds and launches nothing, as for a forced BTB write. Both inputs
+come from the safety controller's flops.
+
 A block that carries a target fault is the last block formed until the next restart. Its first
 instruction becomes a trap uop, so nothing behind it is delivered. When it moves from P0 into P1, P0
 stops (``fault_stop_p0``): it launches no lookup and passes no block to P1 until a restart clears the
@@ -176,8 +182,8 @@ P2 compares only what it changes: the direction of each slot that decides the en
 target of ``u`` from flops at the start of P2. When P2 overrides, it forms the block again from the
 candidates with its own directions and targets, using the same case table as P1.
 
-P2 also overrides when a BTB way that hit in P1 reported an error. The block is then replaced by the
-window-end block, as if the BTB had missed.
+A block whose lookup read a BTB way with ``error`` set is cancelled in P2 rather than overridden
+(see Main BTB).
 
 .. list-table::
    :header-rows: 1
@@ -189,13 +195,16 @@ window-end block, as if the BTB had missed.
    * - FTQ restart
      - Any. One cycle later the restart PC and the FTQ's history, registered
      - P1, P2, P3, in both cycles
+   * - P2 cancel (BTB error)
+     - P2 block's start PC, ``ghist_p2``, ``retry``, ``target_fault`` and ``sequential``, marked
+     - P1 and P2 (nothing moves to P3)
    * - P2 override
      - P2 block's ``next_pc``, ``ghist_p2`` shifted by the P2 block
      - P1 (P2's block moves on to P3)
    * - P1 override
      - P1 block's ``next_pc``, ``ghist_p1`` shifted by the P1 block
      - None (P1 gets a bubble, P1's block moves on to P2)
-   * - Forced BTB write
+   * - Forced BTB write or ``safety_bpu_hold_p0``
      - P0 holds, no read is launched
      - None (P1 gets a bubble)
    * - uBTB hit
@@ -347,7 +356,18 @@ lie in different banks and are read in the same cycle. The ways come back in P1 
 ``btb_bpu_ways_p1``: index 0 to 3 are ways 0 to 3 of set A and index 4 to 7 ways 0 to 3 of set B. A
 way hits when it is valid and its tag equals ``btb_tag`` of its window's address. The hit is taken
 from the raw data. The SECDED check runs in parallel and sets ``error`` for any nonzero syndrome or
-parity, and a way that hits with ``error`` set makes P2 drop the BTB prediction.
+parity. Retired ways never show ``hit`` or ``error``.
+
+The error flags are registered into P2 beside the hits. A block whose lookup read any way with
+``error`` set is cancelled in P2: it is not written into the FTQ, it neither pushes nor pops the return
+stack, P1 is cleared, and P0 restarts at the block's start PC with ``ghist_p2`` and the block's
+``retry``, ``target_fault`` and ``sequential`` bits. The replay is marked and carries the eight error
+bits of the first pass. In its P1 those ways are taken as misses, which costs only an AND with flops
+on the hit path. A marked block is never cancelled. When it meets an error in a way that it did not
+mask, P2 forms the window-end block, as if the BTB had missed. The metadata of a block written into
+the FTQ shows every way in error as an empty way, so training cannot write a corrupt way back with new
+check bits. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
+row's scrub is done, and then reads the repaired row.
 
 .. list-table:: BTB way (64 bits, SECDED (64,57))
    :header-rows: 1
@@ -636,7 +656,8 @@ the hold, never on ``valid``. A lookup that later loses its bank to a BIST slice
 miss.
 
 Check bits are computed on every write and checked on every read. An error reads as a miss (for the
-bimodal table, as a static not-taken). Scrubs, error counters and way retirement are added later.
+bimodal table, as a static not-taken). The BTB instead cancels and replays the block (see Main BTB).
+The maintenance port, scrubs and retired ways of the BTB are described in ``doc/units/btb.rst``.
 
 A BTB training write that has waited 16 cycles arrives with ``force_write`` set. ``kh_bpu`` then holds
 P0 for that cycle, so no lookup is launched and the write takes its bank, which costs P1 one bubble.
