@@ -542,7 +542,8 @@ module kh_bpu
 
   logic hold_p1;
 
-  assign hold_p1 = valid_p1 && !pipeline_advance;
+  // Hold only a block that launched a lookup, because a block formed without prediction read nothing
+  assign hold_p1 = valid_p1 && predict_p1 && !pipeline_advance;
 
   kh_ubtb u_ubtb (
       .clk                     (clk),
