@@ -120,6 +120,30 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``bist``
+     - The BIST scheduler against array models that withhold ``request_ready`` from idle requests at
+       random, answer reads with the compare two cycles later and carry stuck cells and one-shot
+       upsets, and against a reference order built from the Slices table. It checks the init sweep
+       (every row once, done in the 1,025th cycle), every operation of every run against March C-,
+       one first run of each of the 92 slices per pass, the slot spacing, the cycle of the switch to
+       forced operations and the hold, a late run, the rerun, transient, hard-fault and retirement
+       outcomes with their records, an upset at one row in each of four runs of one slice, the
+       enable, and two safe-state entries, one in the middle of a run and one while a run waits for
+       ``slice_clear``, each followed by a back-to-back pass (57,971 and 58,031 cycles at seed 1,
+       ``make test-bist``)
+   * - ``regs``
+     - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
+       rules of ``doc/registers.rst``: every field's reset value and access type, every error
+       response, the saturating and wrapping counts, each rule of a write meeting a hardware update
+       (the run fails when a rule saw no such write), random traffic with random hardware updates,
+       and a reset in the middle of an access followed by an access in the first cycle after reset
+   * - ``safety``
+     - ``kh_safety`` against a reference written from ``doc/units/safety.rst`` and
+       ``doc/registers.rst``, every output and APB read compared in every cycle: scrub counting and
+       dedup, two BTB rows a cycle, the hold levels, offline rows, event order and handshake, sticky
+       bits against W1C writes, retirement, every safe-state cause with its source priority and the
+       exit. ``kh_bist`` and ``kh_regs`` are stand-in models in ``dv/unit/safety``, so the test covers
+       ``kh_safety`` alone
 
 Kernel traces
 ~~~~~~~~~~~~~

@@ -1,9 +1,6 @@
 Safety controller
 =================
 
-The safety controller is not built yet. This page is its specification, and it gives the rules
-that the units built so far must follow to leave room for it.
-
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
 contained. It has three modules. ``kh_safety`` takes the error reports of the arrays, keeps the scrub
@@ -13,9 +10,10 @@ register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``, w
 other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``, compiled after
 ``kh_bpu_pkg``).
 
-The controller is not built yet. This page is its specification and the contract that the other
-units must meet for it. The port changes that the existing units need are listed, unit by unit, in
-section Changes to the existing units.
+``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
+mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
+(``regs_status_t``) and keeps the event queue and the safe-state sequence itself. The port changes
+that the existing units need are listed, unit by unit, in section Changes to the existing units.
 
 Arrays
 ------
@@ -296,6 +294,12 @@ is computed from the queue flops. The hold is high, so that no lookup is launche
 
 A scrub is dropped only when its row goes offline, because the slice then rewrites the row.
 
+A queue offers its head only while no scrub of the head's bank is in progress, so a bank has at most
+one scrub in progress, and a response ends the scrub of its bank and row. A reported row that is
+offline is counted but not queued, queued rows leave the queue when their rows go offline, and a scrub
+in progress is forgotten when its row goes offline. ``safety_bist_slice_clear`` is computed from the
+queue flops and the slice that ``kh_bist`` shows.
+
 Main BTB
 --------
 
@@ -324,6 +328,13 @@ rules above count. A way is retired when either of these holds:
 A retirement is made only while fewer than ``RETIRE_LIMIT`` ways are retired. A retirement that would
 pass the limit is refused, and the unit enters safe state with source ``FAULT_SOURCE_RETIRE_LIMIT``.
 Software sets and clears ways in ``RETIRE`` freely, and the limit does not apply to it.
+
+The counted units reach the counters and these rules one cycle after their report, from flops. A
+counter reaches ``WAY_LIMIT`` when the stored count plus the increment of the cycle is at least the
+limit, so a lowered limit retires the way at its next corrected error. When a way has uncorrectable
+units in both sets of one report, either set can hit the record, and otherwise set A + 1 replaces it.
+Ways that retire in one cycle, by count, by record or by BIST, are taken in way order while fewer than
+``RETIRE_LIMIT`` are retired, and the rest are refused. A way already retired is not retired again.
 
 A retired way is masked from lookup, from allocation and from the BIST compare. The BTB forces its
 ``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ never
@@ -440,6 +451,17 @@ have no other user while they are offline.
 While ``BIST_CONTROL.ENABLE`` is low outside safe state, slots open but no run starts, and the slice
 order keeps its place.
 
+The scheduler reads ``SLICE_INTERVAL`` and ``BIST_CONTROL.ENABLE`` when a slot opens, so a change
+acts from the next slot. The slice is shown on ``bist_safety_slice`` from the cycle after its slot
+opens until ``offline`` falls. A run is late when its slice is still shown in the last cycle of its
+slot. A late run is forced at once, because its slot has no cycles left. In safe state every run
+opens a slot of its own as it starts, and runs are never forced or late. After the exit, the next
+slot opens one interval after the start of the last run in safe state.
+
+The init sweep advances each array on its own ``request_ready``. It ends when every array has taken
+its last row, and ``bist_safety_init_done`` rises in the next cycle, the 1,025th after reset when no
+request is refused.
+
 Throughput loss
 ~~~~~~~~~~~~~~~
 
@@ -468,6 +490,21 @@ A hard fault is stored in ``BIST_FAULT``. It is then handled as follows:
   with the way masked.
 - Any other hard fault sets the array's sticky bit with ``SEVERITY_FATAL``, and the unit enters safe
   state with the array as its source.
+
+A run ends when ``offline`` falls, and its outcome is shown in the next cycle as one-cycle pulses of
+``kh_bist``: ``bist_safety_transient_valid`` for a transient, ``bist_safety_fault_valid`` with the
+record for every hard fault, and ``bist_safety_fault_retire`` with the one-hot way in the same cycle
+when the fault retires a BTB way. A rerun repeats the recorded miscompare only when the bank, the
+row and ``mismatch_bit`` all match. The run after a retirement is shown as a rerun
+(``BIST_SLICE.RERUN``) but starts with no recorded miscompare. After a hard fault that does not
+retire a way, the order moves on to the next slice. ``bist_safety_pass_start`` pulses when the first
+run of slice 0 in a pass is shown, and ``bist_safety_pass_end`` with the outcome of the last slice
+when it needs no rerun.
+
+``safety_bist_new_pass`` ends a run at once. The run offers no further operation, ``offline`` falls in
+the next cycle, its outcome is dropped together with any pending rerun, and the responses still in
+flight are ignored. A run that has already ended still shows its outcome. The next run starts a pass
+at slice 0.
 
 Micro-op cache rows under test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,8 +548,15 @@ in this list:
    * - ``SAFE_CONTROL.REQUEST`` written with 1
      - ``FAULT_SOURCE_REQUEST``
 
+The pin is a cause in the cycle in which it rises after its synchronizer, so a pin held high is one
+cause. ``ERROR_COUNT`` reaches a limit when the stored count plus the increment of the cycle is at
+least the limit, so every counted unit at or above the limit is a cause. Every cause present sets its
+own sticky bit with ``SEVERITY_FATAL``, in safe state too, and the entry records the source of the
+first in the list.
+
 The cause is registered in ``kh_safety``. In the next cycle the safe-state level, the mode outputs and
-a one-cycle restart command all rise from flops. The restart squashes everything behind the
+a one-cycle restart command all rise from flops. ``deliver_safety_resume.halted`` is sampled in the
+cycle in which the cause is registered. The restart squashes everything behind the
 delivery queue and restarts fetch at the resume PC, as a decoder redirect would:
 
 - ``kh_ftq`` drives ``ftq_squash`` with ``from_backend`` = 0 and ``target`` = the resume PC, and
@@ -601,6 +645,17 @@ The exit uses the same restart as the entry, with the mode outputs falling in th
 flushes the micro-op cache in that cycle (``safety_ucache_flush_valid``). Prediction and the cache then
 follow ``CONTROL``, and BIST returns to slots.
 
+A pass counts when ``bist_safety_pass_start`` comes after the cycle of ``safety_bist_new_pass``, and it
+is clean when ``bist_safety_pass_end`` follows with no BIST hard fault that would enter safe state in
+between: a hard fault other than a retired way, or a BIST retirement refused at the limit. Such a
+fault also clears a clean pass that has already ended. The permission is latched only in safe state.
+The exit is decided from flops and the pin, so a request or an error limit in the cycle before the
+exit records its sticky bit and event and does not hold the unit in safe state.
+
+``safety_bpu_enable`` is high out of safe state once ``STATUS.INIT_DONE`` and
+``CONTROL.PREDICT_ENABLE`` are set, and ``safety_ucache_enable`` out of safe state while
+``CONTROL.UCACHE_ENABLE`` is set. Both are ANDs of flops.
+
 Fault reporting
 ---------------
 
@@ -639,6 +694,14 @@ event of highest severity, and among those the lowest source, on ``ifu_sm_fault`
 ``ERROR_COUNT`` adds the units counted by the scrub rules in each cycle, corrected and detected
 apart, and saturates. The micro-op cache, uBTB and return stack units count in ``DETECTED`` as
 reported. BIST miscompares do not count there.
+
+The counted units are registered and reach ``ERROR_COUNT``, ``WAY_COUNT``, the sticky bits and the
+limits one cycle after their report. Only the BTB reports corrected units, and units above an
+array's count in the table of section Error reports are ignored. ``kh_regs`` shows the sticky bits
+that a write clears in its access phase (``error_clear`` of ``regs_control_t``), from which
+``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
+set at the earliest, and a presented event stays until it is taken even when software clears its
+bit. ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Changes to the existing units
 -----------------------------
