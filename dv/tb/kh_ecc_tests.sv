@@ -36,6 +36,7 @@ module kh_ecc_tests
   localparam int unsigned RETIRE_WAYS = BTB_WAYS;
 
   // Register offsets of the register map
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_STATUS = 12'h008;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_SAFE_STATUS = 12'h010;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_ERROR_STATUS_0 = 12'h028;
@@ -304,12 +305,14 @@ module kh_ecc_tests
 
   task automatic wait_init_done();
     logic [31:0] status;
+    read_reg(REG_ID, status);
+    require(status == 32'h4B48_0100, $sformatf("ID reads %h, expected 4b480100", status));
     for (int tries = 0; tries < 200 && running(); tries++) begin
       read_reg(REG_STATUS, status);
       if (status[0] === 1'b1) return;
       wait_cycles(64);
     end
-    fail("STATUS.INIT_DONE did not rise after reset");
+    fail($sformatf("STATUS.INIT_DONE did not rise within %0d cycles of reset (STATUS reads %h)", run_cycles, status));
   endtask
 
   // BTB rows
