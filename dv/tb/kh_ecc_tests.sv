@@ -34,6 +34,7 @@ module kh_ecc_tests
   typedef enum int {SEVERITY_CORRECTED, SEVERITY_DETECTED, SEVERITY_RETIRED, SEVERITY_FATAL, SEVERITIES} fault_severity_e;
 
   localparam int unsigned RETIRE_WAYS = BTB_WAYS;
+  localparam longint unsigned WAY_DECAY_PERIOD = 32768;
 
   // Register offsets of the register map
   localparam logic [APB_ADDR_WIDTH-1:0] REG_ID = 12'h000;
@@ -97,6 +98,7 @@ module kh_ecc_tests
     logic [31:0]  status_0;
     logic [31:0]  status_1;
     logic [3:0]   retired;
+    longint unsigned cycle;
   } counts_t;
 
   string test_name;
@@ -282,7 +284,14 @@ module kh_ecc_tests
     read_reg(REG_ERROR_STATUS_1, counts.status_1);
     read_reg(REG_RETIRE, value);
     counts.retired = value[3:0];
+    counts.cycle = run_cycles;
   endtask
+
+  // WAY_COUNT decays every 32,768 cycles after reset, so exact counts are compared only within one
+  // period, with two cycles of margin for the register read
+  function automatic bit same_decay_period(counts_t first, counts_t last);
+    return (first.cycle + WAY_DECAY_PERIOD - 2) / WAY_DECAY_PERIOD == (last.cycle + WAY_DECAY_PERIOD + 2) / WAY_DECAY_PERIOD;
+  endfunction
 
   function automatic int unsigned way_field(logic [31:0] way_count, int way);
     return way_count[8*way+:8];
@@ -500,12 +509,16 @@ module kh_ecc_tests
       require(later.corrected == prior.corrected + 1 && later.detected == prior.detected,
               $sformatf("ERROR_COUNT.CORRECTED grew by one (corrected %0d to %0d, detected %0d to %0d)",
                         prior.corrected, later.corrected, prior.detected, later.detected));
-      for (int other = 0; other < BTB_WAYS; other++) begin
-        int unsigned expected;
-        expected = way_field(prior.way_count, other) + (other == way ? 1 : 0);
-        require(way_field(later.way_count, other) == expected,
-                $sformatf("WAY_COUNT.WAY%0d is %0d after an error in way %0d (expected %0d)", other,
-                          way_field(later.way_count, other), way, expected));
+      if (same_decay_period(prior, later)) begin
+        for (int other = 0; other < BTB_WAYS; other++) begin
+          int unsigned expected;
+          expected = way_field(prior.way_count, other) + (other == way ? 1 : 0);
+          require(way_field(later.way_count, other) == expected,
+                  $sformatf("WAY_COUNT.WAY%0d is %0d after an error in way %0d (expected %0d)", other,
+                            way_field(later.way_count, other), way, expected));
+        end
+      end else begin
+        $display("progress: cycle %0d WAY_COUNT not compared, because a decay fell between its readings", run_cycles);
       end
       steps_done++;
     end
@@ -548,6 +561,8 @@ module kh_ecc_tests
       end
       wait_cycles(SETTLE_CYCLES);
       read_counts(later);
+      require(later.cycle < WAY_DECAY_PERIOD - 2,
+              $sformatf("round %0d ended at cycle %0d, before the first WAY_COUNT decay", round, later.cycle));
       require(way_field(later.way_count, first_way) == round,
               $sformatf("round %0d: WAY_COUNT.WAY%0d is %0d", round, first_way, way_field(later.way_count, first_way)));
       require(later.corrected == round && later.detected == 0,
@@ -575,11 +590,14 @@ module kh_ecc_tests
     flip_way_bits(set, first_way, TARGET_BIT_LOW);
     wait_cycles(3 * SETTLE_CYCLES);
     read_counts(later);
-    require(later.corrected == prior.corrected && later.detected == prior.detected
-            && later.way_count == prior.way_count,
-            $sformatf("an upset in retired way %0d is not counted (ERROR_COUNT %0d/%0d to %0d/%0d, WAY_COUNT %h to %h)",
-                      first_way, prior.corrected, prior.detected, later.corrected, later.detected,
-                      prior.way_count, later.way_count));
+    // WAY_COUNT may decay in the meantime, but it must not grow
+    for (int way = 0; way < BTB_WAYS; way++)
+      require(way_field(later.way_count, way) <= way_field(prior.way_count, way),
+              $sformatf("WAY_COUNT.WAY%0d did not grow after an upset in retired way %0d (%0d to %0d)", way,
+                        first_way, way_field(prior.way_count, way), way_field(later.way_count, way)));
+    require(later.corrected == prior.corrected && later.detected == prior.detected,
+            $sformatf("an upset in retired way %0d is not counted (ERROR_COUNT %0d/%0d to %0d/%0d)",
+                      first_way, prior.corrected, prior.detected, later.corrected, later.detected));
     require(!safe_seen, "the unit stayed out of safe state");
     steps_done++;
   endtask
