@@ -588,7 +588,9 @@ update records a fault, so that no fault is lost to a write.
        queued again. Other bits clear as written
    * - ``ERROR_COUNT``, ``WAY_COUNT``
      - The written value plus the hardware increment of that cycle is stored, saturating, so an
-       error counted in the cycle of a write that clears the counter leaves it at the increment
+       error counted in the cycle of a write that clears the counter leaves it at the increment.
+       The decay of ``WAY_COUNT`` every 32,768 cycles skips a way that is written or counts in that
+       cycle
    * - ``RETIRE``
      - The written mask OR the ways that hardware retires in that cycle is stored, so a retirement
        is never undone by a write in the same cycle
@@ -613,7 +615,9 @@ the cycle of their access phase (``regs_control_t`` fields ``safe_request``, ``r
 because a run needs 640 operations and its margin. The reset value, 40,960, keeps a full pass of the
 92 slices within 4,194,304 cycles (``doc/units/safety.rst``, section BIST).
 
-The fields of ``WAY_COUNT`` and ``ERROR_COUNT`` saturate at their maximum and never wrap.
+The fields of ``WAY_COUNT`` and ``ERROR_COUNT`` saturate at their maximum and never wrap. Each
+nonzero field of ``WAY_COUNT`` also loses one every 32,768 cycles after reset, so it counts recent
+corrected errors (``doc/units/safety.rst``, section Retirement).
 ``BIST_STATUS.PASSES`` and the uop counters wrap. ``SAFE_STATUS.ENTRIES``, ``BIST_STATUS.TRANSIENTS`` and
 ``BIST_SLICE.LATE`` saturate.
 

@@ -274,19 +274,19 @@
 /* WAY_COUNT */
 #define KH_IFU_WAY_COUNT_OFFSET 0x038u
 #define KH_IFU_WAY_COUNT_RESET 0x00000000u
-/* WAY0 (RW): Corrected errors of BTB way 0 (saturating) */
+/* WAY0 (RW): Recent corrected errors of BTB way 0 (saturating; one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY0_SHIFT 0u
 #define KH_IFU_WAY_COUNT_WAY0_MASK 0x000000FFu
 #define KH_IFU_WAY_COUNT_WAY0_RESET 0x0u
-/* WAY1 (RW): Corrected errors of BTB way 1 (saturating) */
+/* WAY1 (RW): Recent corrected errors of BTB way 1 (saturating; one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY1_SHIFT 8u
 #define KH_IFU_WAY_COUNT_WAY1_MASK 0x0000FF00u
 #define KH_IFU_WAY_COUNT_WAY1_RESET 0x0u
-/* WAY2 (RW): Corrected errors of BTB way 2 (saturating) */
+/* WAY2 (RW): Recent corrected errors of BTB way 2 (saturating; one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY2_SHIFT 16u
 #define KH_IFU_WAY_COUNT_WAY2_MASK 0x00FF0000u
 #define KH_IFU_WAY_COUNT_WAY2_RESET 0x0u
-/* WAY3 (RW): Corrected errors of BTB way 3 (saturating) */
+/* WAY3 (RW): Recent corrected errors of BTB way 3 (saturating; one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY3_SHIFT 24u
 #define KH_IFU_WAY_COUNT_WAY3_MASK 0xFF000000u
 #define KH_IFU_WAY_COUNT_WAY3_RESET 0x0u

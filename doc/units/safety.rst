@@ -325,6 +325,12 @@ rules above count. A way is retired when either of these holds:
 - its counter reaches ``WAY_LIMIT`` (limit zero disables this rule),
 - an uncorrectable error hits the set that its record holds. Otherwise the error replaces the record.
 
+Every 32,768 cycles (a ``WAY_DECAY_WIDTH``-bit timer from reset) each nonzero counter loses one,
+unless the way counts an error or software writes ``WAY_COUNT`` in that cycle. Random upsets
+therefore never add up to a retirement. One upset every 10,000 cycles over the prediction arrays
+lands in a given BTB way about once in 54,000 cycles, which is slower than the decay. A stuck bit is
+counted at every read of its set and reaches the limit quickly.
+
 A retirement is made only while fewer than ``RETIRE_LIMIT`` ways are retired. A retirement that would
 pass the limit is refused, and the unit enters safe state with source ``FAULT_SOURCE_RETIRE_LIMIT``.
 Software sets and clears ways in ``RETIRE`` freely, and the limit does not apply to it.
@@ -626,9 +632,9 @@ In safe state
      - Runs back to back whatever ``BIST_CONTROL.ENABLE`` holds. At entry the running slice ends
        and the next run starts a new pass at slice 0
 
-A request, a pin or a fault that comes in safe state records its sticky bit and event but changes
-nothing else. A BIST hard fault in safe state also clears the re-enable permission and voids the
-clean pass in progress.
+A request, a pin or a fault that comes in safe state records its sticky bit and event and clears the
+re-enable permission, so software must write ``SAFE_CONTROL.REENABLE`` again after it. A BIST hard
+fault in safe state also voids the clean pass in progress.
 
 Exit
 ~~~~
@@ -649,8 +655,9 @@ A pass counts when ``bist_safety_pass_start`` comes after the cycle of ``safety_
 is clean when ``bist_safety_pass_end`` follows with no BIST hard fault that would enter safe state in
 between: a hard fault other than a retired way, or a BIST retirement refused at the limit. Such a
 fault also clears a clean pass that has already ended. The permission is latched only in safe state.
-The exit is decided from flops and the pin, so a request or an error limit in the cycle before the
-exit records its sticky bit and event and does not hold the unit in safe state.
+A cause in the cycle in which every exit condition holds stops the exit and clears the
+permission, so a request, a pin edge, an error limit or a hard fault in the last safe cycle is never
+lost.
 
 ``safety_bpu_enable`` is high out of safe state once ``STATUS.INIT_DONE`` and
 ``CONTROL.PREDICT_ENABLE`` are set, and ``safety_ucache_enable`` out of safe state while

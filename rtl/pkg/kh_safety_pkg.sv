@@ -175,6 +175,7 @@ package kh_safety_pkg;
   // Way retirement of the main BTB
   localparam int unsigned RETIRE_WAYS = kh_bpu_pkg::BTB_WAYS;
   localparam int unsigned WAY_COUNT_WIDTH = 8;
+  localparam int unsigned WAY_DECAY_WIDTH = 15;
   localparam int unsigned RETIRE_LIMIT_WIDTH = 3;
   localparam int unsigned BTB_SET_INDEX_WIDTH = kh_bpu_pkg::BTB_SET_WIDTH;
 
@@ -259,6 +260,7 @@ package kh_safety_pkg;
     logic [ERROR_INCREMENT_WIDTH-1:0]                corrected_increment;
     logic [ERROR_INCREMENT_WIDTH-1:0]                detected_increment;
     logic [RETIRE_WAYS-1:0][1:0]                     way_increment;
+    logic                                            way_decay;
     retire_mask_t                                    retire_set;
     logic [RETIRE_WAYS-1:0]                          uncorrectable_record;
     logic [RETIRE_WAYS-1:0][BTB_SET_INDEX_WIDTH-1:0] uncorrectable_set;

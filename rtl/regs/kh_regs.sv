@@ -247,13 +247,19 @@ module kh_regs
   way_count_t [RETIRE_WAYS-1:0] way_count_next;
   logic                         way_count_load;
 
+  // Count corrected errors per way and let each count decay by one at every decay strobe, unless
+  // the way counts or is written in that cycle
   always_comb begin
-    way_count_load = write_way_count;
+    way_count_load = write_way_count || safety_regs_status.way_decay;
     for (int unsigned way = 0; way < RETIRE_WAYS; way++) begin
       way_count_next[way] = add_way_saturate(
         write_way_count ? write_data[way*WAY_COUNT_WIDTH+:WAY_COUNT_WIDTH] : way_count_q[way],
         safety_regs_status.way_increment[way]
       );
+      if (!write_way_count && safety_regs_status.way_increment[way] == '0 &&
+          safety_regs_status.way_decay && way_count_q[way] != '0) begin
+        way_count_next[way] = way_count_q[way] - 1'b1;
+      end
       way_count_load = way_count_load || (|safety_regs_status.way_increment[way]);
     end
   end

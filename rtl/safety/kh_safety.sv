@@ -355,6 +355,17 @@ module kh_safety
     end
   end
 
+  // Decay timer of the way counts
+  logic [WAY_DECAY_WIDTH-1:0] decay_timer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decay_timer_q <= '0;
+    end else begin
+      decay_timer_q <= decay_timer_q + 1'b1;
+    end
+  end
+
   // Entry causes, in priority order of the source recorded
   logic          pin_q;
   logic          cause_bist;
@@ -399,7 +410,7 @@ module kh_safety
 
   assign entry_start = cause_any && !safe_q;
   assign exit_start = safe_q && clean_pass_q && reenable_q && !sync_safety_safe_request &&
-      !hard_fault;
+      !cause_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,9 +446,9 @@ module kh_safety
         if (bist_pass_start && !new_pass_q) pass_started_q <= 1'b1;
         if (bist_pass_end && pass_started_q && !hard_fault) clean_pass_q <= 1'b1;
       end
-      // The exit permission is latched in safe state and cleared by the entry, the exit and a
-      // hard fault
-      if (entry_start || exit_start || hard_fault) begin
+      // The exit permission is latched in safe state and cleared by the entry, the exit and any
+      // cause that comes in safe state, so a cause in the last safe cycle is never lost
+      if (entry_start || exit_start || (safe_q && cause_any)) begin
         reenable_q <= 1'b0;
       end else if (safe_q && control.reenable) begin
         reenable_q <= 1'b1;
@@ -546,6 +557,7 @@ module kh_safety
     status.corrected_increment  = corrected_total_q;
     status.detected_increment   = detected_total_q;
     status.way_increment        = way_increment;
+    status.way_decay            = &decay_timer_q;
     status.retire_set           = retire_accept;
     status.uncorrectable_record = record_write;
     status.uncorrectable_set    = record_set;

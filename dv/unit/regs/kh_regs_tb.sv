@@ -335,8 +335,13 @@ module tb;
     for (int way = 0; way < RETIRE_WAYS; way++) begin
       string name = $sformatf("WAY%0d", way);
       string record = $sformatf("UNCORRECTABLE_%0d", way / 2);
-      put("WAY_COUNT", name, saturate(
-          longint'(get("WAY_COUNT", name)) + status.way_increment[way], 8'hFF));
+      // A decay strobe takes one from a nonzero count that neither counts nor is written now
+      if (status.way_decay && status.way_increment[way] == 0 &&
+          !(taken && address == offset_of("WAY_COUNT")) && get("WAY_COUNT", name) != 0)
+        put("WAY_COUNT", name, get("WAY_COUNT", name) - 1);
+      else
+        put("WAY_COUNT", name, saturate(
+            longint'(get("WAY_COUNT", name)) + status.way_increment[way], 8'hFF));
       if (status.uncorrectable_record[way]) begin
         put(record, $sformatf("WAY%0d_VALID", way), 1);
         put(record, $sformatf("WAY%0d_SET", way), status.uncorrectable_set[way]);
@@ -426,6 +431,7 @@ module tb;
       for (int way = 0; way < RETIRE_WAYS; way++) begin
         status.way_increment[way] = $urandom_range(3) == 0 ? 2'($urandom) : 2'd0;
       end
+      status.way_decay = $urandom_range(7) == 0;
       status.retire_set = $urandom_range(3) == 0 ? retire_mask_t'(1) << $urandom_range(3) : '0;
       status.uncorrectable_record = $urandom_range(2) == 0 ? 4'($urandom) : '0;
       status.safe_entry_record = $urandom_range(3) == 0;

@@ -222,8 +222,12 @@ module kh_regs
       detected_q <= add16(written(REG_ERROR_COUNT) ? wdata[31:16] : detected_q,
                           int'(status.detected_increment));
       for (int unsigned w = 0; w < RETIRE_WAYS; w++) begin
-        way_count_q[w] <= add8(written(REG_WAY_COUNT) ? wdata[8*w+:8] : way_count_q[w],
-                               int'(status.way_increment[w]));
+        if (status.way_decay && status.way_increment[w] == 0 && !written(REG_WAY_COUNT) &&
+            way_count_q[w] != 0)
+          way_count_q[w] <= way_count_q[w] - 1'b1;
+        else
+          way_count_q[w] <= add8(written(REG_WAY_COUNT) ? wdata[8*w+:8] : way_count_q[w],
+                                 int'(status.way_increment[w]));
       end
       retired_q <= (written(REG_RETIRE) ? wdata[3:0] : retired_q) | status.retire_set;
       for (int unsigned w = 0; w < RETIRE_WAYS; w++) begin

@@ -169,6 +169,7 @@ module tb;
   int unsigned r_corrected_limit;
   int unsigned r_detected_limit;
   int unsigned r_way_count[4];
+  int unsigned m_decay_timer;
   int unsigned r_way_limit;
   logic [3:0]  r_retired;
   int unsigned r_retire_limit;
@@ -262,6 +263,7 @@ module tb;
     m_fault_bit = 0;
     m_pending = 1'b0;
     m_pin_q = 1'b0;
+    m_decay_timer = 0;
     m_safe = 1'b0;
     m_restart = 1'b0;
     m_flush = 1'b0;
@@ -726,7 +728,7 @@ module tb;
 
     // Safe state
     entry = any_cause && !m_safe;
-    leave = m_safe && m_clean && m_reenable && !pin && !hard_fault;
+    leave = m_safe && m_clean && m_reenable && !pin && !any_cause;
     m_pin_q = pin;
     m_restart = (entry || leave) && !resume.halted;
     m_flush = leave;
@@ -743,7 +745,7 @@ module tb;
       end
       if (u_dut.u_bist.drive.pass_end && m_started && !hard_fault) m_clean = 1'b1;
       if (u_dut.u_bist.drive.pass_start && !m_new_pass) m_started = 1'b1;
-      if (leave || hard_fault) m_reenable = 1'b0;
+      if (leave || any_cause) m_reenable = 1'b0;
       else if (reenable) m_reenable = 1'b1;
     end
     if (leave) m_exits_seen++;
@@ -795,13 +797,19 @@ module tb;
     r_corrected = saturate(r_corrected + m_corrected_total, 65535);
     r_detected = saturate(r_detected + m_detected_total, 65535);
     for (int unsigned w = 0; w < 4; w++) begin
-      r_way_count[w] = saturate(r_way_count[w] + way_increment[w], 255);
+      // One decay every 32,768 cycles after reset, skipped by a way that counts or is written
+      if (m_decay_timer == 32767 && way_increment[w] == 0 &&
+          !(write_ok && apb_paddr == 12'h038) && r_way_count[w] != 0)
+        r_way_count[w] = r_way_count[w] - 1;
+      else
+        r_way_count[w] = saturate(r_way_count[w] + way_increment[w], 255);
       if (record_write[w]) begin
         r_record_valid[w] = 1'b1;
         r_record_set[w] = record_new[w];
       end
     end
     r_retired |= accept;
+    m_decay_timer = (m_decay_timer + 1) % 32768;
     if (u_dut.u_bist.drive.pass_end) r_passes = (r_passes + 1) % 65536;
     if (u_dut.u_bist.drive.transient_valid) r_transients = saturate(r_transients + 1, 65535);
     if (u_dut.u_bist.drive.late_valid) r_late = saturate(r_late + 1, 255);
@@ -1802,6 +1810,17 @@ module tb;
   endtask
 
   // Everything at once
+  task automatic phase_decay();
+    $display("phase decay: way counts lose one every 32,768 cycles");
+    quiet();
+    reset_unit();
+    apb_write(REG_WAY_COUNT, 32'h0302_0100);
+    step(32768);
+    apb_read(REG_WAY_COUNT);
+    for (int unsigned w = 0; w < 4; w++)
+      expect_model($sformatf("way %0d count after one decay", w), r_way_count[w], w == 0 ? 0 : w - 1);
+  endtask
+
   task automatic phase_random(int unsigned cycles, int unsigned seed);
     $display("phase random: %0d cycles, seed %0d", cycles, seed);
     void'($urandom(seed));
@@ -1877,6 +1896,7 @@ module tb;
     phase_causes();
     m_exits_seen = 0;
     phase_exit();
+    phase_decay();
     phase_random(20000, 11);
     phase_random(20000, 22);
     phase_random(20000, 33);
