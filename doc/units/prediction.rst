@@ -77,6 +77,8 @@ A block that carries a target fault is the last block formed until the next rest
 instruction becomes a trap uop, so nothing behind it is delivered. When it moves from P0 into P1, P0
 stops (``fault_stop_p0``): it launches no lookup and passes no block to P1 until a restart clears the
 flag. This keeps fetch from sending iTLB and L1I requests into the region after the faulting target.
+A BTB cancel of the faulting block also clears the flag, because its replay reloads P0 with the same
+target fault and sets the flag again when it launches.
 
 Block formation
 ---------------
