@@ -210,7 +210,7 @@ SYNTH_DIR     := $(BUILD)/synth
 SYNTH_SDC     := syn/kh_ifu.sdc
 SYNTH_TREE    ?= .
 SYNTH_RESET   := rst_n
-SYNTH_UNITS   := u_bpu u_ftq u_fetch u_align u_decode u_deliver u_uop_cache
+SYNTH_UNITS   := u_bpu u_ftq u_fetch u_align u_decode u_deliver u_uop_cache u_safety
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
