@@ -170,7 +170,8 @@ compile-test: $(TEST_DIR)/top.f
 
 # Throughput: the four kernels into a back end that never stalls, at a fixed commit latency and in a
 # sweep of commit latencies. The report gives the figures and does not compare them in CI; it fails
-# only when a run fails or a figure is missing.
+# only when a run fails, a figure is missing or the cycle classes of a run do not add up to its
+# measured cycles.
 THROUGHPUT_DIR     := $(BUILD)/throughput
 THROUGHPUT_KERNELS := conv_int8 fir quicksort kalman
 THROUGHPUT_LATENCY := 6

@@ -605,8 +605,8 @@ Test plan
      - One kernel with rename always ready, mispredict redirects 1 to 20 cycles late, commit latency
        6, L1I latency 1 to 2 cycles and iTLB latency 1 cycle, both always ready. The log gives uops per
        cycle and the cache share after a warm-up of the first quarter of the trace, the
-       mispredicts by kind, and the FTQ's training counters after the warm-up and since reset. Only
-       correctness is checked
+       mispredicts by kind, the FTQ's training counters after the warm-up and since reset, and the
+       cycle accounting of the measured span. Only correctness is checked
    * - Commit latency
      - ``commit_sweep_*``
      - As ``throughput_quicksort`` at a commit latency of 2, 4, 7, 10, 14 and 20 cycles
@@ -626,7 +626,45 @@ kind, and for every run the rise of the FTQ's training counters (``btb_drop_coun
 ``btb_force_count`` in ``u_ftq``) after the warm-up and since reset. A run whose log lacks the
 counter lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
 and the report says for each whether it was met or missed. The figures are not compared in CI. The
-target fails only when a run fails or a figure is missing from a log.
+target fails only when a run fails, a figure is missing from a log, or a run's cycle classes are
+missing or do not add up to its measured cycles.
+
+The cycle accounting comes from ``kh_cycle_probe``, which the testbench instantiates beside the
+scoreboard. The back end hands it, every cycle, the number of correct-path uops that rename took,
+and the probe reads internal nets of ``kh_bpu``, ``kh_ftq``, ``kh_fetch`` and ``kh_deliver`` to
+find out why a cycle had fewer. It checks nothing. Each measured cycle falls in exactly one class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Class
+     - Cycles
+   * - ``full``, ``partial``
+     - Rename took 6, or 1 to 5, correct-path uops
+   * - ``redirect_wait``
+     - A mispredicted branch has reached rename and the back end has not yet sent its redirect.
+       Wrong-path uops taken in these cycles count as none
+   * - ``refill_backend``, ``refill_decoder``
+     - From the redirect cycle up to the next correct-path uop
+   * - ``after_last``
+     - After the last uop of the trace
+   * - ``path_switch``
+     - A run of empty cycles ended by a uop whose path differs from the previous uop's
+   * - ``decode_path``
+     - A run of empty cycles ended by a uop from the decode path
+   * - ``override``, ``ftq_full``
+     - A run of empty cycles ended by the first uop of a micro-op cache block before whose write
+       the prediction pipeline took a P1 or P2 override, or held a block on a full FTQ
+   * - ``cache_supply``
+     - Any other run of empty cycles ended by a micro-op cache uop
+   * - ``unattributed``
+     - A run of empty cycles that nothing ended. The report fails when this is not zero
+
+The probe keeps the path of every uop in the delivery queue in a queue of its own, and the report
+also fails when that copy loses track. The log adds the redirects, overrides and FTQ-full stall
+cycles in the measured span (``cycle events:``) and the router's decision for every block
+(``routed blocks:``), which the report tabulates over the sweep.
 
 Test list
 ~~~~~~~~~
@@ -684,8 +722,11 @@ What the testbench does not check
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.
-- FTQ-full stalls are not observable at the ports, so the throughput report does not give them. The
+- FTQ-full stalls are read from internal nets by the cycle accounting probe, not at the ports. The
   FTQ's training counters are reported, not compared with a limit.
+- The cycle classes charge a run of empty cycles to the uop that ends it. A run with two causes (an
+  override in front of a block that also switches path) is charged to the first cause in the class
+  order, so the classes rank causes rather than split them.
 - A followed planted target is counted on every delivered uop, wrong-path uops included. In the
   Kalman kernel, whose one committed JALR is the return at its end, at least 40 of the 43 follows
   at that return in a run of seed 1 were on wrong paths, where the return-stack top did not replace

@@ -21,7 +21,60 @@ TRAINING = re.compile(
     r"itc_drop=(?P<itc_drop>\d+) btb_force=(?P<btb_force>\d+)$")
 TRAINING_FIELDS = ("btb_drop", "bimodal_drop", "tage1", "tage2", "tage3", "tage4", "itc_drop", "btb_force")
 TRAINING_HEADINGS = ("BTB", "bimodal", "tagged 1", "tagged 2", "tagged 3", "tagged 4", "ITC", "BTB forced")
-NOTES = ("ftq full stalls:",)
+
+# Cycle classes of the accounting probe, in the order the probe prints them
+CLASSES = (
+    ("full", "6 uops"),
+    ("partial", "1 to 5 uops"),
+    ("redirect_wait", "none, mispredict waits for the back end's redirect"),
+    ("refill_backend", "none, refill after a back-end redirect"),
+    ("refill_decoder", "none, refill after a decoder redirect"),
+    ("override", "none, behind a P1 or P2 override"),
+    ("decode_path", "none, waiting on the decode path"),
+    ("path_switch", "none, at a path switch"),
+    ("ftq_full", "none, behind a full FTQ"),
+    ("cache_supply", "none, other micro-op cache supply gaps"),
+    ("after_last", "none, after the last uop of the trace"),
+    ("unattributed", "none, not attributed"),
+)
+EVENTS = ("uops", "backend_redirects", "decoder_redirects", "p1_overrides", "p2_overrides", "p2_after_p1",
+          "ftq_full_stalls", "refill_backend_to_decode", "path_switch_to_decode")
+ROUTES = ("cache", "cache_remainder", "miss", "other_start", "continuation_hit", "continuation_miss", "fault")
+ACCOUNTING = {
+    "classes": re.compile(r"^cycle classes: kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) (?P<fields>.*)$"),
+    "events": re.compile(r"^cycle events: kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) (?P<fields>.*)$"),
+    "routes": re.compile(r"^routed blocks: kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) (?P<fields>.*)$"),
+}
+ACCOUNTING_FIELDS = {
+    "classes": ("cycles",) + tuple(name for name, _ in CLASSES) + ("tracking_errors",),
+    "events": EVENTS,
+    "routes": ROUTES,
+}
+
+
+def parse_fields(text, names):
+    """Fields NAME=VALUE of one line, or None when one is missing or not a number."""
+    fields = dict(item.split("=", 1) for item in text.split() if "=" in item)
+    if any(name not in fields or not fields[name].isdigit() for name in names):
+        return None
+    return {name: int(fields[name]) for name in names}
+
+
+def accounting_fault(run):
+    """Why the cycle accounting of a run is unusable, or None."""
+    for part in ACCOUNTING:
+        if part not in run:
+            return f"no complete '{part}' accounting line"
+    classes = run["classes"]
+    if classes["cycles"] != run["cycles"]:
+        return f"accounting covers {classes['cycles']} cycles, the measure line {run['cycles']}"
+    total = sum(classes[name] for name, _ in CLASSES)
+    if total != classes["cycles"]:
+        return f"classes add up to {total}, not {classes['cycles']}"
+    if classes["unattributed"] or classes["tracking_errors"]:
+        return (f"{classes['unattributed']} cycles not attributed, "
+                f"{classes['tracking_errors']} tracking errors in the probe")
+    return None
 
 
 def read_run(directory, kernel, latency):
@@ -30,7 +83,7 @@ def read_run(directory, kernel, latency):
     result = directory / f"{name}.result"
     log = directory / f"{name}.log"
     verdict = result.read_text().strip() if result.exists() else "FAIL no result"
-    run = {"name": name, "verdict": verdict, "notes": []}
+    run = {"name": name, "verdict": verdict}
     if not log.exists():
         run["verdict"] = "FAIL no log"
         return run
@@ -45,12 +98,20 @@ def read_run(directory, kernel, latency):
         match = MISPREDICTS.match(line)
         if match:
             run["mispredicts"] = match["text"]
-        if line.startswith(NOTES):
-            run["notes"].append(line)
+        for part, pattern in ACCOUNTING.items():
+            match = pattern.match(line)
+            if match and match["kernel"] == kernel and int(match["latency"]) == latency:
+                fields = parse_fields(match["fields"], ACCOUNTING_FIELDS[part])
+                if fields is not None:
+                    run[part] = fields
     if "uops" not in run and verdict == "PASS":
         run["verdict"] = "FAIL no measure line in the log"
     elif ("training_measured" not in run or "training_run" not in run) and verdict == "PASS":
         run["verdict"] = "FAIL no training counter lines in the log"
+    elif verdict == "PASS":
+        fault = accounting_fault(run)
+        if fault:
+            run["verdict"] = f"FAIL cycle accounting: {fault}"
     return run
 
 
@@ -64,6 +125,39 @@ def share(cache, decode):
 
 def verdict_word(value, target):
     return "met" if value >= target else "missed"
+
+
+def accounting_table(kernels, runs, latency):
+    """Cycle classes of each kernel and of the four together, at the fixed commit latency."""
+    lines = [f"Cycle accounting at commit latency {latency}: every measured cycle by what rename took and why"]
+    lines.append(f"{'class':52} " + " ".join(f"{kernel:>10}" for kernel in kernels) + f" {'all four':>10} {'share':>7}")
+    usable = [run for run in runs if run["verdict"] == "PASS"]
+    if len(usable) != len(runs):
+        lines.append("  missing: a run failed, so the accounting of the four together is not given")
+    totals = {name: sum(run["classes"][name] for run in usable) for name, _ in CLASSES}
+    cycles = sum(run["classes"]["cycles"] for run in usable)
+
+    def cell(run, name, part="classes"):
+        return f"{run[part][name]:10}" if run["verdict"] == "PASS" else f"{'failed':>10}"
+
+    for name, text in CLASSES:
+        share_text = f"{totals[name] / cycles:7.1%}" if cycles else f"{'':>7}"
+        lines.append(f"{text:52} " + " ".join(cell(run, name) for run in runs) + f" {totals[name]:10} {share_text}")
+    lines.append(f"{'measured cycles':52} " + " ".join(cell(run, 'cycles') for run in runs) + f" {cycles:10}")
+    lines.append("")
+    lines.append("Events in the same cycles")
+    for name in EVENTS:
+        total = sum(run["events"][name] for run in usable)
+        lines.append(f"{name:52} " + " ".join(cell(run, name, "events") for run in runs) + f" {total:10}")
+    lines.append("")
+    lines.append("A cycle with no correct-path uop at rename is charged, in this order, to the wait for a")
+    lines.append("back-end redirect (a mispredicted branch already at rename), to the refill after a back-end")
+    lines.append("or decoder redirect until the next correct-path uop, or to the end of the trace. Any other")
+    lines.append("run of empty cycles is charged to the uop that ends it: a path switch when its path differs")
+    lines.append("from the previous uop's, the decode path when it came from decode, and for the first uop of")
+    lines.append("a block from the micro-op cache, an override or a full FTQ that the prediction pipeline met")
+    lines.append("before it wrote that block. Wrong-path uops count as no uop.")
+    return lines
 
 
 def main():
@@ -151,14 +245,30 @@ def main():
             lines.append(f"{kernel:12} {latency:>7} "
                          + " ".join(f"{f'{measured[field]} ({whole[field]})':>12}" for field in TRAINING_FIELDS))
 
-    notes = sorted({note for run in runs.values() for note in run["notes"]})
     lines.append("")
-    lines.append("Not measured")
-    if notes:
-        lines.extend(f"  {note}" for note in notes)
-    else:
-        lines.append("  missing: no run printed its note on FTQ-full stalls")
-        complete = False
+    lines.extend(accounting_table(kernels, [runs[(kernel, args.latency)] for kernel in kernels], args.latency))
+    lines.append("")
+    lines.append("Rename cycles with no uop, by class, over the sweep (cycles)")
+    short = [name for name, _ in CLASSES[2:-1]]
+    lines.append(f"{'kernel':12} {'latency':>7} {'cycles':>8} " + " ".join(f"{name:>14}" for name in short))
+    for kernel in kernels:
+        for latency in latencies:
+            run = runs[(kernel, latency)]
+            if run["verdict"] != "PASS":
+                lines.append(f"{kernel:12} {latency:>7} {'failed':>8}")
+                continue
+            lines.append(f"{kernel:12} {latency:>7} {run['classes']['cycles']:8} "
+                         + " ".join(f"{run['classes'][name]:14}" for name in short))
+    lines.append("")
+    lines.append("Router decisions over the sweep (blocks)")
+    lines.append(f"{'kernel':12} {'latency':>7} " + " ".join(f"{name:>17}" for name in ROUTES))
+    for kernel in kernels:
+        for latency in latencies:
+            run = runs[(kernel, latency)]
+            if run["verdict"] != "PASS":
+                lines.append(f"{kernel:12} {latency:>7} {'failed':>17}")
+                continue
+            lines.append(f"{kernel:12} {latency:>7} " + " ".join(f"{run['routes'][name]:17}" for name in ROUTES))
 
     failed = [run for run in runs.values() if run["verdict"] != "PASS"]
     lines.append("")

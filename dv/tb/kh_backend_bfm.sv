@@ -69,6 +69,13 @@ module kh_backend_bfm
   bit have_last;
   uop_t last_uop;
 
+  // What rename took in the cycle just ended, for the cycle accounting
+  int unsigned cycle_correct_lanes;
+  bit cycle_redirect;
+  bit cycle_waits_redirect;
+  bit cycle_after_last;
+  event cycle_sampled;
+
   int stall_left;
   longint unsigned directed_flush_cycle;
   bit verbose;
@@ -326,6 +333,7 @@ module kh_backend_bfm
       end
       MODE_TARGET_FAULT: begin
         uop_t expected = '0;
+        cycle_correct_lanes++;
         string diff;
         inflight_t entry;
         expected.pc = fault_target;
@@ -352,7 +360,10 @@ module kh_backend_bfm
       end
       default: begin
         if (got.pc != expect_pc) report_out_of_order(got, lane);
-        else check_correct_path(got, lane);
+        else begin
+          cycle_correct_lanes++;
+          check_correct_path(got, lane);
+        end
       end
     endcase
   endfunction
@@ -491,6 +502,10 @@ module kh_backend_bfm
       cycle++;
       run_cycles++;
       redirect_next = 0;
+      cycle_correct_lanes = 0;
+      cycle_redirect = redirect_valid;
+      cycle_waits_redirect = mode inside {MODE_WRONG_PATH, MODE_TRAP, MODE_SETTLING};
+      cycle_after_last = mode == MODE_DONE;
 
       // Lanes taken with a redirect belong to the old path
       if (rename_ready && !redirect_valid) begin
@@ -537,6 +552,9 @@ module kh_backend_bfm
                        watchdog_cycles, committed_position, trace.size(), expect_pc, mode.name()));
         last_progress = cycle;
       end
+
+      // Hand the cycle to the accounting probe before any output changes
+      -> cycle_sampled;
 
       // Old uops of rewritten code are acceptable only up to the next redirect
       if (redirect_next && stale_armed) begin

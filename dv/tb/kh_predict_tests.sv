@@ -854,6 +854,7 @@ module kh_predict_tests
       $display("measure: %s positions=%0d..%0d uops=%0d cycles=%0d upc=%.3f decode=%0d cache=%0d share=%.3f",
                stretches[i].label, stretches[i].first, stretches[i].last, uops, cycles, ratio(uops, cycles),
                decode_delta, cache_delta, ratio(cache_delta, decode_delta + cache_delta));
+      tb.cycle_probe.print_classes(stretches[i].label, stretches[i].start.cycles, stretches[i].stop.cycles);
     end
     if (warmup_position > 0)
       $display("mispredicts after the warm-up: branch %0d, jump %0d, call %0d, indirect %0d, indirect call %0d, return %0d, none %0d",
@@ -876,7 +877,6 @@ module kh_predict_tests
       foreach (at_reset.tage_drop[table_index]) at_reset.tage_drop[table_index] = '0;
       at_reset.itc_drop = '0;
       at_reset.btb_force = '0;
-      $display("ftq full stalls: not observable at the ports");
       foreach (stretches[i]) begin
         if (stretches[i].ended) print_training(stretches[i].label, "measured", stretches[i].start.training,
                                                stretches[i].stop.training);

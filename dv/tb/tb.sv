@@ -218,6 +218,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_cycle_probe cycle_probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_cache_tests cache_tests (
       .clk           (clk),
       .rst_n         (rst_n),
