@@ -600,6 +600,20 @@ Test plan
        log gives uops per cycle over passes 100 to 290 of each offset. Only correctness is checked;
        the budget is 6 uops a cycle for a loop of up to 32 bytes and 6 or more uops with perfect
        prediction
+   * - Redirect latency
+     - ``redirect_latency``
+     - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random
+       branches fall through to those halfwords, with rename always ready and the iTLB and L1I at
+       latency 1. The test asks for a flush whenever the oldest uncommitted instruction is a landing,
+       at most every 150 cycles, and one flush in four also empties the micro-op cache. For every
+       back-end and decoder redirect the cycle probe counts the cycles from the redirect cycle to the
+       cycle in which rename takes the target's uop, and notes whether that uop came from the
+       micro-op cache or the decode path. The test prints each figure by kind, offset and path, needs
+       a micro-op cache hit for a mispredict and a flush at each of the four halfwords, and fails
+       when a hit took longer than ``+latency_bound`` (8, the requirement). The decoder-redirect and
+       decode-path figures are checked only when ``+decoder_latency_bound`` or
+       ``+decode_latency_bound`` is given, because the requirements give no figure for them. Every
+       uop is checked by the reference model
    * - Kernel throughput
      - ``throughput_*``
      - One kernel with rename always ready, mispredict redirects 1 to 20 cycles late, commit latency

@@ -81,6 +81,27 @@ module kh_cycle_probe
     REFILL_DECODER
   } refill_e;
 
+  // Redirect-to-rename latencies: from the redirect cycle to the cycle rename takes the target's uop
+  typedef enum int {
+    LATENCY_MISPREDICT,
+    LATENCY_FLUSH,
+    LATENCY_DECODER
+  } latency_kind_e;
+
+  typedef struct {
+    latency_kind_e       kind;
+    logic [PC_WIDTH-1:0] target;
+    bit                  cache_flush;
+    segment_path_e       path;
+    int                  cycles;
+  } latency_t;
+
+  latency_t latencies[$];
+  latency_t open_latency;
+  bit latency_open;
+  int latency_start;
+  int unsigned latencies_cut;
+
   refill_e refill;
   int refill_start;
   int gap_start;
@@ -160,6 +181,13 @@ module kh_cycle_probe
       uop_t first_uop;
       first_uop = tb.dut.ifu_rename_uop[0];
       path = queue_paths.size() > 0 ? queue_paths[0] : PATH_DECODE;
+      if (latency_open) begin
+        open_latency.path = path;
+        open_latency.cycles = history.size() - latency_start;
+        if (first_uop.pc == open_latency.target) latencies.push_back(open_latency);
+        else latencies_cut++;
+        latency_open = 0;
+      end
       if (queue_paths.size() < correct) tracking_errors++;
       close_gap(gap_cause(path, first_uop.ftq_index), path == PATH_DECODE);
       if (refill != REFILL_NONE) begin
@@ -188,6 +216,24 @@ module kh_cycle_probe
     end
     history.push_back(record);
     if (history.size() != run_cycles) tracking_errors++;
+
+    // A redirect opens a latency, and a newer one replaces it
+    if (tb.backend.cycle_redirect) begin
+      backend_redirect_t redirect;
+      redirect = tb.be_ifu_redirect;
+      if (latency_open) latencies_cut++;
+      latency_open = 1;
+      latency_start = history.size() - 1;
+      open_latency.kind = redirect.kind == REDIRECT_MISPREDICT ? LATENCY_MISPREDICT : LATENCY_FLUSH;
+      open_latency.target = redirect.target;
+      open_latency.cache_flush = redirect.cache_flush;
+    end else if (decoder_squash && !latency_open) begin
+      latency_open = 1;
+      latency_start = history.size() - 1;
+      open_latency.kind = LATENCY_DECODER;
+      open_latency.target = squash.target;
+      open_latency.cache_flush = 0;
+    end
 
     // Refill after a redirect lasts until the next correct-path uop
     if (tb.backend.cycle_redirect) begin
@@ -236,6 +282,7 @@ module kh_cycle_probe
 
   always @(negedge rst_n) begin
     queue_paths.delete();
+    latency_open = 0;
     refill = REFILL_NONE;
     have_last = 0;
     close_gap(CYCLE_AFTER_LAST);

@@ -259,6 +259,11 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_latency_tests latency_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -465,7 +470,8 @@ module tb;
       end
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
-            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name))
+            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
+            && !latency_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -504,6 +510,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "redirect_latency": latency_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -556,6 +563,7 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        latency_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -624,6 +632,7 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        latency_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
