@@ -361,3 +361,253 @@ them), X being a conditional branch or another kind, and X's direction, six time
 positions, histories and PCs, for mispredicts, decoder redirects and flushes. A reference history in
 the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
 the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
+
+Proposed changes
+----------------
+
+This section is a proposal for review. No RTL implements it yet. It brings the redirect-to-rename
+latency for a micro-op cache hit from 13 cycles to 7, and keeps training from losing committed
+outcomes in short loops. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
+cycles that go are those in which a stage only passes data along. The parts in the other units are
+described in their own documents, in the sections with the same title.
+
+Redirect refill today
+~~~~~~~~~~~~~~~~~~~~~
+
+``make run-test TEST=redirect_latency`` measures 13 cycles from ``be_ifu_redirect_valid`` to the
+first ``ifu_rename_valid`` of the target, for a mispredict and a flush at target halfwords 0, 3, 8
+and 15 alike, with the target's line in the micro-op cache and rename ready. A target that misses in
+the cache takes 20 cycles with an iTLB and an L1I of latency 1, and a decoder redirect takes 13 or 20
+cycles by the same split. The stage of each cycle below was read from the nets of the units in that
+run.
+
+.. list-table:: Refill of a micro-op cache hit today
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Cycle
+     - Unit
+     - Event
+   * - R
+     - FTQ
+     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally,
+       ``kh_bpu`` registers the restart, and fetch, the cache and delivery empty at the edge
+   * - R+1
+     - BPU
+     - ``restart_valid_q``: the P0 multiplexer selects the registered restart PC. Passes data only
+   * - R+2
+     - BPU
+     - P0 holds the restart PC and launches every array read
+   * - R+3
+     - BPU
+     - P1 forms the first block
+   * - R+4
+     - BPU
+     - P2 checks it against TAGE, the ITC and the return stack
+   * - R+5
+     - BPU
+     - P3 writes it into the FTQ (``bpu_ftq_write_valid_p3``)
+   * - R+6
+     - FTQ, fetch
+     - ``ftq_fetch_valid``. The router takes the block into its flight queue. Passes data only
+   * - R+7
+     - Fetch, cache
+     - ``fetch_ucache_lookup_valid``, U0 reads the tags
+   * - R+8
+     - Cache
+     - U1 compares the tags and reads the lines
+   * - R+9
+     - Cache, fetch
+     - U2 checks and builds the uops. The router takes the result and accepts the hit
+   * - R+10
+     - Cache, delivery
+     - The uop register and the token reach delivery and are written into the path and order
+       queues. Passes data only
+   * - R+11
+     - Delivery
+     - The merge loads one cache segment into the check register. Passes data only when the queues
+       held nothing else
+   * - R+12
+     - Delivery
+     - The check stage writes the delivery queue
+   * - R+13
+     - Delivery
+     - ``ifu_rename_valid``
+
+Redirect refill proposed
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four changes remove six cycles:
+
+1. The micro-op cache registers the squash target in the redirect cycle and looks it up at once
+   (an early lookup), while the prediction pipeline forms the first block. The result waits in the
+   cache for that block.
+2. The first block after a restart is written into the FTQ from the P2 registers, which hold the
+   block as P1 formed it, one cycle before P3. The FTQ shows it on ``ftq_fetch_*`` in the same cycle
+   while the queue is otherwise empty. A P2 override of that block repairs the entry.
+3. The router routes a block in the cycle it accepts it when the cache already holds its result,
+   which is the case for the first block after a restart. For every other block the lookup is shown
+   in the acceptance cycle instead of the cycle after.
+4. Delivery skips the path queues and the merge when they and the check register are empty, and
+   loads the lanes of the uop register straight into the check register.
+
+.. list-table:: Refill of a micro-op cache hit proposed
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Cycle
+     - Unit
+     - Event
+   * - R
+     - FTQ, cache
+     - Redirect as today. The cache registers ``ftq_squash.target`` as the early lookup
+   * - R+1
+     - BPU, cache
+     - Restart multiplexer as today. U0 of the early lookup
+   * - R+2
+     - BPU, cache
+     - P0. U1
+   * - R+3
+     - BPU, cache
+     - P1 forms the first block. U2 builds the uops up to the end of the lines read and holds them
+       in the early result register, each lane with its halfword position
+   * - R+4
+     - BPU, FTQ, fetch, cache
+     - P2 holds the block. The FTQ writes it as an early entry and shows it. The router accepts it,
+       matches it with the early result, and the cache loads the lanes before the block end into the
+       uop register
+   * - R+5
+     - Delivery
+     - Lanes and token go straight into the check register
+   * - R+6
+     - Delivery
+     - The check stage writes the delivery queue
+   * - R+7
+     - Delivery
+     - ``ifu_rename_valid``
+
+The requirement of 8 cycles leaves one cycle of margin. If routing in the acceptance cycle does not
+fit in R+4 at the slow corner, the accept decision is registered and the uop register loads in R+5,
+which gives 8. The delivery queue is kept in front of rename in either case, because
+``ifu_rename_valid`` would otherwise depend on the check's compares. A target that misses in the
+cache gains the cycles of changes 2 and 3, so the decode path takes 18 cycles instead of 20.
+
+.. list-table:: New and changed signals
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``ftq_ucache_early_valid``, ``ftq_ucache_early_pc``
+     - FTQ, cache
+     - Launch the early lookup of the restart PC. High with ``ftq_squash.valid`` for a back-end or
+       decoder redirect without a target fault, outside safe state and not for a safe-state restart
+   * - ``bpu_ftq_early_valid_p2``, ``bpu_ftq_block_p2``
+     - BPU, FTQ
+     - The first block after a restart, from the P2 registers, before P2's own decision
+   * - ``bpu_ftq_repair_p3``
+     - BPU, FTQ
+     - P3 carries the first block after a restart that P2 overrode. The FTQ rewrites the early
+       entry from P3 instead of taking a new one
+   * - ``ftq_fetch_early``
+     - FTQ, fetch
+     - The block shown is the early entry, whose result the cache holds
+   * - ``ucache_fetch_early_ready``
+     - Cache, fetch
+     - The early result is held and can be routed in this cycle
+
+The early write carries the block's checkpoint, which P2 already holds (``ghist_p2`` and the
+return-stack checkpoint read in P2). The training rows of ``bpu_meta_t`` follow from P3 in R+5 into
+the same entry, because training reads them only after commit.
+
+Hazards of the shorter refill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Handling
+   * - Redirect in the cycle the early lookup returns (R+3)
+     - ``ftq_squash`` clears the early result register at the edge, exactly as it empties the
+       lookup pipeline today, and the newer target is registered as the next early lookup at the
+       same edge. The squash wins over the capture of the older result. A redirect in R+1 or R+2
+       clears U0 or U1 in the same way
+   * - Override of the first block after a restart
+     - A P1 override keeps the first block (it replaces P0's successor), so nothing changes. A P2
+       override in R+4 cannot stop the early write, because ``override_p2`` arrives late in the
+       cycle. The BPU instead raises ``bpu_ftq_repair_p3`` in R+5, the FTQ rewrites the early entry
+       from P3, and drives an internal squash (``from_backend`` = 0, ``target`` = the block's start)
+       without restarting the BPU, which already follows P2's successor. The first block is then
+       looked up again, and that restart costs about the refill of today. The cycle accounting
+       should count these cases before the change is built, to confirm that they are rare
+   * - Second redirect during the refill
+     - Every early register (the early lookup, the early result, ``ftq_fetch_early`` and the
+       delivery skip) is cleared by ``ftq_squash``, and the newest redirect starts its own early
+       lookup. The BPU's rule that a second restart in the cycle after the first replaces it stays.
+       A redirect in R+4 wins over the early write and the routing, because no handshake takes
+       effect in a squash cycle. A decoder redirect raised from the check of the first block's uops
+       (R+7) starts its own early lookup
+   * - Safe-state restart using the same path
+     - The safe-state restart drives ``ftq_squash`` with ``from_backend`` = 0 as a decoder redirect
+       does. It launches no early lookup and no early write, because safe-state fetch goes through
+       the decode path, one block at a time, with the reserved FTQ entry (see
+       ``doc/units/safety.rst``). Its entry budget is unchanged. Delivery keeps its delivery queue on
+       that restart, and the merge skip still applies, because the check writes behind the kept
+       uops
+   * - Early lookup and fills
+     - The early lookup takes the tag port in R+1. A fill waiting for a free tag-port cycle waits one
+       cycle longer, which is the same priority as any lookup today
+   * - Target fault, retry, sequential restart
+     - A restart with a target fault launches no early lookup, because its block goes to decode. A
+       retry or a sequential restart is looked up as any other, and the router applies its rules
+       to the early result as to any result
+
+Training in loops shorter than the training latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every training write carries a whole row formed from the row read at prediction. When a block
+recurs before the write of its previous instance reaches the array, both instances read the same
+old row, and the younger write overwrites the older one. The prediction read of an entry and its
+training are about 20 cycles apart at a commit latency of 6 (P1 to P3, routing, the lookup and
+delivery of the timeline above, the commit latency, two training stages, the queue register and the
+array's ready), so a loop shorter than that loses outcomes. The proposal forwards rows that are newer than an entry's
+prediction read into its training and merges writes to one row in the queues.
+
+Forwarding. Each array's queue (``kh_ftq_queue``) keeps, beside its four slots, a file of the last
+8 rows it pushed, written or not, each with its row index and the FTQ pointer of the entry that
+pushed it. The FTQ stores, with each entry, the train pointer as it was two cycles before P3 wrote
+the entry (``train_mark``), which is no younger than the train pointer at the entry's prediction
+read. In training stage 1, the row index is computed from ``start_pc`` and the history checkpoint,
+as stage 2 does today, and compared with the file entries pushed by entries at or after
+``train_mark``, and with the queue's push register. In stage 2 the row is formed on the youngest
+matching row instead of the stored one. A row forwarded that the array already held when the entry
+was predicted changes nothing, so ``train_mark`` may be older than needed but not younger. The
+push register takes part so that a loop of one block, whose entries train in consecutive cycles,
+forwards without a gap. Stage 2 gains a 2-to-1 select in front of the row update, and the compares
+run in stage 1.
+
+Merging. A push whose row index equals that of a queued slot replaces that slot's data in place
+instead of taking a new slot. Its row already contains the older write through forwarding, so the
+array receives one write with both outcomes, and a short loop no longer fills the queue and drops
+writes. The BTB queue, whose rows are corrections of one way each, merges only when the set and the
+way match.
+
+.. list-table:: Forwarding file per array
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Array
+     - Bits of one file entry
+   * - Bimodal
+     - 11 (row) + 6 (row data) + 5 (FTQ pointer) + 1 (valid)
+   * - Tagged table 1 to 4
+     - 9 + 32 + 5 + 1
+   * - ITC
+     - 8 + 49 + 5 + 1
+
+An entry trained more than 8 pushes after its mark loses the rows older than the file, as today. A
+new counter per array (``*_stale_count`` in ``u_ftq``) counts the trainings whose mark lies before
+the oldest file entry, so the throughput report can tell whether 8 is enough.

@@ -220,3 +220,30 @@ Checker
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and
 ready low while ``rst_n`` is low, no X on valids and status levels after reset, rename lanes
 contiguous from lane 0, and iTLB and L1I requests held with a stable address and ID until ready.
+
+Proposed changes
+----------------
+
+This section is a proposal for review, part of the shorter redirect refill described in
+``doc/units/bpu_ftq.rst`` (Proposed changes). No RTL implements it yet.
+
+Merge skip
+~~~~~~~~~~
+
+When the order queue, both path queues and the check register are empty, and in the same cycle the
+token queue offers a cache token and the cache presents a segment of at most 6 lanes, delivery loads
+those lanes straight into the check register and writes neither the token nor the lanes into their
+queues. A uop that the cache hands over in cycle *t* then reaches rename in cycle *t* + 2 instead of
+*t* + 3. The check register's input gains a 2-to-1 select between the merge and the cache lanes,
+whose select is decided from registers (the four empty flags) and the two valid inputs, so the merge
+path keeps its length.
+
+The skip is not taken for a decode-path segment, because the decode queue must still collect a
+segment that ends only at its ``segment_end_only`` entry, nor for a cache segment of more than 6
+lanes, which goes through the queue so that the merge can split it. It is not taken in a cycle with
+``ftq_squash.valid``, or while a decoder redirect is pending or the unit is halted behind a trap, as
+for any input. The uop counters see the skipped lanes as cache-path uops in the check register, so
+they count as today.
+
+The delivery queue is kept in front of rename, also when it is empty. Skipping it would put the
+check's compares on the path to ``ifu_rename_valid``.

@@ -368,3 +368,95 @@ fetch buffer from ``u_buffer``. It holds these assertions.
 
 The checker does not rebuild the required start of each block, so an accept given for a hit at the
 wrong start is caught by the testbench model, not by these assertions.
+
+Proposed changes
+----------------
+
+This section is a proposal for review. No RTL implements it yet. The first two parts belong to the
+shorter redirect refill described in ``doc/units/bpu_ftq.rst`` (Proposed changes).
+
+Lookup in the acceptance cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the flight queue holds no block that still waits for its lookup, the router shows the lookup
+of a block in the cycle it accepts the block, from the FTQ's route port through a 2-to-1 select,
+instead of one cycle later from the flight queue. The block still enters the flight queue at the
+edge, already marked as looked up. The end check of an accepted block (an end within 32 bytes of
+``start_pc``) then lies in front of the cache's U0. To keep that path short at 2.5 ns, the FTQ
+computes the check when it stores the block and drives the route port from a register of the entry
+at the route pointer (``route_head_q``), so that no 16-to-1 select lies in front of the lookup
+either. ``fetch_ftq_ready`` and ``fetch_ucache_result_ready`` still depend on registers only. A block
+accepted while older blocks wait for their lookups is looked up in order, as today.
+
+Routing the early entry
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A block shown with ``ftq_fetch_early`` is not looked up. While ``ucache_fetch_early_ready`` is high,
+the router accepts it and routes it in the same cycle against the early result, by the rules above.
+It is the first block after a squash, so it is not sequential, no continuation applies, and the
+required start is its ``start_pc``. The token queue and the segment queue are empty after the squash,
+so ready needs no count. The hit is accepted when ``lookup_pc`` equals ``start_pc``, and the cache
+truncates the lanes to the block end (see ``doc/units/uop_cache.rst``). A miss, or a hit that does
+not finish the block, writes its decode segment as today. When ``ucache_fetch_early_ready`` is low
+in the acceptance cycle, the block waits in the flight queue and is routed in the first cycle the
+early result is held.
+
+Continuation streaks
+~~~~~~~~~~~~~~~~~~~~
+
+Quicksort's cache share is 79.3 % at commit latency 6 and 92 % to 97 % at 2, 4, 7, 10, 14 and 20
+(``make throughput``). The router decisions of the same runs show where the difference lies:
+
+.. list-table:: Quicksort blocks after the warm-up, by routing rule (``make throughput``)
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Commit latency
+     - Hit, whole block
+     - Hit, remainder to decode
+     - Continuation, cache hit
+     - Continuation, cache miss
+   * - 2
+     - 15,887
+     - 2,651
+     - 12
+     - 26
+   * - 4
+     - 14,891
+     - 3,566
+     - 900
+     - 16
+   * - 6
+     - 13,873
+     - 4,445
+     - 583
+     - 1,170
+   * - 7
+     - 15,176
+     - 3,638
+     - 999
+     - 17
+   * - 14
+     - 16,608
+     - 1,979
+     - 8
+     - 23
+
+At latency 6 the router sends 1,753 blocks down the decode path as continuations (rule 2), 1,170
+of which the cache also misses, against at most 1,016 and 26 at the other latencies, and the cycle
+accounting charges 3,939 cycles to switches to the decode path against at most 2,264. Once a decode
+segment ends at a window end, rule 2 keeps every sequential block on the decode path until a taken
+transfer or a redirect. The runs do not show why commit latency 6 locks quicksort into such streaks,
+and the fill's drops, which would explain the misses, are not counted yet. Two changes are proposed:
+
+- Count the fill's dropped lines by cause (queue full, second line in a cycle, blocked set) and the
+  length of each continuation streak in the cycle accounting, to confirm the cause before the RTL is
+  changed.
+- End a streak at a hit whose ``lookup_pc`` equals a ``start_pc`` at a window base, when the cache
+  reports that no valid line of the window before it straddles into it. The cache reads the
+  ``line_straddle_q`` flags of the set before the entry set in U1 beside the tags, and returns them
+  as ``straddle_into`` with the result. A continuation with ``straddle_into`` high stays on the
+  decode path, because only the aligner holds the first half of the straddler. When the flags are
+  wrong (the straddling line was evicted), the straddler is lost, the continuity check raises a
+  decoder redirect at the straddler's PC, and the unit refetches it through the decode path, so the
+  error costs one refill and no wrong uop.

@@ -787,3 +787,49 @@ between the start window and the window end that the stage carries, so no adder 
 position. The SECDED check runs in parallel and is used only in P2. In P2 every compare is between
 flops, the provider selection is a priority pick over four hit bits, and the FTQ write is a stage of
 its own.
+
+Proposed changes
+----------------
+
+This section is a proposal for review. No RTL implements it yet.
+
+Early write of the first block after a restart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the shorter redirect refill in ``doc/units/bpu_ftq.rst`` (Proposed changes), ``kh_bpu`` marks
+the first block after a restart (``first_p1``, set by ``restart_valid_q`` as P0 moves its block
+into P1, cleared by any override or restart). When that block sits in P2, the BPU drives
+``bpu_ftq_early_valid_p2`` with the block that P1 formed, which the P2 registers hold, and the FTQ
+writes it in that cycle. The block then moves on to P3 as today. If P2 overrides it, P3 carries
+P2's block with ``bpu_ftq_repair_p3`` and the FTQ rewrites the same entry. Otherwise P3 writes only
+the training rows of ``bpu_meta_t`` into the early entry. The uBTB is trained from P3 as today.
+
+Every path of the early write starts at P2 flops, so P1 keeps its timing. The write does not depend
+on ``override_p2``, which arrives late in P2.
+
+Overrides that undo each other
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In conv_int8 at commit latency 6, 937 of the 1,363 P2 overrides in the measured span came in the
+cycle after a P1 override (``p2_after_p1`` in the cycle events of ``make throughput``), and the
+cycle accounting charges 671 of its 8,277 cycles to overrides. A P2 override right after a P1
+override means that P2 restored what the uBTB had guessed: the uBTB learned the block from P3, with
+TAGE's direction, P1's bimodal counter disagrees and overrides to the other direction, and P2's TAGE
+direction overrides back. Each such pair costs three bubbles where the guess was right.
+
+The proposal adds a bit ``tage_direction`` to ``ubtb_entry_t`` (bit 69, with ``parity`` moving to
+bit 70). P3 sets it when it writes a block whose final direction of the ending slot came from a
+tagged table and differed from the bimodal direction that P1 used. While the guess of a hit has the
+bit set, P1 compares only the end position and ``next_pc`` of a block ending at a transfer other than
+a conditional branch, and leaves the direction of conditional branches to P2. P2 then overrides only
+when TAGE disagrees with the guess, which costs two bubbles instead of three, and nothing when it
+agrees. The checker's rule that P1 overrides exactly when its block differs from the guess gains the
+exception. The uBTB stays 32 entries of flops, one bit wider.
+
+Supply between mispredicts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Between mispredicts, conv_int8 delivers 3.5 uops in each cycle that rename gets any (16,350 uops in
+1,720 full and 2,944 partial cycles), because the pipeline forms one block a cycle and its blocks
+hold about 3.9 uops. With the override pairs removed and the refill shortened, the remaining limit
+is the block rate, which only a second block a cycle would lift. That change is not proposed here.

@@ -280,3 +280,45 @@ Known limits
   of two, so at full decode rate many lines are not cached on their first pass.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
+
+Proposed changes
+----------------
+
+This section is a proposal for review, part of the shorter redirect refill described in
+``doc/units/bpu_ftq.rst`` (Proposed changes). No RTL implements it yet.
+
+Early lookup
+~~~~~~~~~~~~
+
+In the redirect cycle R the cache registers ``ftq_ucache_early_pc`` when
+``ftq_ucache_early_valid`` is high. The squash empties the pipeline at the same edge, so U0 is free
+in R+1 and the early lookup takes it there, ahead of any lookup from fetch. U1 runs in R+2 as today.
+U2 runs in R+3 without a block: it checks the codes and valid flops and builds the uops of both lines
+up to their own end, and writes them into an early result register of 12 lanes, each with its
+halfword position relative to the window base of the lookup PC (0 to 33). The result also keeps
+``lookup_pc``, the straddle state of the last line and ``hit``.
+
+When fetch routes the early entry (``ftq_fetch_early``, in R+4 or later), the cache compares each
+lane's position with the block end, drops the lanes at or past it, sets ``block_done``,
+``segment_last`` and ``last_in_block`` from that compare, and loads the uop register when the
+router accepts. The lane positions are precomputed in U2 so that R+4 holds only 12 compares of 6
+bits and the lane select. ``ucache_fetch_early_ready`` is high while the early result is held and
+the uop register is free.
+
+The early result is dropped by any squash, by a flush and by an eviction notice for its sets,
+exactly as a result in U2 is today. A second early lookup replaces the first. Fetch's own lookup of
+the early entry is not made, so the result stream stays aligned with the flight queue. The early
+lookup touches the NRU bits only when its result is accepted.
+
+Known limits behind the cache share
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycle accounting of ``make throughput`` charges a path switch to the decode path to 3,939 of
+quicksort's 48,629 measured cycles at commit latency 6, after 4,445 blocks whose hit ended before
+the block end (``cache_remainder`` in the report). Such a hit ends at its first line when the line
+that continues it is missing, was dropped by the fill queue, or sits in the same data bank. A hit
+with ``block_done`` low whose ``end_pc`` lies in the block could instead hold U2 for one cycle and
+read the line at ``end_pc`` as a second pass of U0 to U2, before the router takes the result. A
+third line is never read, so the hold is at most three cycles against the seven or more of a switch
+to the decode path (see the refill timeline in ``doc/units/bpu_ftq.rst``). The proposal needs the
+cycle accounting again after the change, because a held U2 delays the younger lookups.
