@@ -557,6 +557,10 @@ Hazards of the shorter refill
        ``doc/units/safety.rst``). Its entry budget is unchanged. Delivery keeps its delivery queue on
        that restart, and the merge skip still applies, because the check writes behind the kept
        uops
+   * - Full FTQ at the restart
+     - A mispredict keeps the entries up to X's, so the FTQ can be full in R+4. The early write
+       needs ``ftq_bpu_ready`` like any write. Without it the block is written from P3 as today,
+       and the early result waits for it
    * - Early lookup and fills
      - The early lookup takes the tag port in R+1. A fill waiting for a free tag-port cycle waits one
        cycle longer, which is the same priority as any lookup today

@@ -453,9 +453,10 @@ and the fill's drops, which would explain the misses, are not counted yet. Two c
   length of each continuation streak in the cycle accounting, to confirm the cause before the RTL is
   changed.
 - End a streak at a hit whose ``lookup_pc`` equals a ``start_pc`` at a window base, when the cache
-  reports that no valid line of the window before it straddles into it. The cache reads the
-  ``line_straddle_q`` flags of the set before the entry set in U1 beside the tags, and returns them
-  as ``straddle_into`` with the result. A continuation with ``straddle_into`` high stays on the
+  reports that no valid line of the window before it straddles into it. In U1 the cache reads the
+  tag entries and the ``line_straddle_q`` flags of the set before the entry set, which are flops and
+  need no array port, finds a valid line of the previous window that ends at halfword 17, and
+  returns the answer as ``straddle_into`` with the result. A continuation with ``straddle_into`` high stays on the
   decode path, because only the aligner holds the first half of the straddler. When the flags are
   wrong (the straddling line was evicted), the straddler is lost, the continuity check raises a
   decoder redirect at the straddler's PC, and the unit refetches it through the decode path, so the

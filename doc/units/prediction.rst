@@ -820,10 +820,10 @@ direction overrides back. Each such pair costs three bubbles where the guess was
 The proposal adds a bit ``tage_direction`` to ``ubtb_entry_t`` (bit 69, with ``parity`` moving to
 bit 70). P3 sets it when it writes a block whose final direction of the ending slot came from a
 tagged table and differed from the bimodal direction that P1 used. While the guess of a hit has the
-bit set, P1 compares only the end position and ``next_pc`` of a block ending at a transfer other than
-a conditional branch, and leaves the direction of conditional branches to P2. P2 then overrides only
-when TAGE disagrees with the guess, which costs two bubbles instead of three, and nothing when it
-agrees. The checker's rule that P1 overrides exactly when its block differs from the guess gains the
+bit set, P1 does not override when its block differs from the guess only through the direction of
+a conditional branch (and the end, ``next_pc`` and history shift that follow from that direction),
+and P2 decides that direction. P2 then overrides only when TAGE disagrees with the guess, which
+costs two bubbles instead of three, and nothing when it agrees. The checker's rule that P1 overrides exactly when its block differs from the guess gains the
 exception. The uBTB stays 32 entries of flops, one bit wider.
 
 Supply between mispredicts
