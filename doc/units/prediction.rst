@@ -812,10 +812,12 @@ Overrides that undo each other
 
 In conv_int8 at commit latency 6, 937 of the 1,363 P2 overrides in the measured span came in the
 cycle after a P1 override (``p2_after_p1`` in the cycle events of ``make throughput``), and the
-cycle accounting charges 671 of its 8,277 cycles to overrides. A P2 override right after a P1
-override means that P2 restored what the uBTB had guessed: the uBTB learned the block from P3, with
-TAGE's direction, P1's bimodal counter disagrees and overrides to the other direction, and P2's TAGE
-direction overrides back. Each such pair costs three bubbles where the guess was right.
+cycle accounting charges 671 of its 8,277 cycles to overrides. A P2 override in the cycle after a P1
+override overrides the block that P1 has just formed. The likely cause is a branch whose tagged
+direction differs from its bimodal counter: the uBTB learned the block from P3 with TAGE's
+direction, P1 overrides the guess with the bimodal direction, and P2 overrides back. Each such pair
+costs three bubbles where the guess was right. The runs do not record whether P2's block equals the
+guess, so the probe should count that before the change below is built.
 
 The proposal adds a bit ``tage_direction`` to ``ubtb_entry_t`` (bit 69, with ``parity`` moving to
 bit 70). P3 sets it when it writes a block whose final direction of the ending slot came from a
