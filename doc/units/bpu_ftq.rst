@@ -394,7 +394,8 @@ run.
        ``kh_bpu`` registers the restart, and fetch, the cache and delivery empty at the edge
    * - R+1
      - BPU
-     - ``restart_valid_q``: the P0 multiplexer selects the registered restart PC. Passes data only
+     - With ``restart_valid_q`` high, the P0 multiplexer selects the registered restart PC. Passes
+       data only
    * - R+2
      - BPU
      - P0 holds the restart PC and launches every array read
