@@ -218,6 +218,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_cycle_probe cycle_probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_cache_tests cache_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -252,6 +257,11 @@ module tb;
       .rst_n         (rst_n),
       .redirect_valid(be_ifu_redirect_valid),
       .redirect      (be_ifu_redirect)
+  );
+
+  kh_latency_tests latency_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   // No fetch for a redirect target with a target fault
@@ -460,7 +470,8 @@ module tb;
       end
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
-            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name))
+            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
+            && !latency_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -500,6 +511,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "redirect_latency": latency_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -552,6 +564,7 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        latency_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -620,6 +633,7 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        latency_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
