@@ -46,7 +46,8 @@ Each bank serves one user a cycle, in this order:
 5. the training write,
 6. a maintenance read or write that is not forced.
 
-The scrub's write cycle is kept even against a forced request, which then waits one cycle. This keeps
+The scrub's write cycle is kept even against a forced request, which then waits one cycle, as the
+port priority of ``doc/units/safety.rst`` states. This keeps
 every response exactly two cycles after its request, so a read's response and a scrub's response can
 never fall in the same cycle. A forced request may take the bank in the cycle between a scrub's read
 and its write, so BIST must not write a row whose scrub is in progress, which it never does.

@@ -186,13 +186,18 @@ Port priority
 
 Each bank serves one user a cycle, in this order:
 
-1. a forced request (``forced`` set), a BIST operation near its deadline or an init sweep write,
-2. a scrub or invalidate that is not forced, including the cycles that an earlier scrub holds,
-3. a lookup,
-4. a training write,
-5. a BIST operation that is not forced, which therefore takes only idle cycles.
+1. the write of a scrub in progress,
+2. a forced request (``forced`` set), a BIST operation near its deadline or an init sweep write,
+3. a scrub or invalidate that is not forced, and the other cycles that a scrub in progress holds
+   between its read and its write,
+4. a lookup,
+5. a training write,
+6. a BIST operation that is not forced, which therefore takes only idle cycles.
 
-A lookup that loses its bank reads as a miss and reports no error. The controller raises
+A forced request therefore waits at most one cycle for a scrub's write, which ``FORCE_MARGIN``
+covers. It is refused in that cycle, and BIST offers it again. It may take a cycle between a scrub's
+read and its write, because BIST never writes a row whose scrub is in progress, and the init sweep
+runs while no lookup reports errors. A lookup that loses its bank reads as a miss and reports no error. The controller raises
 ``forced`` only in a cycle in which it also holds P0 of the prediction pipeline, or in which
 prediction is disabled, so a forced request never meets a lookup. A training write that
 loses its bank keeps waiting, as it does for a lookup.
