@@ -218,6 +218,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_cycle_probe cycle_probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_cache_tests cache_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -262,6 +267,11 @@ module tb;
       .sm_fault        (ifu_sm_fault),
       .sm_fault_pending(ifu_sm_fault_pending),
       .sm_safe_state   (ifu_sm_safe_state)
+  );
+
+  kh_latency_tests latency_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   // No fetch for a redirect target with a target fault
@@ -471,7 +481,8 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
-            && !ecc_tests.set_knobs(test_name))
+            && !ecc_tests.set_knobs(test_name)
+            && !latency_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -511,6 +522,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "redirect_latency": latency_tests.build(test_name);
       default:
         if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
         else random_program(make_mix(30, 12, 1, 50), 0);
@@ -566,6 +578,7 @@ module tb;
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
         ecc_tests.final_checks(test_name);
+        latency_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -636,6 +649,7 @@ module tb;
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
         ecc_tests.run_events(test_name);
+        latency_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
