@@ -426,7 +426,10 @@ bit and written back whole from the testbench, without ``force``. Every upset is
 clock edge. The register offsets, array numbers, fault sources and severities are written into the
 test module from the register map and the safety specification, not taken from the design's
 package. The register accesses use ``read_register`` and ``write_register`` of the APB master, which
-send every strobe and return ``PSLVERR``, and a test fails on any ``PSLVERR``.
+send every strobe and return ``PSLVERR``, and a test fails on any ``PSLVERR``. Each test reads ``ID``
+first and then waits for ``STATUS.INIT_DONE``. ``WAY_COUNT`` loses one every 32,768 cycles, so its
+fields are compared exactly only between two readings in the same period, and ``ecc_retire_count``
+requires its rounds to end before the first decay.
 
 Every array protection test runs with seed 1, as ``dv/tests/top_tests.txt`` lists it. The tests
 watch the safety-manager port from their own module: every event taken (valid and ready
