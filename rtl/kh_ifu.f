@@ -6,6 +6,8 @@ rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
 rtl/bpu/kh_ubtb.sv
 rtl/bpu/kh_btb.sv
+rtl/bpu/kh_maint_bank.sv
+rtl/bpu/kh_maint_array.sv
 rtl/bpu/kh_tage.sv
 rtl/bpu/kh_itc.sv
 rtl/bpu/kh_ras.sv

@@ -1,5 +1,6 @@
 rtl/checkers/kh_bpu_checker.sv
 rtl/checkers/kh_btb_checker.sv
+rtl/checkers/kh_maint_bank_checker.sv
 rtl/checkers/kh_tage_checker.sv
 rtl/checkers/kh_ubtb_checker.sv
 rtl/checkers/kh_itc_checker.sv
@@ -13,6 +14,7 @@ rtl/checkers/kh_ifu_checker.sv
 rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
+rtl/checkers/kh_maint_bank_bind.sv
 rtl/checkers/kh_tage_bind.sv
 rtl/checkers/kh_ubtb_bind.sv
 rtl/checkers/kh_itc_bind.sv

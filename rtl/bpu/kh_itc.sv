@@ -34,28 +34,21 @@ module kh_itc
   typedef logic [BANK_ROW_WIDTH-1:0] bank_row_t;
 
   // P0: index and tag of the lookup
-  logic      [ITC_INDEX_WIDTH-1:0] lookup_index_p0;
-  logic      [  ITC_TAG_WIDTH-1:0] lookup_tag_p0;
-  logic                            lookup_bank_p0;
-  bank_row_t                       lookup_row_p0;
+  logic [ITC_INDEX_WIDTH-1:0] lookup_index_p0;
+  logic [  ITC_TAG_WIDTH-1:0] lookup_tag_p0;
 
   assign lookup_index_p0 = itc_index(bpu_itc_lookup_pc_p0, bpu_itc_lookup_ghist_p0);
   assign lookup_tag_p0   = itc_tag(bpu_itc_lookup_pc_p0);
-  assign lookup_bank_p0  = lookup_index_p0[0];
-  assign lookup_row_p0   = lookup_index_p0[ITC_INDEX_WIDTH-1:1];
 
-  // P1: bank and tag of the last launched lookup
+  // P1: tag of the last launched lookup
   logic                     read_valid_p1;
-  logic                     lookup_bank_p1;
   logic [ITC_TAG_WIDTH-1:0] lookup_tag_p1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_p1  <= 1'b0;
-      lookup_bank_p1 <= 1'b0;
+      read_valid_p1 <= 1'b0;
     end else if (bpu_itc_lookup_valid_p0 || bpu_itc_advance_p1) begin
-      read_valid_p1  <= bpu_itc_lookup_valid_p0;
-      lookup_bank_p1 <= lookup_bank_p0;
+      read_valid_p1 <= bpu_itc_lookup_valid_p0;
     end
   end
 
@@ -63,58 +56,65 @@ module kh_itc
     if (bpu_itc_lookup_valid_p0) lookup_tag_p1 <= lookup_tag_p0;
   end
 
-  // Give the update a bank that no lookup reads and whose data P1 does not hold
-  logic                   update_bank;
-  bank_row_t              update_row;
-  logic                   update_fire;
-  logic       [BANKS-1:0] bank_lookup;
-  logic       [BANKS-1:0] bank_held;
+  // Add parity to the written entry
+  itc_entry_t update_entry;
+
+  assign update_entry.data   = bpu_itc_update.data;
+  assign update_entry.parity = itc_parity(bpu_itc_update.data);
+
+  // Share the banks between maintenance, lookup and training
+  logic       [BANKS-1:0] bank_enable;
   logic       [BANKS-1:0] bank_write;
-  itc_entry_t             update_entry;
-
-  assign update_bank = bpu_itc_update.index[0];
-  assign update_row  = bpu_itc_update.index[ITC_INDEX_WIDTH-1:1];
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_port
-    assign bank_lookup[bank] = bpu_itc_lookup_valid_p0 && lookup_bank_p0 == 1'(bank);
-    assign bank_held[bank]   = bpu_itc_hold_p1 && lookup_bank_p1 == 1'(bank);
-    assign bank_write[bank]  = update_fire && update_bank == 1'(bank);
-  end
-
-  assign itc_bpu_update_ready = !bank_lookup[update_bank] && !bank_held[update_bank];
-  assign update_fire          = bpu_itc_update_valid && itc_bpu_update_ready;
-
-  assign update_entry.data    = bpu_itc_update.data;
-  assign update_entry.parity  = itc_parity(bpu_itc_update.data);
-
-  // Banks
+  bank_row_t  [BANKS-1:0] bank_address;
+  itc_entry_t [BANKS-1:0] bank_write_data;
   itc_entry_t [BANKS-1:0] bank_read_data;
+  itc_entry_t             read_entry_p1;
+  logic                   read_error_p1;
+
+  kh_maint_array #(
+      .BANKS    (BANKS),
+      .BANK_ROWS(ITC_BANK_ROWS),
+      .WIDTH    (ENTRY_WIDTH),
+      .UNITS    (1)
+  ) u_maint (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .unit_array_maint          (safety_itc_maint),
+      .array_unit_report         (itc_safety_report),
+      .unit_array_lookup_valid_p0(bpu_itc_lookup_valid_p0),
+      .unit_array_lookup_index_p0(lookup_index_p0),
+      .array_unit_row_p1         (read_entry_p1),
+      .array_unit_errors_p1      (read_error_p1),
+      .unit_array_write_valid    (bpu_itc_update_valid),
+      .unit_array_write_index    (bpu_itc_update.index),
+      .unit_array_write_data     (update_entry),
+      .array_unit_write_ready    (itc_bpu_update_ready),
+      .array_ram_enable          (bank_enable),
+      .array_ram_write_enable    (bank_write),
+      .array_ram_address         (bank_address),
+      .array_ram_write_data      (bank_write_data),
+      .ram_array_read_data       (bank_read_data)
+  );
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic [ENTRY_WIDTH-1:0] read_data;
-
     kh_ram_1rw #(
         .DEPTH(ITC_BANK_ROWS),
         .WIDTH(ENTRY_WIDTH)
     ) u_ram (
         .clk         (clk),
-        .enable      (bank_lookup[bank] || bank_write[bank]),
+        .enable      (bank_enable[bank]),
         .write_enable(bank_write[bank]),
-        .address     (bank_lookup[bank] ? lookup_row_p0 : update_row),
-        .write_data  (update_entry),
-        .read_data   (read_data)
+        .address     (bank_address[bank]),
+        .write_data  (bank_write_data[bank]),
+        .read_data   (bank_read_data[bank])
     );
-
-    assign bank_read_data[bank] = read_data;
   end
 
-  // P1: tag compare and parity check
-  itc_entry_t read_entry_p1;
-  logic       hit_p1;
+  // P1: tag compare; a parity error reads as a miss
+  logic hit_p1;
 
-  assign read_entry_p1 = bank_read_data[lookup_bank_p1];
   assign hit_p1 = read_valid_p1 && read_entry_p1.data.valid &&
-      read_entry_p1.data.tag == lookup_tag_p1 && !(^read_entry_p1);
+      read_entry_p1.data.tag == lookup_tag_p1 && !read_error_p1;
 
   // P2: registered result
   logic                hit_p2;
@@ -135,11 +135,10 @@ module kh_itc
   assign itc_bpu_result_p2.hit    = hit_p2;
   assign itc_bpu_result_p2.target = target_p2;
 
-  // Maintenance port idle
-  logic unused_maint;
+  // Leave the hold and the checked parity bit unused
+  // A held P1 reads its kept copy, so the hold blocks no bank.
+  logic unused_hold;
 
-  assign unused_maint = ^{safety_itc_maint};
-
-  assign itc_safety_report = '0;
+  assign unused_hold = ^{bpu_itc_hold_p1, read_entry_p1.parity};
 
 endmodule

@@ -66,27 +66,8 @@ module kh_tage
   // Bimodal table
 
   logic [BIMODAL_ROW_WIDTH-1:0] bimodal_lookup_row_p0;
-  logic                         bimodal_lookup_bank_p1;
 
   assign bimodal_lookup_row_p0 = bimodal_row(bpu_tage_lookup_pc_p0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bimodal_lookup_bank_p1 <= 1'b0;
-    end else if (bpu_tage_lookup_valid_p0) begin
-      bimodal_lookup_bank_p1 <= bimodal_lookup_row_p0[0];
-    end
-  end
-
-  // Accept a write to a bank that has no lookup and holds no data P1 still needs
-  logic bimodal_update_bank;
-  logic bimodal_write;
-
-  assign bimodal_update_bank = bpu_tage_bimodal_update.row[0];
-  assign tage_bpu_bimodal_update_ready =
-      !(bpu_tage_lookup_valid_p0 && bimodal_lookup_row_p0[0] == bimodal_update_bank) &&
-      !(bpu_tage_hold_p1 && bimodal_lookup_bank_p1 == bimodal_update_bank);
-  assign bimodal_write = bpu_tage_bimodal_update_valid && tage_bpu_bimodal_update_ready;
 
   // Add parity to the written slots
   bimodal_bank_row_t bimodal_write_row;
@@ -98,42 +79,62 @@ module kh_tage
     end
   end
 
-  bimodal_bank_row_t [BANKS-1:0] bimodal_read_row;
+  // Share the banks between maintenance, lookup and training
+  logic              [       BANKS-1:0]                             bimodal_ram_enable;
+  logic              [       BANKS-1:0]                             bimodal_ram_write_enable;
+  logic              [       BANKS-1:0][BIMODAL_BANK_ROW_WIDTH-1:0] bimodal_ram_address;
+  bimodal_bank_row_t [       BANKS-1:0]                             bimodal_ram_write_data;
+  bimodal_bank_row_t [       BANKS-1:0]                             bimodal_read_row;
+  bimodal_bank_row_t                                                bimodal_row_p1;
+  logic              [BRANCH_SLOTS-1:0]                             bimodal_error_p1;
+
+  kh_maint_array #(
+      .BANKS    (BANKS),
+      .BANK_ROWS(BIMODAL_BANK_ROWS),
+      .WIDTH    (BIMODAL_BANK_WIDTH),
+      .UNITS    (BRANCH_SLOTS)
+  ) u_bimodal_maint (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .unit_array_maint          (safety_tage_maint[0]),
+      .array_unit_report         (tage_safety_report[0]),
+      .unit_array_lookup_valid_p0(bpu_tage_lookup_valid_p0),
+      .unit_array_lookup_index_p0(bimodal_lookup_row_p0),
+      .array_unit_row_p1         (bimodal_row_p1),
+      .array_unit_errors_p1      (bimodal_error_p1),
+      .unit_array_write_valid    (bpu_tage_bimodal_update_valid),
+      .unit_array_write_index    (bpu_tage_bimodal_update.row),
+      .unit_array_write_data     (bimodal_write_row),
+      .array_unit_write_ready    (tage_bpu_bimodal_update_ready),
+      .array_ram_enable          (bimodal_ram_enable),
+      .array_ram_write_enable    (bimodal_ram_write_enable),
+      .array_ram_address         (bimodal_ram_address),
+      .array_ram_write_data      (bimodal_ram_write_data),
+      .ram_array_read_data       (bimodal_read_row)
+  );
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bimodal_bank
-    logic                              bank_lookup;
-    logic                              bank_write;
-    logic [BIMODAL_BANK_ROW_WIDTH-1:0] bank_address;
-
-    assign bank_lookup = bpu_tage_lookup_valid_p0 && bimodal_lookup_row_p0[0] == 1'(bank);
-    assign bank_write = bimodal_write && bimodal_update_bank == 1'(bank);
-    assign bank_address = bank_lookup ? bimodal_lookup_row_p0[BIMODAL_ROW_WIDTH-1:1] :
-        bpu_tage_bimodal_update.row[BIMODAL_ROW_WIDTH-1:1];
-
     kh_ram_1rw #(
         .DEPTH(BIMODAL_BANK_ROWS),
         .WIDTH(BIMODAL_BANK_WIDTH)
     ) u_ram (
         .clk         (clk),
-        .enable      (bank_lookup || bank_write),
-        .write_enable(bank_write),
-        .address     (bank_address),
-        .write_data  (bimodal_write_row),
+        .enable      (bimodal_ram_enable[bank]),
+        .write_enable(bimodal_ram_write_enable[bank]),
+        .address     (bimodal_ram_address[bank]),
+        .write_data  (bimodal_ram_write_data[bank]),
         .read_data   (bimodal_read_row[bank])
     );
   end
 
-  // Read the counters in P1; a parity error predicts not taken
-  bimodal_bank_row_t bimodal_row_p1;
-
-  assign bimodal_row_p1 = bimodal_read_row[bimodal_lookup_bank_p1];
-
+  // Read the counters in P1; a slot with a parity error shows a zero counter, not taken
   always_comb begin
     for (int unsigned slot = 0; slot < BRANCH_SLOTS; slot++) begin
-      tage_bpu_bimodal_p1[slot].counter = bimodal_row_p1[slot].counter;
-      tage_bpu_bimodal_p1[slot].error = ^bimodal_row_p1[slot];
+      tage_bpu_bimodal_p1[slot].error = bimodal_error_p1[slot];
+      tage_bpu_bimodal_p1[slot].counter = bimodal_error_p1[slot] ? '0 :
+          bimodal_row_p1[slot].counter;
       tage_bpu_bimodal_p1[slot].taken = bimodal_row_p1[slot].counter[BIMODAL_COUNTER_WIDTH-1] &&
-          !tage_bpu_bimodal_p1[slot].error;
+          !bimodal_error_p1[slot];
     end
   end
 
@@ -157,7 +158,6 @@ module kh_tage
   for (genvar table_number = 0; table_number < TAGE_TABLES; table_number++) begin : g_table
     logic [TAGE_INDEX_WIDTH-1:0] lookup_index_p0;
     logic [  TAGE_TAG_WIDTH-1:0] lookup_tag_p0;
-    logic                        lookup_bank_p1;
     logic [  TAGE_TAG_WIDTH-1:0] lookup_tag_p1;
 
     // Hash the PC and the history of the block
@@ -166,33 +166,16 @@ module kh_tage
     );
     assign lookup_tag_p0 = tage_tag(bpu_tage_lookup_pc_p0, bpu_tage_lookup_ghist_p0, table_number);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lookup_bank_p1 <= 1'b0;
-      end else if (bpu_tage_lookup_valid_p0) begin
-        lookup_bank_p1 <= lookup_index_p0[0];
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (bpu_tage_lookup_valid_p0) lookup_tag_p1 <= lookup_tag_p0;
     end
 
-    // Accept a write to a bank that has no lookup and holds no data P1 still needs
+    // Add parity to the written slots
     tage_update_t   update;
-    logic           update_bank;
-    logic           write;
     tage_bank_row_t write_row;
 
     assign update = bpu_tage_tagged_update[table_number];
-    assign update_bank = update.index[0];
-    assign tage_bpu_tagged_update_ready[table_number] =
-        !(bpu_tage_lookup_valid_p0 && lookup_index_p0[0] == update_bank) &&
-        !(bpu_tage_hold_p1 && lookup_bank_p1 == update_bank);
-    assign write = bpu_tage_tagged_update_valid[table_number] &&
-        tage_bpu_tagged_update_ready[table_number];
 
-    // Add parity to the written slots
     always_comb begin
       for (int unsigned slot = 0; slot < BRANCH_SLOTS; slot++) begin
         write_row[slot].data   = update.slots[slot];
@@ -200,43 +183,63 @@ module kh_tage
       end
     end
 
-    tage_bank_row_t [BANKS-1:0] read_row;
+    // Share the banks between maintenance, lookup and training
+    logic           [       BANKS-1:0]                          ram_enable;
+    logic           [       BANKS-1:0]                          ram_write_enable;
+    logic           [       BANKS-1:0][TAGE_BANK_ROW_WIDTH-1:0] ram_address;
+    tage_bank_row_t [       BANKS-1:0]                          ram_write_data;
+    tage_bank_row_t [       BANKS-1:0]                          read_row;
+    tage_bank_row_t                                             row_p1;
+    logic           [BRANCH_SLOTS-1:0]                          error_p1;
+
+    kh_maint_array #(
+        .BANKS    (BANKS),
+        .BANK_ROWS(TAGE_BANK_ROWS),
+        .WIDTH    (TAGE_BANK_WIDTH),
+        .UNITS    (BRANCH_SLOTS)
+    ) u_maint (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .unit_array_maint          (safety_tage_maint[table_number+1]),
+        .array_unit_report         (tage_safety_report[table_number+1]),
+        .unit_array_lookup_valid_p0(bpu_tage_lookup_valid_p0),
+        .unit_array_lookup_index_p0(lookup_index_p0),
+        .array_unit_row_p1         (row_p1),
+        .array_unit_errors_p1      (error_p1),
+        .unit_array_write_valid    (bpu_tage_tagged_update_valid[table_number]),
+        .unit_array_write_index    (update.index),
+        .unit_array_write_data     (write_row),
+        .array_unit_write_ready    (tage_bpu_tagged_update_ready[table_number]),
+        .array_ram_enable          (ram_enable),
+        .array_ram_write_enable    (ram_write_enable),
+        .array_ram_address         (ram_address),
+        .array_ram_write_data      (ram_write_data),
+        .ram_array_read_data       (read_row)
+    );
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic                           bank_lookup;
-      logic                           bank_write;
-      logic [TAGE_BANK_ROW_WIDTH-1:0] bank_address;
-
-      assign bank_lookup = bpu_tage_lookup_valid_p0 && lookup_index_p0[0] == 1'(bank);
-      assign bank_write = write && update_bank == 1'(bank);
-      assign bank_address = bank_lookup ? lookup_index_p0[TAGE_INDEX_WIDTH-1:1] :
-          update.index[TAGE_INDEX_WIDTH-1:1];
-
       kh_ram_1rw #(
           .DEPTH(TAGE_BANK_ROWS),
           .WIDTH(TAGE_BANK_WIDTH)
       ) u_ram (
           .clk         (clk),
-          .enable      (bank_lookup || bank_write),
-          .write_enable(bank_write),
-          .address     (bank_address),
-          .write_data  (write_row),
+          .enable      (ram_enable[bank]),
+          .write_enable(ram_write_enable[bank]),
+          .address     (ram_address[bank]),
+          .write_data  (ram_write_data[bank]),
           .read_data   (read_row[bank])
       );
     end
 
     // Compare the tags in P1; a parity error reads as a miss
-    tage_bank_row_t                    row_p1;
-    logic           [BRANCH_SLOTS-1:0] hit_p1;
-
-    assign row_p1 = read_row[lookup_bank_p1];
+    logic [BRANCH_SLOTS-1:0] hit_p1;
 
     for (genvar slot = 0; slot < BRANCH_SLOTS; slot++) begin : g_compare
       assign hit_p1[slot] = row_p1[slot].data.valid && row_p1[slot].data.tag == lookup_tag_p1 &&
-          !(^row_p1[slot]);
+          !error_p1[slot];
     end
 
-    // Register the hits and the slots into P2
+    // Register the hits and the slots into P2; a slot in error goes as zero
     logic            [BRANCH_SLOTS-1:0] hit_p2;
     tage_slot_data_t [BRANCH_SLOTS-1:0] slots_p2;
 
@@ -251,7 +254,7 @@ module kh_tage
     always_ff @(posedge clk) begin
       if (capture_p1) begin
         for (int unsigned slot = 0; slot < BRANCH_SLOTS; slot++) begin
-          slots_p2[slot] <= row_p1[slot].data;
+          slots_p2[slot] <= error_p1[slot] ? '0 : row_p1[slot].data;
         end
       end
     end
@@ -295,11 +298,9 @@ module kh_tage
     assign tage_bpu_direction_p2[slot].taken = provider_unsure ? alternate_taken : provider_taken;
   end
 
-  // Maintenance port idle
-  logic unused_maint;
+  // A held P1 reads its kept copies, so the hold blocks no bank
+  logic unused_hold;
 
-  assign unused_maint = ^{safety_tage_maint};
-
-  assign tage_safety_report = '0;
+  assign unused_hold = bpu_tage_hold_p1;
 
 endmodule

@@ -12,6 +12,8 @@ bind kh_itc kh_itc_checker u_checker (
     .bpu_itc_update_valid   (bpu_itc_update_valid),
     .bpu_itc_update         (bpu_itc_update),
     .itc_bpu_update_ready   (itc_bpu_update_ready),
-    .bank_lookup            (bank_lookup),
+    .safety_itc_maint       (safety_itc_maint),
+    .itc_safety_report      (itc_safety_report),
+    .bank_enable            (bank_enable),
     .bank_write             (bank_write)
 );

@@ -3,6 +3,7 @@
 module kh_itc_checker
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,8 +19,11 @@ module kh_itc_checker
     input itc_update_t                bpu_itc_update,
     input logic                       itc_bpu_update_ready,
 
+    input array_maint_t  safety_itc_maint,
+    input array_report_t itc_safety_report,
+
     // Bank ports
-    input logic [1:0] bank_lookup,
+    input logic [1:0] bank_enable,
     input logic [1:0] bank_write
 );
 
@@ -34,6 +38,18 @@ module kh_itc_checker
   logic lookup_in_p1_q;
   logic update_bank;
   logic ready_expected;
+  logic lookup_offline;
+  logic update_offline;
+  logic maint_idle;
+  logic [1:0] scrub_taken;
+  logic [1:0] scrub_taken_q1;
+  logic [1:0] scrub_taken_q2;
+
+  // Rows of the slice under test
+  function automatic logic row_offline(maint_offline_t offline, logic [ITC_INDEX_WIDTH-1:0] index);
+    return offline.valid && offline.bank == MAINT_BANK_WIDTH'(index[0]) &&
+        MAINT_SLICE_WIDTH'(index[ITC_INDEX_WIDTH-1:MAINT_SLICE_ROW_WIDTH+1]) == offline.slice;
+  endfunction
 
   assign lookup_index = itc_index(bpu_itc_lookup_pc_p0, bpu_itc_lookup_ghist_p0);
   assign lookup_bank  = lookup_index[0];
@@ -56,8 +72,32 @@ module kh_itc_checker
     end
   end
 
-  assign ready_expected = !(bpu_itc_lookup_valid_p0 && lookup_bank == update_bank) &&
-      !(bpu_itc_hold_p1 && last_lookup_bank_q == update_bank);
+  // Follow the scrubs that hold a bank for two cycles after they are taken
+  always_comb begin
+    scrub_taken = '0;
+    if (safety_itc_maint.request_valid && itc_safety_report.request_ready &&
+        safety_itc_maint.request.op == MAINT_SCRUB) begin
+      scrub_taken[safety_itc_maint.request.bank[0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_taken_q1 <= '0;
+      scrub_taken_q2 <= '0;
+    end else begin
+      scrub_taken_q1 <= scrub_taken;
+      scrub_taken_q2 <= scrub_taken_q1;
+    end
+  end
+
+  assign lookup_offline = row_offline(safety_itc_maint.offline, lookup_index);
+  assign update_offline = row_offline(safety_itc_maint.offline, bpu_itc_update.index);
+  assign maint_idle = !safety_itc_maint.request_valid && !safety_itc_maint.offline.valid &&
+      !scrub_taken_q1[update_bank] && !scrub_taken_q2[update_bank];
+
+  // Without maintenance, ready is low only for a lookup of the same bank
+  assign ready_expected = !(bpu_itc_lookup_valid_p0 && lookup_bank == update_bank);
 
   // Check reset and unknowns
   no_hit_after_reset :
@@ -104,18 +144,19 @@ module kh_itc_checker
   ));
 
   ready_from_ports :
-  assert property (itc_bpu_update_ready == ready_expected);
+  assert property (maint_idle |-> itc_bpu_update_ready == ready_expected);
+
+  lookup_blocks_write :
+  assert property (bpu_itc_lookup_valid_p0 && lookup_bank == update_bank && !lookup_offline &&
+                   !update_offline |-> !itc_bpu_update_ready);
+
+  offline_write_taken :
+  assert property (update_offline |-> itc_bpu_update_ready);
 
   // Check the bank ports
-  one_access_a_bank :
-  assert property ((bank_lookup & bank_write) == '0);
-
-  held_bank_unwritten :
-  assert property (bpu_itc_hold_p1 |-> !bank_write[last_lookup_bank_q]);
-
-  write_only_when_taken :
-  assert property (|bank_write |-> bpu_itc_update_valid && itc_bpu_update_ready &&
-                   bank_write == (2'b01 << update_bank));
+  taken_write_written :
+  assert property (bpu_itc_update_valid && itc_bpu_update_ready && !update_offline |->
+                   bank_write[update_bank] && bank_enable[update_bank]);
 
   // Cover the write conflicts and the results
   write_beside_lookup_seen :
@@ -124,11 +165,8 @@ module kh_itc_checker
   write_blocked_by_lookup_seen :
   cover property (bpu_itc_update_valid && bpu_itc_lookup_valid_p0 && lookup_bank == update_bank);
 
-  write_blocked_by_hold_seen :
-  cover property (bpu_itc_update_valid && bpu_itc_hold_p1 && last_lookup_bank_q == update_bank);
-
-  write_beside_hold_seen :
-  cover property (bpu_itc_hold_p1 && |bank_write);
+  write_to_held_bank_seen :
+  cover property (bpu_itc_hold_p1 && bank_write[last_lookup_bank_q]);
 
   hit_seen :
   cover property (itc_bpu_result_p2.hit);

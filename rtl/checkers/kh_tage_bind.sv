@@ -17,5 +17,8 @@ bind kh_tage kh_tage_checker u_checker (
     .bpu_tage_tagged_update_valid (bpu_tage_tagged_update_valid),
     .bpu_tage_tagged_update       (bpu_tage_tagged_update),
     .tage_bpu_tagged_update_ready (tage_bpu_tagged_update_ready),
-    .lookup_valid_p1              (lookup_valid_p1)
+    .safety_tage_maint            (safety_tage_maint),
+    .tage_safety_report           (tage_safety_report),
+    .lookup_valid_p1              (lookup_valid_p1),
+    .bimodal_ram_write_enable     (bimodal_ram_write_enable)
 );

@@ -3,6 +3,7 @@
 module kh_tage_checker
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -22,9 +23,12 @@ module kh_tage_checker
     input logic            [ TAGE_TABLES-1:0]                   bpu_tage_tagged_update_valid,
     input tage_update_t    [ TAGE_TABLES-1:0]                   bpu_tage_tagged_update,
     input logic            [ TAGE_TABLES-1:0]                   tage_bpu_tagged_update_ready,
+    input array_maint_t    [ TAGE_ARRAYS-1:0]                   safety_tage_maint,
+    input array_report_t   [ TAGE_ARRAYS-1:0]                   tage_safety_report,
 
     // Internal state
-    input logic lookup_valid_p1
+    input logic       lookup_valid_p1,
+    input logic [1:0] bimodal_ram_write_enable
 );
 
   default clocking checker_clock @(posedge clk);
@@ -32,33 +36,88 @@ module kh_tage_checker
 
   default disable iff (!rst_n);
 
-  // Banks of the lookup in P0 and of the one whose data P1 holds, from the hash functions
-  logic [BIMODAL_ROW_WIDTH-1:0]                       bimodal_row_p0;
-  logic [      TAGE_TABLES-1:0][TAGE_INDEX_WIDTH-1:0] tagged_index_p0;
-  logic                                               bimodal_bank_p0;
-  logic                                               bimodal_bank_p1;
-  logic [      TAGE_TABLES-1:0]                       tagged_bank_p0;
-  logic [      TAGE_TABLES-1:0]                       tagged_bank_p1;
+  // Rows of the slice under test; the index carries the bank in bit 0
+  function automatic logic row_offline(maint_offline_t offline,
+                                       logic [BIMODAL_ROW_WIDTH-1:0] index);
+    return offline.valid && offline.bank == MAINT_BANK_WIDTH'(index[0]) &&
+        MAINT_SLICE_WIDTH'(index[BIMODAL_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH+1]) == offline.slice;
+  endfunction
 
-  assign bimodal_row_p0  = bimodal_row(bpu_tage_lookup_pc_p0);
-  assign bimodal_bank_p0 = bimodal_row_p0[0];
+  // Lookup and update indexes of the five arrays, bimodal first, from the hash functions
+  logic [TAGE_ARRAYS-1:0][BIMODAL_ROW_WIDTH-1:0] lookup_index_p0;
+  logic [TAGE_ARRAYS-1:0][BIMODAL_ROW_WIDTH-1:0] update_index;
+  logic [TAGE_ARRAYS-1:0]                        update_valid;
+  logic [TAGE_ARRAYS-1:0]                        update_ready;
 
   always_comb begin
+    lookup_index_p0[0] = bimodal_row(bpu_tage_lookup_pc_p0);
+    update_index[0]    = bpu_tage_bimodal_update.row;
+    update_valid[0]    = bpu_tage_bimodal_update_valid;
+    update_ready[0]    = tage_bpu_bimodal_update_ready;
     for (int unsigned table_number = 0; table_number < TAGE_TABLES; table_number++) begin
-      tagged_index_p0[table_number] =
-          tage_index(bpu_tage_lookup_pc_p0, bpu_tage_lookup_ghist_p0, table_number);
-      tagged_bank_p0[table_number] = tagged_index_p0[table_number][0];
+      lookup_index_p0[table_number+1] = BIMODAL_ROW_WIDTH
+          '(tage_index(bpu_tage_lookup_pc_p0, bpu_tage_lookup_ghist_p0, table_number));
+      update_index[table_number+1] = BIMODAL_ROW_WIDTH'(bpu_tage_tagged_update[table_number].index);
+      update_valid[table_number+1] = bpu_tage_tagged_update_valid[table_number];
+      update_ready[table_number+1] = tage_bpu_tagged_update_ready[table_number];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bimodal_bank_p1 <= 1'b0;
-      tagged_bank_p1  <= '0;
-    end else if (bpu_tage_lookup_valid_p0) begin
-      bimodal_bank_p1 <= bimodal_bank_p0;
-      tagged_bank_p1  <= tagged_bank_p0;
+  // Check the ready rule of every array
+  for (genvar array = 0; array < TAGE_ARRAYS; array++) begin : g_array
+    array_maint_t       maint;
+    logic         [1:0] scrub_taken;
+    logic         [1:0] scrub_taken_q1;
+    logic         [1:0] scrub_taken_q2;
+    logic               update_bank;
+    logic               same_bank;
+    logic               lookup_offline;
+    logic               update_offline;
+    logic               maint_idle;
+
+    assign maint = safety_tage_maint[array];
+    assign update_bank = update_index[array][0];
+    assign same_bank = bpu_tage_lookup_valid_p0 && lookup_index_p0[array][0] == update_bank;
+    assign lookup_offline = row_offline(maint.offline, lookup_index_p0[array]);
+    assign update_offline = row_offline(maint.offline, update_index[array]);
+
+    // Follow the scrubs that hold a bank for two cycles after they are taken
+    always_comb begin
+      scrub_taken = '0;
+      if (maint.request_valid && tage_safety_report[array].request_ready &&
+          maint.request.op == MAINT_SCRUB) begin
+        scrub_taken[maint.request.bank[0]] = 1'b1;
+      end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_taken_q1 <= '0;
+        scrub_taken_q2 <= '0;
+      end else begin
+        scrub_taken_q1 <= scrub_taken;
+        scrub_taken_q2 <= scrub_taken_q1;
+      end
+    end
+
+    assign maint_idle = !maint.request_valid && !maint.offline.valid &&
+        !scrub_taken_q1[update_bank] && !scrub_taken_q2[update_bank];
+
+    // Without maintenance, ready is low only for a lookup of the same bank
+    ready_rule :
+    assert property (maint_idle |-> update_ready[array] == !same_bank);
+
+    lookup_blocks_update :
+    assert property (same_bank && !lookup_offline && !update_offline |-> !update_ready[array]);
+
+    offline_update_taken :
+    assert property (update_offline |-> update_ready[array]);
+
+    update_held_until_ready :
+    assert property (update_valid[array] && !update_ready[array] |=> update_valid[array]);
+
+    update_beside_hold_seen :
+    cover property (bpu_tage_hold_p1 && update_valid[array] && update_ready[array]);
   end
 
   // Check unknowns after reset
@@ -89,7 +148,10 @@ module kh_tage_checker
   assert property (bpu_tage_hold_p1 |-> !bpu_tage_advance_p1 && lookup_valid_p1);
 
   bimodal_held_through_hold :
-  assert property (bpu_tage_hold_p1 |=> $stable(tage_bpu_bimodal_p1));
+  assert property (bpu_tage_hold_p1 && bimodal_ram_write_enable == '0 &&
+                   !safety_tage_maint[0].offline.valid |=> $stable(
+      tage_bpu_bimodal_p1
+  ));
 
   directions_held_without_advance :
   assert property (!bpu_tage_advance_p1 |=> $stable(tage_bpu_direction_p2));
@@ -111,34 +173,17 @@ module kh_tage_checker
   bimodal_update_known :
   assert property (bpu_tage_bimodal_update_valid |-> !$isunknown(bpu_tage_bimodal_update));
 
-  // Ready is high exactly when the bank has no lookup and holds no data that P1 needs
-  bimodal_ready_rule :
-  assert property (tage_bpu_bimodal_update_ready ==
-                   (!(bpu_tage_lookup_valid_p0 &&
-                      bimodal_bank_p0 == bpu_tage_bimodal_update.row[0]) &&
-                    !(bpu_tage_hold_p1 && bimodal_bank_p1 == bpu_tage_bimodal_update.row[0])));
-
   for (genvar table_number = 0; table_number < TAGE_TABLES; table_number++) begin : g_table
-    logic update_valid;
-    logic update_ready;
-    logic update_bank;
-
-    assign update_valid = bpu_tage_tagged_update_valid[table_number];
-    assign update_ready = tage_bpu_tagged_update_ready[table_number];
-    assign update_bank  = bpu_tage_tagged_update[table_number].index[0];
-
     tagged_update_held_until_ready :
-    assert property (update_valid && !update_ready |=> update_valid && $stable(
+    assert property (bpu_tage_tagged_update_valid[table_number] &&
+                     !tage_bpu_tagged_update_ready[table_number] |=> $stable(
         bpu_tage_tagged_update[table_number]
     ));
 
     tagged_update_known :
-    assert property (update_valid |-> !$isunknown(bpu_tage_tagged_update[table_number]));
-
-    tagged_ready_rule :
-    assert property (update_ready ==
-                     (!(bpu_tage_lookup_valid_p0 && tagged_bank_p0[table_number] == update_bank) &&
-                      !(bpu_tage_hold_p1 && tagged_bank_p1[table_number] == update_bank)));
+    assert property (bpu_tage_tagged_update_valid[table_number] |-> !$isunknown(
+        bpu_tage_tagged_update[table_number]
+    ));
   end
 
   // Check the provider and alternate of every block slot
