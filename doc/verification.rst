@@ -120,6 +120,10 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``tage_maint``
+     - The maintained bank port of the direction tables and the ITC against a cycle model written
+       from ``doc/units/safety.rst``, on three shapes of random traffic, and the maintenance wiring
+       of ``kh_tage`` and ``kh_itc`` in directed cases (``doc/units/tage.rst``, section Unit test)
 
 Kernel traces
 ~~~~~~~~~~~~~

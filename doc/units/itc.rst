@@ -16,11 +16,20 @@ one row of one bank.
 
 P0 computes the index and the tag and launches the read. In P1 the row arrives from the bank, and
 the tag compare and the parity check run on it. The hit and the target are registered into P2 when
-P1 advances. A P1 cycle without a launched lookup gives a miss.
+P1 advances. A P1 cycle without a launched lookup gives a miss, and so does an entry with a parity
+error, a lookup that lost its bank to maintenance and a lookup of an offline row.
 
-A training write takes its bank when no lookup reads that bank in the same cycle, and, while P1
-holds, when the bank is not the one whose read data P1 holds. The write carries the whole entry
-without parity, and ``kh_itc`` adds the parity bit.
+Each bank sits behind the same bank port as the direction tables (``kh_maint_bank``, grouped by
+``kh_maint_array``), with the port priority, kept copy, offline rows, scrub, read compare and error
+report described in the direction tables document (section Maintenance). An entry is one parity
+unit, so a scrub writes an entry with a parity error as zero and keeps any other entry. A held P1
+reads the bank's kept copy, so the hold blocks no bank, and a write to the held entry, from
+training or maintenance, changes the result that P1 registers.
+
+A training write takes its bank when no lookup of an online row reads that bank in the same cycle
+and no forced request, scrub, invalidate or scrub in progress takes it. A write to an offline row is
+taken and dropped. The write carries the whole entry without parity, and ``kh_itc`` adds the parity
+bit.
 
 Ports
 -----
@@ -50,9 +59,13 @@ Ports
      - A training write of one entry, written at the end of the cycle in which it is taken
    * - ``itc_bpu_update_ready``
      - out
-     - High when the bank of ``bpu_itc_update.index`` is neither read by this cycle's lookup nor
-       held by P1. It depends on the lookup, the hold and the index, never on
-       ``bpu_itc_update_valid``
+     - High when the bank of ``bpu_itc_update.index`` is free of a lookup of an online row and of
+       maintenance, or when the update's row is offline. It depends on the lookup, the maintenance
+       request, the offline rows and the index, never on ``bpu_itc_update_valid``
+   * - ``safety_itc_maint``, ``itc_safety_report``
+     - in, out
+     - Maintenance port (array 7). ``error.index`` is the 8-bit ITC index with the bank in bit 0,
+       and ``error.detected`` bit 0 marks the entry
 
 Testbench backdoor
 ------------------
@@ -73,9 +86,10 @@ The ITC instance is ``u_bpu.u_itc`` in ``kh_ifu``. The names below are relative 
      - ``hit_p2``, ``target_p2``
 
 To plant an entry, ``poke`` the row with the parity bit set to the XOR of bits 47:0. To inject an
-error, use ``flip_bit(i / 2, bit)``. A poke or a flip is seen by the next lookup launched after it.
-The banks start with random contents, so a testbench that needs a known table pokes every row
-first.
+error, use ``flip_bit(i / 2, bit)``. A poke or a flip is seen by the next lookup launched after it,
+not by a held P1, which reads its kept copy. The banks start with random contents until the init
+sweep of the safety controller clears them, so a testbench that needs a known table before that
+pokes every row first.
 
 Checker
 -------
@@ -83,21 +97,21 @@ Checker
 ``kh_itc_checker`` is bound by ``kh_itc_bind``. It asserts that no hit is reported after reset, that
 the control inputs, ``ready`` and the hit are known, that a lookup, an offered write and a hit's
 target are known, that a P1 cycle without a lookup gives a miss, that the result holds while P1 does
-not advance, that no lookup is launched and P1 does not advance while it holds, that a waiting write
-keeps its entry, that ``ready`` follows the rule above as the checker computes it from the ports,
-that no bank is read and written in one cycle, that the held bank is never written, and that a bank
-is written only for a taken write, and then only the bank of its index.
+not advance, that no lookup is launched and P1 does not advance while it holds, and that a waiting
+write keeps its entry. For ``ready`` it asserts that, without maintenance, it is low exactly when the
+lookup reads the update's bank, that a lookup of an online row always blocks an online update of its
+bank, and that an update of an offline row is always ready. A taken update of an online row must
+write its own bank. The bank ports carry ``kh_maint_bank_checker`` as in the direction tables.
 
 Known limits
 ------------
 
-- The banks are not initialized after reset. Until the BIST initialization is built, an entry with
-  random contents can hit and give a random target, which the back end corrects as a misprediction.
-- An entry with a parity error is read as a miss but stays in the table until a training write
-  replaces it. The rewrite on error is not built yet.
+- The safety controller is not built, so at the top level the maintenance port stays idle: the
+  banks hold random contents after reset, and an entry with random contents can hit and give a
+  random target, which the back end corrects as a misprediction. An entry with a parity error reads
+  as a miss but stays in the table until a training write replaces it.
 - ``itc_bpu_update_ready`` is unknown when ``bpu_itc_update.index`` is unknown, even while
   ``bpu_itc_update_valid`` is low.
-- No unit test of the ITC is committed. A scratch testbench with an independent model of the table
-  (random lookups, holds, advances and training writes over a small set of PCs and histories,
-  planted rows and flipped bits) was run with the checker bound, but it is not part of
-  ``make test``.
+- ``make test-tage_maint`` covers the ITC shape of the bank port with random traffic and the ITC's
+  own wiring with directed cases (parity error, report index, kept copy through a training write and
+  an invalidate, offline row). It has no random test of the ITC's prediction results.
