@@ -103,6 +103,17 @@ lookup reads the update's bank, that a lookup of an online row always blocks an 
 bank, and that an update of an offline row is always ready. A taken update of an online row must
 write its own bank. The bank ports carry ``kh_maint_bank_checker`` as in the direction tables.
 
+Timing
+------
+
+With its maintenance port live, the unit alone meets 2.5 ns at ASAP7's slow corner under the
+unit-level constraints ``syn/kh_unit.sdc``, with a worst slack of 231.6 ps from the lookup history
+to ``itc_bpu_update_ready`` and 514.1 ps to a register (ideal clocks, wires by fan-out):
+
+.. code-block:: shell
+
+   make synth TOP=kh_itc SYNTH_SDC=syn/kh_unit.sdc SYNTH_UNITS=u_maint SYNTH_DIR=build/synth_itc
+
 Known limits
 ------------
 

@@ -299,8 +299,9 @@ has two parts.
   a scrub and a read compare through the port, a lookup that loses its bank, a training write and an
   invalidate during a hold, and an offline row.
 
-The random part was checked to fail on four deliberate test bugs, each applied by hand to a copy of
-``kh_maint_bank.sv`` outside the repository and run without the bound checkers:
+The test was checked to fail on five deliberate test bugs, each applied by hand to a copy of the
+file outside the repository. The four in ``kh_maint_bank.sv`` were run without the bound checkers,
+so that the cycle model alone had to find them:
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -316,8 +317,37 @@ The random part was checked to fail on four deliberate test bugs, each applied b
      - ``mismatch_bit`` of a read response
    * - ``offline_ready`` follows ``offline.valid`` in the same cycle
      - ``offline_ready``
+   * - ``kh_tage.sv`` registers a tagged slot with a parity error into ``tage_bpu_slots_p2`` as read
+     - Slot 1 of table 2 in the directed check
 
 These runs are not part of ``make test``.
+
+Timing
+------
+
+With its maintenance ports live, the unit alone meets 2.5 ns at ASAP7's slow corner under the
+unit-level constraints ``syn/kh_unit.sdc`` (inputs at 20 % and outputs at 40 % of the period):
+
+.. code-block:: shell
+
+   make synth TOP=kh_tage SYNTH_SDC=syn/kh_unit.sdc SYNTH_UNITS=u_bimodal_maint \
+       SYNTH_DIR=build/synth_tage
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Path group
+     - Slack (ps)
+     - Worst path
+   * - Registers
+     - 178.9
+     - Lookup history to the kept copy of table 4
+   * - Outputs
+     - 70.9
+     - Lookup valid to ``tage_bpu_tagged_update_ready``
+
+The slack is measured with ideal clocks and wires estimated by fan-out.
 
 Known limits
 ------------
@@ -331,4 +361,5 @@ Known limits
   rewrites its row.
 - A forced request waits up to two cycles for a scrub in progress in its bank (section Port
   priority), where the safety specification lists forced requests first.
-- Timing of the bank ports at 2.5 ns is not yet confirmed by a synthesis run of this version.
+- At the top level the maintenance ports are tied idle, so ``make synth`` of ``kh_ifu`` removes most
+  of the bank-port logic and times only the lookup and training paths through it.
