@@ -356,10 +356,3 @@ Known limits
   and, once its history settles, the same tagged rows every cycle, so updates to those rows wait
   until the loop ends, and the FTQ drops them when its queue of four fills. Unlike the BTB, these
   tables have no forced write.
-- The safety controller is not built, so at the top level the maintenance ports stay idle: no
-  error report is scrubbed, and a slot with a parity error stays in error until a training write
-  rewrites its row.
-- A forced request waits up to two cycles for a scrub in progress in its bank (section Port
-  priority), where the safety specification lists forced requests first.
-- At the top level the maintenance ports are tied idle, so ``make synth`` of ``kh_ifu`` removes most
-  of the bank-port logic and times only the lookup and training paths through it.
