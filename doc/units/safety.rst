@@ -713,7 +713,9 @@ array's count in the table of section Error reports are ignored. ``kh_regs`` sho
 that a write clears in its access phase (``error_clear`` of ``regs_control_t``), from which
 ``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
 set at the earliest, and a presented event stays until it is taken even when software clears its
-bit. ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
+bit. The choice of the next event reads the queue flops alone, so an event whose bit software clears
+in the cycle it is chosen is dropped, and the next one is presented a cycle later.
+``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Changes to the existing units
 -----------------------------

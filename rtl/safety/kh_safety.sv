@@ -488,10 +488,15 @@ module kh_safety
   // Events: a bit set that was clear, or that software clears in this cycle, queues its pair when
   // the severity is enabled. A queued event whose bit software clears is dropped. The presented
   // event is the queued one of highest severity, then lowest source, and stays until taken.
+  // The pick reads the queue flops alone, to keep the APB decode off the priority chain, so an
+  // event cleared in the cycle it is picked is dropped and the next one follows a cycle later.
   fault_bits_t  event_q;
   fault_bits_t  event_new;
   fault_bits_t  event_left;
   fault_bits_t  event_pick;
+  logic         event_found;
+  logic         pick_cleared;
+  logic         pick_take;
   logic         fault_valid_q;
   fault_event_t fault_q;
   logic         fault_load;
@@ -503,15 +508,20 @@ module kh_safety
   assign fault_load = !fault_valid_q || sm_ifu_fault_ready;
 
   always_comb begin
-    event_pick = '0;
+    event_pick  = '0;
+    event_found = 1'b0;
     for (int s = SEVERITIES - 1; s >= 0; s--) begin
       for (int unsigned source = 0; source < FAULT_SOURCES; source++) begin
-        if (event_pick == '0 && event_left[SEVERITIES*source+s]) begin
+        if (!event_found && event_q[SEVERITIES*source+s]) begin
           event_pick[SEVERITIES*source+s] = 1'b1;
+          event_found = 1'b1;
         end
       end
     end
   end
+
+  assign pick_cleared = |(event_pick & ~event_left);
+  assign pick_take    = fault_load && event_found && !pick_cleared;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,17 +530,17 @@ module kh_safety
       fault_q       <= '0;
       pending_q     <= 1'b0;
     end else begin
+      event_q <= (event_left & ~(event_pick & {FAULT_BITS{pick_take}})) | event_new;
       if (fault_load) begin
-        event_q       <= (event_left & ~event_pick) | event_new;
-        fault_valid_q <= |event_left;
+        fault_valid_q <= pick_take;
+      end
+      if (pick_take) begin
         for (int unsigned b = 0; b < FAULT_BITS; b++) begin
           if (event_pick[b]) begin
             fault_q.source   <= FAULT_SOURCE_WIDTH'(b / SEVERITIES);
             fault_q.severity <= 2'(b % SEVERITIES);
           end
         end
-      end else begin
-        event_q <= event_left | event_new;
       end
       pending_q <= |(control.error_status & severity_bits(control.pending_enable));
     end
