@@ -186,18 +186,18 @@ Port priority
 
 Each bank serves one user a cycle, in this order:
 
-1. the write of a scrub in progress,
+1. a scrub in progress, which holds its bank from its read to its write,
 2. a forced request (``forced`` set), a BIST operation near its deadline or an init sweep write,
-3. a scrub or invalidate that is not forced, and the other cycles that a scrub in progress holds
-   between its read and its write,
+3. a scrub or invalidate that is not forced,
 4. a lookup,
 5. a training write,
 6. a BIST operation that is not forced, which therefore takes only idle cycles.
 
-A forced request therefore waits at most one cycle for a scrub's write, which ``FORCE_MARGIN``
-covers. It is refused in that cycle, and BIST offers it again. It may take a cycle between a scrub's
-read and its write, because BIST never writes a row whose scrub is in progress, and the init sweep
-runs while no lookup reports errors. A lookup that loses its bank reads as a miss and reports no error. The controller raises
+A forced request therefore waits at most two cycles for a scrub, which ``FORCE_MARGIN`` covers. It
+is refused in those cycles, and BIST offers it again. The BTB keeps only the scrub's write cycle and
+lets a forced request take the cycle between its read and its write, which is safe because BIST
+never writes a row whose scrub is in progress and the init sweep runs while no lookup reports
+errors. A lookup that loses its bank reads as a miss and reports no error. The controller raises
 ``forced`` only in a cycle in which it also holds P0 of the prediction pipeline, or in which
 prediction is disabled, so a forced request never meets a lookup. A training write that
 loses its bank keeps waiting, as it does for a lookup.
@@ -713,7 +713,9 @@ array's count in the table of section Error reports are ignored. ``kh_regs`` sho
 that a write clears in its access phase (``error_clear`` of ``regs_control_t``), from which
 ``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
 set at the earliest, and a presented event stays until it is taken even when software clears its
-bit. ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
+bit. The choice of the next event reads the queue flops alone, so an event whose bit software clears
+in the cycle it is chosen is dropped, and the next one is presented a cycle later.
+``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Changes to the existing units
 -----------------------------
