@@ -129,8 +129,11 @@ Other unit testbenches
        forced operations and the hold, a late run, the rerun, transient, hard-fault and retirement
        outcomes with their records, an upset at one row in each of four runs of one slice, the
        enable, and two safe-state entries, one in the middle of a run and one while a run waits for
-       ``slice_clear``, each followed by a back-to-back pass (57,971 and 58,031 cycles at seed 1,
-       ``make test-bist``)
+       ``slice_clear``, each followed by a back-to-back pass (57,976 and 58,031 cycles at seed 1,
+       ``make test-bist``). It then refuses a retirement of way 2 at a retire limit of two with two
+       ways retired, outside safe state and again in a safe-state pass, which must end with one
+       rerun, and puts an upset in way 0 into the rerun that confirms a stuck bit in way 2, which
+       must retire way 2 with one transient and no fatal fault
    * - ``regs``
      - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
        rules of ``doc/registers.rst``: every field's reset value and access type, every error

@@ -338,7 +338,10 @@ counted at every read of its set and reaches the limit quickly.
 
 A retirement is made only while fewer than ``RETIRE_LIMIT`` ways are retired. A retirement that would
 pass the limit is refused, and the unit enters safe state with source ``FAULT_SOURCE_RETIRE_LIMIT``.
-Software sets and clears ways in ``RETIRE`` freely, and the limit does not apply to it.
+When the refused way is the one that BIST asks to retire, ``kh_safety`` raises
+``safety_bist_retire_refused`` in the cycle of the fault pulse, so that ``kh_bist`` does not run the
+slice again for a way that stays active. Software sets and clears ways in ``RETIRE`` freely, and the
+limit does not apply to it.
 
 The counted units reach the counters and these rules one cycle after their report, from flops. A
 counter reaches ``WAY_LIMIT`` when the stored count plus the increment of the cycle is at least the
@@ -486,7 +489,7 @@ Miscompares and hard faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A run records its first miscompare (bank, row and ``mismatch_bit``) and the OR of the
-``mismatch_groups`` of all its reads. A run with a miscompare is rerun in the next slot. When the
+``mismatch_groups`` of its reads. A run with a miscompare is rerun in the next slot. When the
 rerun reports a read with the recorded row and bit, the slice has a hard fault. When it does not,
 the first miscompare was transient: ``BIST_STATUS.TRANSIENTS`` grows and the array's sticky bit with
 ``SEVERITY_DETECTED`` is set. A rerun that miscompares elsewhere records its own first miscompare and
@@ -494,23 +497,41 @@ is rerun again. After ``RERUN_LIMIT`` (4) runs of one slice in a row with miscom
 recorded miscompare is taken as a hard fault, so that an upset storm cannot hold the order on one
 slice.
 
+The groups of a hard fault found by a rerun are the OR of the ``mismatch_groups`` of the reads that
+repeat the recorded row and bit. The rerun's other reads do not add to them, so an upset in another
+way during the rerun cannot turn a fault confined to one way into a fatal one. When those other reads
+name a group that no repeating read names, the rerun also counts a transient, as above and in the
+same cycle as the fault. They are not rerun, because the slice is tested again anyway: in the next
+slot after a retirement, and in the next pass after any other hard fault. A fault that persists in
+another way is therefore counted once as a transient before a later run records and confirms it. A
+hard fault taken at ``RERUN_LIMIT`` has the groups of every read of its last run.
+
 A hard fault is stored in ``BIST_FAULT``. It is then handled as follows:
 
-- In the BTB, when the rerun's groups name exactly one active way, that way is retired under the
+- In the BTB, when the fault's groups name exactly one active way, that way is retired under the
   rules of section Retirement, with ``SEVERITY_RETIRED``. The slice runs again in the next slot,
   with the way masked.
+- When ``kh_safety`` refuses that retirement at ``RETIRE_LIMIT``, the order moves on to the next
+  slice, as for a fault that retires no way. Outside safe state the refusal enters safe state and
+  starts a new pass. In safe state the slice fails again in every pass and voids the clean pass, so
+  the unit stays in safe state until software changes ``RETIRE`` or ``RETIRE_LIMIT``, while the other
+  slices keep running.
 - Any other hard fault sets the array's sticky bit with ``SEVERITY_FATAL``, and the unit enters safe
   state with the array as its source.
 
 A run ends when ``offline`` falls, and its outcome is shown in the next cycle as one-cycle pulses of
 ``kh_bist``: ``bist_safety_transient_valid`` for a transient, ``bist_safety_fault_valid`` with the
 record for every hard fault, and ``bist_safety_fault_retire`` with the one-hot way in the same cycle
-when the fault retires a BTB way. A rerun repeats the recorded miscompare only when the bank, the
-row and ``mismatch_bit`` all match. The run after a retirement is shown as a rerun
-(``BIST_SLICE.RERUN``) but starts with no recorded miscompare. After a hard fault that does not
-retire a way, the order moves on to the next slice. ``bist_safety_pass_start`` pulses when the first
-run of slice 0 in a pass is shown, and ``bist_safety_pass_end`` with the outcome of the last slice
-when it needs no rerun.
+when the fault retires a BTB way. A transient and a hard fault can be shown in the same cycle. A
+rerun repeats the recorded miscompare only when the bank, the row and ``mismatch_bit`` all match. The
+run after a retirement is shown as a rerun (``BIST_SLICE.RERUN``) but starts with no recorded
+miscompare. After a hard fault that does not retire a way, the order moves on to the next slice.
+``bist_safety_pass_start`` pulses when the first run of slice 0 in a pass is shown, and
+``bist_safety_pass_end`` with the outcome of the last slice when it needs no rerun.
+
+No run starts in the cycle in which ``bist_safety_fault_retire`` is high, because the refusal comes
+only in that cycle and decides which slice runs next. A slot that would open in that cycle opens in
+the next one, and the later slots keep that one-cycle shift.
 
 ``safety_bist_new_pass`` ends a run at once. The run offers no further operation, ``offline`` falls in
 the next cycle, its outcome is dropped together with any pending rerun, and the responses still in

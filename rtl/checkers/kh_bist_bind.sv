@@ -6,6 +6,7 @@ bind kh_bist kh_bist_checker u_checker (
     .safety_bist_safe_state     (safety_bist_safe_state),
     .safety_bist_new_pass       (safety_bist_new_pass),
     .safety_bist_retired_ways   (safety_bist_retired_ways),
+    .safety_bist_retire_refused (safety_bist_retire_refused),
     .bist_safety_maint          (bist_safety_maint),
     .safety_bist_report         (safety_bist_report),
     .bist_safety_slice_valid    (bist_safety_slice_valid),
@@ -27,5 +28,6 @@ bind kh_bist kh_bist_checker u_checker (
     .forced                     (forced),
     .operation_taken            (operation_taken),
     .run_request                (run_request),
-    .slot_left_q                (slot_left_q)
+    .slot_left_q                (slot_left_q),
+    .rerun_pending_q            (rerun_pending_q)
 );

@@ -11,6 +11,7 @@ module kh_bist_checker
     input logic                                   safety_bist_safe_state,
     input logic                                   safety_bist_new_pass,
     input retire_mask_t                           safety_bist_retired_ways,
+    input logic                                   safety_bist_retire_refused,
     input array_maint_t   [           ARRAYS-1:0] bist_safety_maint,
     input array_report_t  [           ARRAYS-1:0] safety_bist_report,
     input logic                                   bist_safety_slice_valid,
@@ -34,7 +35,8 @@ module kh_bist_checker
     input logic                                      forced,
     input logic                                      operation_taken,
     input maint_request_t                            run_request,
-    input logic           [SLICE_INTERVAL_WIDTH-1:0] slot_left_q
+    input logic           [SLICE_INTERVAL_WIDTH-1:0] slot_left_q,
+    input logic                                      rerun_pending_q
 );
 
   default clocking checker_clock @(posedge clk);
@@ -84,7 +86,12 @@ module kh_bist_checker
 
   inputs_known :
   assert property (!$isunknown(
-      {safety_bist_safe_state, safety_bist_new_pass, safety_bist_slice_clear}
+      {
+        safety_bist_safe_state,
+        safety_bist_new_pass,
+        safety_bist_slice_clear,
+        safety_bist_retire_refused
+      }
   ));
 
   // Check the init sweep
@@ -163,6 +170,19 @@ module kh_bist_checker
   ) && (bist_safety_fault_way & safety_bist_retired_ways) == '0 &&
       bist_safety_fault.array == ARRAY_BTB);
 
+  refused_with_retire :
+  assert property (safety_bist_retire_refused |-> bist_safety_fault_retire);
+
+  // Check that the refusal is taken before the next run starts
+  no_start_while_retire_shown :
+  assert property (bist_safety_fault_retire |=> !bist_safety_slice_valid);
+
+  accepted_retire_reruns :
+  assert property (bist_safety_fault_retire && !safety_bist_retire_refused |=> rerun_pending_q);
+
+  refused_retire_moves_on :
+  assert property (bist_safety_fault_retire && safety_bist_retire_refused |=> !rerun_pending_q);
+
   outcomes_after_run :
   assert property (bist_safety_transient_valid || bist_safety_fault_valid ||
                    bist_safety_late_valid || bist_safety_pass_end |->
@@ -190,6 +210,12 @@ module kh_bist_checker
 
   retirement_seen :
   cover property (bist_safety_fault_retire);
+
+  refused_retirement_seen :
+  cover property (bist_safety_fault_retire && safety_bist_retire_refused);
+
+  transient_with_retirement_seen :
+  cover property (bist_safety_fault_retire && bist_safety_transient_valid);
 
   fatal_fault_seen :
   cover property (bist_safety_fault_valid && !bist_safety_fault_retire);

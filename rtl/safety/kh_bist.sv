@@ -13,6 +13,7 @@ module kh_bist
     input logic                                    safety_bist_new_pass,
     input logic         [SLICE_INTERVAL_WIDTH-1:0] safety_bist_interval,
     input retire_mask_t                            safety_bist_retired_ways,
+    input logic                                    safety_bist_retire_refused,
 
     // Maintenance ports, indexed by array_id_e
     output array_maint_t  [ARRAYS-1:0] bist_safety_maint,
@@ -235,10 +236,16 @@ module kh_bist
   logic      slot_open;
   logic      run_start;
   logic      slot_over_q;
+  logic      fault_retire_q;
+  logic      retire_refused;
 
+  // No run starts while a retirement is shown, because its refusal arrives only in that cycle and
+  // decides whether the slice runs again. A slot that opens then opens one cycle later.
   assign slot_interval = safety_bist_interval < SLICE_INTERVAL_MIN ? SLICE_INTERVAL_MIN :
       safety_bist_interval;
-  assign slot_open = state_q == STATE_IDLE && (safety_bist_safe_state || slot_left_q == '0);
+  assign slot_open = state_q == STATE_IDLE && !fault_retire_q &&
+      (safety_bist_safe_state || slot_left_q == '0);
+  assign retire_refused = fault_retire_q && safety_bist_retire_refused;
   assign run_start = slot_open && (safety_bist_safe_state || safety_bist_enable);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,13 +356,15 @@ module kh_bist
     end
   end
 
-  // Record the first miscompare, the groups and a repeat of the last run's miscompare
+  // Record the first miscompare, a repeat of the last run's miscompare, and the groups of the
+  // repeating reads apart from those of the others
   logic                          response_read;
   logic                          miss_valid_q;
   bank_t                         miss_bank_q;
   row_t                          miss_row_q;
   bit_index_t                    miss_bit_q;
-  logic       [MAINT_GROUPS-1:0] miss_groups_q;
+  logic       [MAINT_GROUPS-1:0] repeat_groups_q;
+  logic       [MAINT_GROUPS-1:0] other_groups_q;
   logic                          repeat_q;
   logic                          last_valid_q;
   bank_t                         last_bank_q;
@@ -370,17 +379,23 @@ module kh_bist
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      miss_valid_q  <= 1'b0;
-      miss_groups_q <= '0;
-      repeat_q      <= 1'b0;
+      miss_valid_q    <= 1'b0;
+      repeat_groups_q <= '0;
+      other_groups_q  <= '0;
+      repeat_q        <= 1'b0;
     end else if (state_q == STATE_CLEAR) begin
-      miss_valid_q  <= 1'b0;
-      miss_groups_q <= '0;
-      repeat_q      <= 1'b0;
+      miss_valid_q    <= 1'b0;
+      repeat_groups_q <= '0;
+      other_groups_q  <= '0;
+      repeat_q        <= 1'b0;
     end else if (response_read) begin
-      miss_valid_q  <= 1'b1;
-      miss_groups_q <= miss_groups_q | run_report.response.mismatch_groups;
-      repeat_q      <= repeat_q || repeat_seen;
+      miss_valid_q <= 1'b1;
+      repeat_q     <= repeat_q || repeat_seen;
+      if (repeat_seen) begin
+        repeat_groups_q <= repeat_groups_q | run_report.response.mismatch_groups;
+      end else begin
+        other_groups_q <= other_groups_q | run_report.response.mismatch_groups;
+      end
     end
   end
 
@@ -398,6 +413,8 @@ module kh_bist
 
   // Decide the outcome of a finished run
   logic                                 repeated;
+  retire_mask_t                         group_ways;
+  logic                                 other_transient;
   logic         [RERUN_COUNT_WIDTH-1:0] misses_in_row_q;
   logic         [RERUN_COUNT_WIDTH-1:0] misses_next;
   logic                                 hard_fault;
@@ -410,8 +427,13 @@ module kh_bist
   assign repeated = last_valid_q && repeat_q;
   assign misses_next = misses_in_row_q + 1'b1;
   assign hard_fault = repeated || (miss_valid_q && misses_next >= RERUN_COUNT_WIDTH'(RERUN_LIMIT));
-  assign transient = last_valid_q && !repeated;
-  assign fault_ways = miss_groups_q[RETIRE_WAYS-1:0] & ~safety_bist_retired_ways;
+
+  // A repeat takes its groups from the repeating reads alone. A miscompare of that run in a group
+  // that no repeating read names counts as a transient, since the slice is tested again anyway.
+  assign group_ways = repeated ? repeat_groups_q[RETIRE_WAYS-1:0] : other_groups_q[RETIRE_WAYS-1:0];
+  assign other_transient = repeated && (other_groups_q & ~repeat_groups_q) != '0;
+  assign transient = (last_valid_q && !repeated) || other_transient;
+  assign fault_ways = group_ways & ~safety_bist_retired_ways;
   assign retire = hard_fault && run_slice_q.array == ARRAY_BTB && fault_ways != '0 &&
       (fault_ways & (fault_ways - 1'b1)) == '0;
   assign rerun_next = retire || (miss_valid_q && !hard_fault);
@@ -434,6 +456,10 @@ module kh_bist
       last_valid_q    <= rerun_next && !retire;
       misses_in_row_q <= (rerun_next && !retire) ? misses_next : '0;
       if (!rerun_next) order_index_q <= pass_last ? '0 : run_index_q + 1'b1;
+    end else if (retire_refused) begin
+      // Move on as for a hard fault that retires no way
+      rerun_pending_q <= 1'b0;
+      order_index_q   <= pass_last ? '0 : run_index_q + 1'b1;
     end
   end
 
@@ -488,7 +514,6 @@ module kh_bist
   array_id_e    transient_array_q;
   logic         fault_valid_q;
   bist_fault_t  fault_q;
-  logic         fault_retire_q;
   retire_mask_t fault_way_q;
   logic         late_valid_q;
   logic         pass_start_q;
@@ -512,7 +537,7 @@ module kh_bist
       fault_retire_q    <= finish && retire;
       late_valid_q      <= finish && slot_over_q;
       pass_start_q      <= run_start && run_index == '0 && !run_rerun;
-      pass_end_q        <= finish && !rerun_next && pass_last;
+      pass_end_q        <= (finish && !rerun_next && pass_last) || (retire_refused && pass_last);
     end
   end
 

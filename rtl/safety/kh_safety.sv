@@ -123,6 +123,7 @@ module kh_safety
   bist_fault_t                            bist_fault;
   logic                                   bist_fault_retire;
   retire_mask_t                           bist_fault_way;
+  logic                                   bist_retire_refused;
   logic                                   bist_late_valid;
   logic                                   bist_pass_start;
   logic                                   bist_pass_end;
@@ -137,6 +138,7 @@ module kh_safety
       .safety_bist_new_pass        (new_pass_q),
       .safety_bist_interval        (control.slice_interval),
       .safety_bist_retired_ways    (control.retired_ways),
+      .safety_bist_retire_refused  (bist_retire_refused),
       .bist_safety_maint           (bist_maint),
       .safety_bist_report          (bist_report),
       .bist_safety_slice_valid     (bist_slice_valid),
@@ -394,8 +396,8 @@ module kh_safety
 
   // A BIST hard fault that would enter safe state, found in safe state, clears the exit
   // permission and the clean pass
-  assign hard_fault = safe_q &&
-      (cause_bist || (bist_fault_retire && |(retire_refuse & bist_fault_way)));
+  assign bist_retire_refused = bist_fault_retire && |(retire_refuse & bist_fault_way);
+  assign hard_fault = safe_q && (cause_bist || bist_retire_refused);
 
   // Safe-state sequence: the cause is registered, and the level, the modes, the restart, the new
   // pass and the flush rise from flops in the next cycle

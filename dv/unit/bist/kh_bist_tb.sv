@@ -67,6 +67,7 @@ module tb;
     bit           transient;
     bit           fault;
     bit           retire;
+    bit           refused;
     bit           late;
     bit           pass_end;
     int unsigned  array;
@@ -81,6 +82,7 @@ module tb;
   logic safety_bist_new_pass;
   logic [SLICE_INTERVAL_WIDTH-1:0] safety_bist_interval;
   retire_mask_t safety_bist_retired_ways;
+  logic safety_bist_retire_refused;
   array_maint_t [ARRAYS-1:0] bist_safety_maint;
   array_report_t [ARRAYS-1:0] safety_bist_report;
   logic bist_safety_slice_valid;
@@ -110,6 +112,7 @@ module tb;
       .safety_bist_new_pass(safety_bist_new_pass),
       .safety_bist_interval(safety_bist_interval),
       .safety_bist_retired_ways(safety_bist_retired_ways),
+      .safety_bist_retire_refused(safety_bist_retire_refused),
       .bist_safety_maint(bist_safety_maint),
       .safety_bist_report(safety_bist_report),
       .bist_safety_slice_valid(bist_safety_slice_valid),
@@ -136,6 +139,13 @@ module tb;
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Retirements at or past the limit are refused, as the safety controller does
+  int unsigned retire_limit;
+  int unsigned retired_count;
+
+  assign retired_count = $countones(safety_bist_retired_ways);
+  assign safety_bist_retire_refused = bist_safety_fault_retire && retired_count >= retire_limit;
 
   // Test state
   slice_t                             slices                 [SLICES];
@@ -186,7 +196,8 @@ module tb;
   int unsigned                        run_miss_bank;
   int unsigned                        run_miss_row;
   int unsigned                        run_miss_bit;
-  logic            [MAINT_GROUPS-1:0] run_groups;
+  logic            [MAINT_GROUPS-1:0] run_repeat_groups;
+  logic            [MAINT_GROUPS-1:0] run_other_groups;
   bit                                 run_repeat;
   int unsigned                        run_upset_row;
   int unsigned                        run_upset_bit;
@@ -200,6 +211,8 @@ module tb;
   int unsigned                        upset_runs_left;
   bit                                 upset_same_row;
   int unsigned                        upset_row_offset;
+  bit                                 upset_fixed;
+  int unsigned                        upset_bit;
 
   // Outcome checks
   outcome_t                           outcome_expected;
@@ -218,6 +231,10 @@ module tb;
   int unsigned                        transients;
   int unsigned                        hard_faults;
   int unsigned                        retirements;
+  int unsigned                        refusals;
+  int unsigned                        fatal_seen;
+  int unsigned                        retire_transients_seen;
+  retire_mask_t                       retire_way_seen;
   int unsigned                        passes;
   int unsigned                        operations_checked;
   int unsigned                        slots_checked;
@@ -228,6 +245,7 @@ module tb;
   int unsigned                        previous_start;
   bit                                 previous_start_valid;
   bit                                 previous_late;
+  bit                                 previous_retire;
   int unsigned                        previous_end;
 
   // Report a mismatch, up to a limit
@@ -378,7 +396,8 @@ module tb;
     run_slot_length = slot_length();
     run_taken = 0;
     run_miss = 1'b0;
-    run_groups = '0;
+    run_repeat_groups = '0;
+    run_other_groups = '0;
     run_repeat = 1'b0;
     run_upset_armed = 1'b0;
     build_operations(slices[index]);
@@ -390,6 +409,10 @@ module tb;
       if (upset_same_row) begin
         run_upset_row = slices[index].first_row + upset_row_offset;
         run_upset_bit = upset_runs_left % WIDTHS[slices[index].array];
+      end
+      if (upset_fixed) begin
+        run_upset_row = slices[index].first_row + upset_row_offset;
+        run_upset_bit = upset_bit;
       end
       upset_runs_left--;
     end
@@ -410,7 +433,9 @@ module tb;
           report($sformatf(
                  "run after a late run starts %0d cycles after its end", cycle - previous_end));
         end
-      end else if ((cycle - previous_start) % previous_slot_length != 0) begin
+      end else if ((cycle - previous_start) % previous_slot_length != 0 &&
+                   !(previous_retire && cycle == previous_end + 3 &&
+                     (cycle - previous_start) % previous_slot_length == 1)) begin
         report($sformatf(
                "run starts %0d cycles after the last, slots are %0d",
                cycle - previous_start,
@@ -433,6 +458,7 @@ module tb;
     bit repeated;
     bit hard;
     bit rerun;
+    logic [MAINT_GROUPS-1:0] groups;
     retire_mask_t ways;
     int unsigned array = slices[run_slice].array;
     run_on  = 1'b0;
@@ -446,10 +472,13 @@ module tb;
     outcome = '{default: 0};
     repeated = last_valid && run_repeat;
     hard = repeated || (run_miss && misses_in_row + 1 >= RERUNS);
-    ways = run_groups[RETIRE_WAYS-1:0] & ~safety_bist_retired_ways;
-    outcome.transient = last_valid && !repeated;
+    // A repeat takes the groups of the repeating reads, and any other group is a transient
+    groups = repeated ? run_repeat_groups : run_other_groups;
+    ways = groups[RETIRE_WAYS-1:0] & ~safety_bist_retired_ways;
+    outcome.transient = last_valid && (!repeated || (run_other_groups & ~run_repeat_groups) != '0);
     outcome.fault = hard;
     outcome.retire = hard && array == ARRAY_BTB && $countones(ways) == 1;
+    outcome.refused = outcome.retire && $countones(safety_bist_retired_ways) >= retire_limit;
     outcome.way = outcome.retire ? ways : '0;
     outcome.array = array;
     outcome.fault_record.array = array_id_e'(array);
@@ -457,7 +486,7 @@ module tb;
     outcome.fault_record.row = MAINT_ROW_WIDTH'(repeated ? last_row : run_miss_row);
     outcome.fault_record.bit_index = MAINT_BIT_WIDTH'(repeated ? last_bit : run_miss_bit);
     outcome.late = !run_safe && cycle >= run_start + run_slot_length - 1;
-    rerun = outcome.retire || (run_miss && !hard);
+    rerun = (outcome.retire && !outcome.refused) || (run_miss && !hard);
     outcome.pass_end = !rerun && run_slice == SLICES - 1;
     if (outcome.late && !run_safe) late_runs++;
     if (run_forced_seen) forced_runs++;
@@ -481,6 +510,7 @@ module tb;
     outcome_open = 1'b1;
     outcome_deadline = cycle + 2;
     previous_late = outcome.late;
+    previous_retire = outcome.retire;
     previous_end = cycle;
   endfunction
 
@@ -490,21 +520,23 @@ module tb;
     outcome_t seen = outcome_seen;
     outcome_open = 1'b0;
     if (want.transient != seen.transient || want.fault != seen.fault || want.retire != seen.retire ||
-        want.late != seen.late || want.pass_end != seen.pass_end) begin
+        want.refused != seen.refused || want.late != seen.late || want.pass_end != seen.pass_end) begin
       report($sformatf(
              {
-               "slice %0d outcome: transient %0b fault %0b retire %0b late %0b pass end %0b,",
-               " expected %0b %0b %0b %0b %0b"
+               "slice %0d outcome: transient %0b fault %0b retire %0b refused %0b late %0b",
+               " pass end %0b, expected %0b %0b %0b %0b %0b %0b"
              },
              run_slice,
              seen.transient,
              seen.fault,
              seen.retire,
+             seen.refused,
              seen.late,
              seen.pass_end,
              want.transient,
              want.fault,
              want.retire,
+             want.refused,
              want.late,
              want.pass_end
              ));
@@ -528,13 +560,16 @@ module tb;
     if (want.retire && seen.retire && seen.way != want.way) begin
       report($sformatf("retire way %b, expected %b", seen.way, want.way));
     end
-    if (want.retire) safety_bist_retired_ways |= want.way;
-    if (want.fault) begin
-      // The fault is handled, so the cells behind it are taken out of the model
+    if (want.retire && !want.refused) safety_bist_retired_ways |= want.way;
+
+    // Take a handled fault's cells out of the model: those of the retired way, or the slice's
+    // after a fatal fault. A refused retirement leaves its cells to fail again.
+    if (want.fault && !want.refused) begin
       for (int i = stuck.size() - 1; i >= 0; i--) begin
         if (stuck[i].array == slices[run_slice].array && stuck[i].bank == slices[run_slice].bank &&
             stuck[i].row >= slices[run_slice].first_row &&
-            stuck[i].row < slices[run_slice].first_row + slices[run_slice].rows)
+            stuck[i].row < slices[run_slice].first_row + slices[run_slice].rows &&
+            (!want.retire || want.way[stuck[i].bit_index/BTB_WAY_BITS]))
           stuck.delete(i);
       end
     end
@@ -695,10 +730,13 @@ module tb;
               run_miss_row = response.row;
               run_miss_bit = response.mismatch_bit;
             end
-            run_groups |= response.mismatch_groups;
             if (last_valid && response.bank == last_bank && response.row == last_row &&
-                response.mismatch_bit == last_bit)
+                response.mismatch_bit == last_bit) begin
               run_repeat = 1'b1;
+              run_repeat_groups |= response.mismatch_groups;
+            end else begin
+              run_other_groups |= response.mismatch_groups;
+            end
           end
         end
       end
@@ -741,7 +779,14 @@ module tb;
     if (bist_safety_fault_retire) begin
       outcome_seen.retire = 1'b1;
       outcome_seen.way = bist_safety_fault_way;
+      retire_way_seen = bist_safety_fault_way;
+      if (safety_bist_retire_refused) begin
+        outcome_seen.refused = 1'b1;
+        refusals++;
+      end
+      if (bist_safety_transient_valid) retire_transients_seen++;
     end
+    if (bist_safety_fault_valid && !bist_safety_fault_retire) fatal_seen++;
     if (bist_safety_late_valid) outcome_seen.late = 1'b1;
     if (bist_safety_pass_end) begin
       outcome_seen.pass_end = 1'b1;
@@ -809,6 +854,19 @@ module tb;
     safety_bist_new_pass = 1'b0;
   endtask
 
+  // Safe-state entry as the controller makes it: the level and the new pass in one cycle
+  task automatic enter_safe_state();
+    @(posedge clk);
+    #1;
+    safety_bist_safe_state = 1'b1;
+    safety_bist_new_pass = 1'b1;
+    restart_pending = 1'b1;
+    if (run_on) run_aborted = 1'b1;
+    @(posedge clk);
+    #1;
+    safety_bist_new_pass = 1'b0;
+  endtask
+
   function automatic void add_stuck(int unsigned slice, int unsigned row_offset,
                                     int unsigned bit_index, bit value);
     stuck.push_back('{slices[slice].array, slices[slice].bank, slices[slice].first_row + row_offset,
@@ -840,6 +898,13 @@ module tb;
     previous_start_valid = 1'b0;
     upset_runs_left = 0;
     upset_same_row = 1'b0;
+    upset_fixed = 1'b0;
+    retire_limit = RETIRE_WAYS;
+    refusals = 0;
+    fatal_seen = 0;
+    retire_transients_seen = 0;
+    retire_way_seen = '0;
+    previous_retire = 1'b0;
     slice_valid_before = 1'b0;
     runs_ended = 0;
     sweep_done_cycle = 0;
@@ -881,7 +946,8 @@ module tb;
              ready_permille);
     add_stuck(5, 17, 2 * BTB_WAY_BITS + 7, 1'b0);
     add_stuck(9, 40, 10, 1'b0);
-    add_stuck(9, 40, 3 * BTB_WAY_BITS + 1, 1'b1);
+    // Two ways in error in the same reads, so the fault is not confined to one way
+    add_stuck(9, 40, 3 * BTB_WAY_BITS + 1, 1'b0);
     add_stuck(81, 3, 20, 1'b1);
     upset_slice = 20;
     upset_runs_left = 1;
@@ -986,10 +1052,100 @@ module tb;
     $display("test bist: second safe-state pass in %0d cycles, %0d errors", last_pass_cycles,
              errors);
 
+    // Retirement refused at the limit: the order moves on, outside safe state and in it
+    $display("test bist: retirement refused");
+    begin
+      int unsigned target;
+      int unsigned start_refusals;
+      int unsigned start_reruns;
+      safety_bist_retired_ways = 4'b0011;
+      retire_limit = 2;
+      while (run_on) @(negedge clk);
+      target = expected_index + 1;
+      if (target >= 16)
+        report($sformatf("slice %0d after the last phase is not a BTB slice", target));
+      add_stuck(target, 21, 2 * BTB_WAY_BITS + 5, 1'b1);
+      start_refusals = refusals;
+      while (refusals == start_refusals) @(negedge clk);
+      if (bist_safety_fault_way !== 4'b0100) report("refused retirement not of way 2");
+      start_reruns = reruns;
+      pass_counting = 1'b1;
+      previous_start_valid = 1'b0;
+      enter_safe_state();
+      wait_pass_end();
+      if (refusals != start_refusals + 2) begin
+        report($sformatf("%0d refusals, expected 2", refusals - start_refusals));
+      end
+      if (reruns != start_reruns + 1) begin
+        report($sformatf("safe-state pass with %0d reruns, expected 1", reruns - start_reruns));
+      end
+      if (safety_bist_retired_ways !== 4'b0011) report("a refused way was retired");
+      stuck.delete();
+      safety_bist_safe_state = 1'b0;
+      safety_bist_retired_ways = '0;
+      retire_limit = RETIRE_WAYS;
+      previous_start_valid = 1'b0;
+    end
+    $display("test bist: retirement refused, %0d refusals, %0d errors", refusals, errors);
+
+    // Stuck bit in way 2 and an upset in way 0 during its rerun: way 2 retires
+    $display("test bist: upset in another way during a rerun");
+    begin
+      int unsigned start_retirements;
+      int unsigned start_faults;
+      int unsigned start_transients;
+      int unsigned start_fatal;
+      int unsigned start_both;
+      while (run_on) @(negedge clk);
+      if (expected_index >= 5)
+        report($sformatf("order at slice %0d, past slice 5", expected_index));
+      start_retirements = retirements;
+      start_faults = hard_faults;
+      start_transients = transients;
+      start_fatal = fatal_seen;
+      start_both = retire_transients_seen;
+      // Row 74 of bank 1, bit 140 of way 2
+      add_stuck(5, 10, 2 * BTB_WAY_BITS + 12, 1'b0);
+      while (!(run_on && run_slice == 5)) @(negedge clk);
+      wait_run_end(1);
+      // Row 100, bit 30 of way 0, in the rerun only
+      upset_slice = 5;
+      upset_runs_left = 1;
+      upset_fixed = 1'b1;
+      upset_row_offset = 36;
+      upset_bit = 30;
+      wait_run_end(2);
+      upset_fixed = 1'b0;
+      if (retirements != start_retirements + 1 || hard_faults != start_faults + 1) begin
+        report($sformatf(
+               "%0d retirements and %0d hard faults, expected one retirement and no other fault",
+               retirements - start_retirements,
+               hard_faults - start_faults
+               ));
+      end
+      if (transients != start_transients + 1) begin
+        report($sformatf("%0d transients expected, not 1", transients - start_transients));
+      end
+
+      // Check the pulses themselves
+      if (fatal_seen != start_fatal) report("fatal fault pulse in the upset case");
+      if (retire_transients_seen != start_both + 1 || retire_way_seen !== 4'b0100) begin
+        report($sformatf(
+               "%0d retirements with a transient, last way %b, expected one of way 0100",
+               retire_transients_seen - start_both,
+               retire_way_seen
+               ));
+      end
+      if (safety_bist_retired_ways !== 4'b0100) begin
+        report($sformatf("retired ways %b, expected 0100", safety_bist_retired_ways));
+      end
+    end
+    $display("test bist: upset in another way, %0d errors", errors);
+
     $display(
-        "result: %0d runs, %0d reruns, %0d forced, %0d late, %0d transients, %0d hard faults, %0d retirements, %0d passes, %0d operations, %0d errors",
-        runs, reruns, forced_runs, late_runs, transients, hard_faults, retirements, passes,
-        operations_checked, errors);
+        "result: %0d runs, %0d reruns, %0d forced, %0d late, %0d transients, %0d hard faults, %0d retirements, %0d refused, %0d passes, %0d operations, %0d errors",
+        runs, reruns, forced_runs, late_runs, transients, hard_faults, retirements, refusals,
+        passes, operations_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -16,6 +16,7 @@ module kh_bist
     input logic                            safety_bist_new_pass,
     input logic [SLICE_INTERVAL_WIDTH-1:0] safety_bist_interval,
     input retire_mask_t                    safety_bist_retired_ways,
+    input logic                            safety_bist_retire_refused,
 
     output array_maint_t  [ARRAYS-1:0] bist_safety_maint,
     input  array_report_t [ARRAYS-1:0] safety_bist_report,
@@ -92,7 +93,8 @@ module kh_bist
   logic unused_inputs;
   assign unused_inputs = ^{clk, rst_n, safety_bist_enable, safety_bist_safe_state,
                            safety_bist_new_pass, safety_bist_interval, safety_bist_retired_ways,
-                           safety_bist_report, safety_bist_slice_clear};
+                           safety_bist_report, safety_bist_slice_clear,
+                           safety_bist_retire_refused};
 
 endmodule
 /* verilator lint_on DECLFILENAME */

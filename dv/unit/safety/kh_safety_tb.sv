@@ -213,6 +213,7 @@ module tb;
   int unsigned m_retire_record_seen;
   int unsigned m_retire_bist_seen;
   int unsigned m_refused_seen;
+  int unsigned m_bist_refused_seen;
   int unsigned m_dedup_seen;
   int unsigned m_two_rows_seen;
   int unsigned m_offline_drop_seen;
@@ -383,6 +384,7 @@ module tb;
     bit cause_request;
     bit any_cause;
     logic [3:0] source;
+    bit bist_refused;
     bit hard_fault;
     bit entry;
     bit leave;
@@ -676,8 +678,11 @@ module tb;
     else if (cause_limit) source = 4'd11;
     else if (cause_pin) source = 4'd14;
     else source = 4'd13;
-    hard_fault = m_safe && (cause_bist || (u_dut.u_bist.drive.fault_retire &&
-                                           (refuse & u_dut.u_bist.drive.fault_way) != '0));
+    bist_refused = u_dut.u_bist.drive.fault_retire && (refuse & u_dut.u_bist.drive.fault_way) != '0;
+    hard_fault = m_safe && (cause_bist || bist_refused);
+    expect_value("safety_bist_retire_refused", u_dut.u_bist.safety_bist_retire_refused,
+                 bist_refused);
+    if (bist_refused) m_bist_refused_seen++;
 
     // Sticky bits set in this cycle
     set_bits = '0;
@@ -1665,6 +1670,33 @@ module tb;
     step(2);
     expect_model("way 3 retired by BIST", r_retired, 4'b1100);
     expect_model("no safe state for a BIST retirement", m_safe, 0);
+    // A BIST retirement of way 0 at the limit: BIST is told of the refusal
+    begin
+      int unsigned refused;
+      refused = m_bist_refused_seen;
+      dir_fault = 1'b1;
+      dir_fault_value = '{array: ARRAY_BTB, bank: 2'd1, row: 10'd74, bit_index: 10'd12};
+      dir_retire = 1'b1;
+      dir_retire_way = 4'b0001;
+      step();
+      step(2);
+      expect_model("BIST retirement refused", m_bist_refused_seen, refused + 1);
+      expect_model("way 0 not retired", r_retired, 4'b1100);
+      expect_model("safe state at the retire limit for BIST", m_safe, 1);
+      expect_model("source of the BIST retire limit", m_entry_source, 12);
+      // Refused again in safe state: a hard fault, so the clean pass is voided
+      dir_pass_start = 1'b1;
+      step(3);
+      expect_model("pass started in safe state", m_started, 1);
+      dir_fault = 1'b1;
+      dir_retire = 1'b1;
+      step();
+      step(2);
+      expect_model("BIST retirement refused in safe state", m_bist_refused_seen, refused + 2);
+      expect_model("refusal voids the pass", m_started, 0);
+      read_all();
+      leave_safe_state();
+    end
     // Software retires every way regardless of the limit
     apb_write(REG_RETIRE, 32'b1111);
     step(2);
@@ -1879,6 +1911,7 @@ module tb;
     m_retire_record_seen = 0;
     m_retire_bist_seen = 0;
     m_refused_seen = 0;
+    m_bist_refused_seen = 0;
     m_dedup_seen = 0;
     m_two_rows_seen = 0;
     m_offline_drop_seen = 0;
@@ -1903,8 +1936,9 @@ module tb;
 
     $display("seen: %0d entries, %0d exits, %0d dedups, %0d two-row reports, %0d offline drops",
              m_entries_seen, m_exits_seen, m_dedup_seen, m_two_rows_seen, m_offline_drop_seen);
-    $display("seen: retirements by count %0d, by record %0d, by BIST %0d, refused %0d",
-             m_retire_count_seen, m_retire_record_seen, m_retire_bist_seen, m_refused_seen);
+    $display("seen: retirements by count %0d, by record %0d, by BIST %0d, refused %0d (BIST %0d)",
+             m_retire_count_seen, m_retire_record_seen, m_retire_bist_seen, m_refused_seen,
+             m_bist_refused_seen);
     $display("seen: %0d events taken, %0d stalled cycles, %0d events queued again",
              m_events_taken, m_stall_seen, m_rearm_seen);
     $display("result: %0d checks, %0d errors", checks, errors);
