@@ -301,8 +301,10 @@ A scrub is dropped only when its row goes offline, because the slice then rewrit
 
 A queue offers its head only while no scrub of the head's bank is in progress, so a bank has at most
 one scrub in progress, and a response ends the scrub of its bank and row. A reported row that is
-offline is counted but not queued, queued rows leave the queue when their rows go offline, and a scrub
-in progress is forgotten when its row goes offline. ``safety_bist_slice_clear`` is computed from the
+offline is counted but not queued, a queued row leaves the queue when it reaches the head while its
+row is offline, and a scrub in progress is forgotten when its row goes offline. Queued rows of a
+slice cannot exist when it goes offline, because the slice waits for them, so the late drop only
+keeps the offline compare off the queue's shift. ``safety_bist_slice_clear`` is computed from the
 queue flops and the slice that ``kh_bist`` shows.
 
 Main BTB

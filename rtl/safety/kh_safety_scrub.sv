@@ -38,8 +38,7 @@ module kh_safety_scrub
 
   localparam int unsigned BANKS = TWO_SETS ? 4 : 2;
   localparam int unsigned BANK_SELECT_WIDTH = TWO_SETS ? 2 : 1;
-  localparam int unsigned FILL_WIDTH = $clog2(SCRUB_QUEUE_DEPTH + 1);
-
+  
   typedef struct packed {
     logic [MAINT_BANK_WIDTH-1:0] bank;
     logic [MAINT_ROW_WIDTH-1:0]  row;
@@ -135,29 +134,59 @@ module kh_safety_scrub
     head_request.row        = entry_q[0].row;
   end
 
-  // Next queue: drop the taken head and the offline rows, close the gaps, append the pushes
+  // Next queue: shift out a head that is taken or offline, then append the pushes at the first
+  // free entries. Rows behind the head that go offline leave when they reach the head, which keeps
+  // the offline compare off the shift.
+  logic                               head_drop;
+  scrub_row_t [SCRUB_QUEUE_DEPTH-1:0] entry_shift;
+  logic       [SCRUB_QUEUE_DEPTH-1:0] valid_shift;
+  logic       [SCRUB_QUEUE_DEPTH-1:0] first_free;
+  logic       [SCRUB_QUEUE_DEPTH-1:0] second_free;
+  scrub_row_t                         push_first;
+  scrub_row_t                         push_second;
+  logic                               push_first_valid;
+  logic                               push_second_valid;
   scrub_row_t [SCRUB_QUEUE_DEPTH-1:0] entry_d;
   logic       [SCRUB_QUEUE_DEPTH-1:0] valid_d;
-  logic       [       FILL_WIDTH-1:0] fill;
+
+  assign head_drop = valid_q[0] && (scrub_taken || head_offline);
 
   always_comb begin
-    entry_d = entry_q;
-    valid_d = '0;
-    fill    = '0;
     for (int unsigned i = 0; i < SCRUB_QUEUE_DEPTH; i++) begin
-      if (valid_q[i] && !(i == 0 && scrub_taken) &&
-          !(offline.valid && row_in_slice(entry_q[i], offline.bank, offline.slice))) begin
-        entry_d[fill[FILL_WIDTH-2:0]] = entry_q[i];
-        valid_d[fill[FILL_WIDTH-2:0]] = 1'b1;
-        fill                          = fill + 1'b1;
+      if (head_drop) begin
+        entry_shift[i] = (i + 1 < SCRUB_QUEUE_DEPTH) ? entry_q[i+1] : entry_q[i];
+        valid_shift[i] = (i + 1 < SCRUB_QUEUE_DEPTH) ? valid_q[i+1] : 1'b0;
+      end else begin
+        entry_shift[i] = entry_q[i];
+        valid_shift[i] = valid_q[i];
       end
     end
-    // The checker asserts that a push never meets a full queue
-    for (int unsigned r = 0; r < 2; r++) begin
-      if (row_push[r] && fill < FILL_WIDTH'(SCRUB_QUEUE_DEPTH)) begin
-        entry_d[fill[FILL_WIDTH-2:0]] = report_row[r];
-        valid_d[fill[FILL_WIDTH-2:0]] = 1'b1;
-        fill                          = fill + 1'b1;
+  end
+
+  // Place the first push at the first free entry and the second behind it
+  always_comb begin
+    for (int unsigned i = 0; i < SCRUB_QUEUE_DEPTH; i++) begin
+      first_free[i]  = !valid_shift[i] && (i == 0 || valid_shift[i-1]);
+      second_free[i] = i > 0 && first_free[i-1];
+    end
+    push_first_valid  = row_push[0] || row_push[1];
+    push_first        = row_push[0] ? report_row[0] : report_row[1];
+    push_second_valid = row_push[0] && row_push[1];
+    push_second       = report_row[1];
+  end
+
+  // The checker asserts that a push never meets a full queue
+  always_comb begin
+    entry_d = entry_shift;
+    valid_d = valid_shift;
+    for (int unsigned i = 0; i < SCRUB_QUEUE_DEPTH; i++) begin
+      if (push_first_valid && first_free[i]) begin
+        entry_d[i] = push_first;
+        valid_d[i] = 1'b1;
+      end
+      if (push_second_valid && second_free[i]) begin
+        entry_d[i] = push_second;
+        valid_d[i] = 1'b1;
       end
     end
   end
