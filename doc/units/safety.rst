@@ -737,7 +737,7 @@ that a write clears in its access phase (``error_clear`` of ``regs_control_t``),
 ``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
 set at the earliest, and a presented event stays until it is taken even when software clears its
 bit. The choice of the next event reads the queue flops alone, so an event whose bit software clears
-in the cycle it is chosen is dropped, and the next one is presented a cycle later.
+in the cycle it is chosen is still presented.
 ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Changes to the existing units

@@ -491,13 +491,12 @@ module kh_safety
   // the severity is enabled. A queued event whose bit software clears is dropped. The presented
   // event is the queued one of highest severity, then lowest source, and stays until taken.
   // The pick reads the queue flops alone, to keep the APB decode off the priority chain, so an
-  // event cleared in the cycle it is picked is dropped and the next one follows a cycle later.
+  // event that software clears in the cycle it is picked is still presented.
   fault_bits_t  event_q;
   fault_bits_t  event_new;
   fault_bits_t  event_left;
   fault_bits_t  event_pick;
   logic         event_found;
-  logic         pick_cleared;
   logic         pick_take;
   logic         fault_valid_q;
   fault_event_t fault_q;
@@ -522,8 +521,7 @@ module kh_safety
     end
   end
 
-  assign pick_cleared = |(event_pick & ~event_left);
-  assign pick_take    = fault_load && event_found && !pick_cleared;
+  assign pick_take = fault_load && event_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -713,7 +713,7 @@ module tb;
     if (m_fault_valid && fault_ready) m_events_taken++;
     if (m_fault_valid && !fault_ready) m_stall_seen++;
     if (!m_fault_valid || fault_ready) begin
-      // The pick reads the queue as it stood; a pick cleared in this cycle is dropped unpresented
+      // The pick reads the queue as it stood, so a pick cleared in this cycle is still presented
       pick = -1;
       for (int s = 3; s >= 0 && pick < 0; s--) begin
         for (int unsigned src = 0; src < 16; src++) begin
@@ -723,7 +723,6 @@ module tb;
           end
         end
       end
-      if (pick >= 0 && !event_left[pick]) pick = -1;
       m_fault_valid = pick >= 0;
       if (pick >= 0) begin
         m_fault_bit = pick;
