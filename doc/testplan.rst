@@ -470,6 +470,14 @@ it. ``SETTLE_CYCLES`` later the total of ``ERROR_COUNT`` must have grown by at m
 upset must be counted as corrected for the BTB and as detected for every other array, and the sticky
 bit of its array and severity must be set.
 
+For the two flop arrays the test also decides from the documented ports when a report is due, sampled
+at every falling edge while the upset is in place: for the return stack, the corrupted entry is at
+``pointer_q`` while ``bpu_ras_update_valid_p2`` is high and ``bpu_ras_repair_valid`` low (a valid P2
+block moves into P3), and for the uBTB, a launched lookup (``bpu_ubtb_lookup_valid_p0``) carries the
+corrupted entry's tag in ``bpu_ubtb_lookup_pc_p0[20:1]`` in a cycle without a P3 write. An upset whose
+report was due must be counted. The other arrays' reads depend on the reuse buffer, the port priority
+and the offline rows, so their upsets are only measured.
+
 The degraded-throughput test writes ``RETIRE`` with 0101 (ways 0 and 2) one cycle after reset and
 reads it back, and from then on upsets one random unit every 10,000 cycles, taking the arrays in turn
 from a start that differs per kernel (0 for the convolution, 3 for FIR, 6 for quicksort and 9 for
@@ -726,8 +734,8 @@ Test plan
      - ``ecc_upsets_*``
      - Each kernel, replayed, with three rounds of one upset episode in each of the eleven arrays
        (see Array protection). Every uop must match the reference, no upset may be counted twice, a
-       found upset must be counted with its severity and sticky bit, every upset at the return-stack
-       top must be found, an upset in each array must be found at least once, the final
+       found upset must be counted with its severity and sticky bit, every upset in the uBTB or the
+       return stack whose report the port rules make due must be counted, an upset in each array must be found at least once, the final
        ``ERROR_COUNT`` total must equal the number of upsets found, every sticky bit that is set must
        have sent exactly one event and no event may come without its sticky bit, and the unit must
        stay out of safe state
@@ -884,8 +892,8 @@ What the testbench does not check
   and stalls, so their figures are not the unit's throughput.
 - Safety-manager events, the safe-state entry and the APB registers are checked only for the values
   the specification gives until those units exist.
-- The upset tests cannot tell in advance whether a lookup will read an upset, except at the
-  return-stack top, so an upset that no lookup finds in 3,000 cycles is taken back and only reported.
+- The upset tests decide whether a lookup read an upset only for the uBTB and the return stack, so an
+  upset in another array that no lookup finds in 3,000 cycles is taken back and only reported.
   An upset that a lookup finds while it is taken back is counted after the episode's first reading
   and is then accepted as found.
 - The scrub's write is seen in the backdoor as the first change of the way, so a training write that

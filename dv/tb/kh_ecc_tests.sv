@@ -151,6 +151,13 @@ module kh_ecc_tests
   int unsigned steps_done;
   int unsigned steps_planned;
 
+  // Flop-array upset under watch
+  upset_t watch;
+  bit watch_active;
+  bit watch_due;
+  longint unsigned watch_due_cycle;
+  int unsigned due_count;
+
   function automatic bit is_test(string name);
     return name inside {"ecc_btb_double", "ecc_btb_single", "ecc_retire_count", "ecc_retire_repeat",
                         "ecc_upsets", "ecc_degraded", "ecc_healthy"};
@@ -203,6 +210,33 @@ module kh_ecc_tests
         measure_ended = 1;
         measure_cycles[1] = run_cycles;
         measure_uops[1] = committed_uops;
+      end
+    end
+  end
+
+  // A flop-array upset whose report the port rules make due: the return-stack top with odd parity as a
+  // valid P2 block moves into P3 without a repair, or a uBTB entry whose tag a launched lookup matches
+  // in a cycle without a P3 write. Sampled at the falling edge, when the cycle's inputs are settled.
+  always @(negedge clk) begin
+    if (rst_n && watch_active && !watch_due) begin
+      if (watch.array == ARRAY_RAS) begin
+        if (int'(tb.dut.u_bpu.u_ras.pointer_q) == watch.row
+            && flop_entry(ARRAY_RAS, watch.row) == watch.flop_corrupted
+            && tb.dut.u_bpu.u_ras.bpu_ras_update_valid_p2 === 1'b1
+            && tb.dut.u_bpu.u_ras.bpu_ras_repair_valid === 1'b0) begin
+          watch_due = 1;
+          watch_due_cycle = run_cycles;
+        end
+      end else if (watch.array == ARRAY_UBTB) begin
+        ubtb_entry_t entry;
+        entry = ubtb_entry_t'(flop_entry(ARRAY_UBTB, watch.row));
+        if (flop_entry(ARRAY_UBTB, watch.row) == watch.flop_corrupted && entry.data.valid
+            && tb.dut.u_bpu.u_ubtb.bpu_ubtb_lookup_valid_p0 === 1'b1
+            && tb.dut.u_bpu.u_ubtb.bpu_ubtb_lookup_pc_p0[UBTB_TAG_WIDTH:1] == entry.data.tag
+            && tb.dut.u_bpu.u_ubtb.bpu_ubtb_write_valid_p3 === 1'b0) begin
+          watch_due = 1;
+          watch_due_cycle = run_cycles;
+        end
       end
     end
   end
@@ -882,7 +916,9 @@ module kh_ecc_tests
     @(negedge clk);
     upset = place_upset(array, 1'b1);
     apply_upset(upset);
-    predicted = array == ARRAY_RAS;
+    watch = upset;
+    watch_due = 0;
+    watch_active = is_flop_array(array);
     severity = array == ARRAY_BTB ? SEVERITY_CORRECTED : SEVERITY_DETECTED;
     seen = 0;
     for (int cycles = 0; cycles < FIND_TIMEOUT && running(); cycles += 32) begin
@@ -897,12 +933,16 @@ module kh_ecc_tests
       @(negedge clk);
       void'(undo_upset(upset));
     end
+    watch_active = 0;
+    predicted = watch_due;
     wait_cycles(SETTLE_CYCLES);
     read_counts(later);
     delta = (later.corrected + later.detected) - (prior.corrected + prior.detected);
     if (delta > 0) seen = 1;
-    $display("progress: cycle %0d upset %0d in %s %s, counted %0d", run_cycles, episodes_done, upset.place,
-             seen ? "found" : "not found", delta);
+    $display("progress: cycle %0d upset %0d in %s %s, counted %0d%s", run_cycles, episodes_done, upset.place,
+             seen ? "found" : "not found", delta,
+             predicted ? $sformatf(", report due at cycle %0d", watch_due_cycle) : "");
+    if (predicted) due_count++;
     if (!running()) return;
     if (delta > 1) begin
       counted_twice++;
@@ -917,8 +957,8 @@ module kh_ecc_tests
       require(status_bit(later, fault_source_e'(array), severity),
               $sformatf("the sticky bit of %s with %s is set", array_name(array), severity.name()));
     end else if (predicted) begin
-      fail($sformatf("upset in %s at the top of the return stack was not counted within %0d cycles", upset.place,
-                     FIND_TIMEOUT));
+      fail($sformatf("upset in %s was not counted, although its report was due at cycle %0d", upset.place,
+                     watch_due_cycle));
     end
     episodes_done++;
   endtask
@@ -1048,7 +1088,8 @@ module kh_ecc_tests
 
   function automatic void report();
     if (!active) return;
-    $display("ecc: %0d fault events, %0d upsets injected, %0d found", events_total, episodes_done, found_total);
+    $display("ecc: %0d fault events, %0d upsets injected, %0d found, %0d with a report due by the port rules",
+             events_total, episodes_done, found_total, due_count);
     if (test_name == "ecc_upsets")
       for (int array = 0; array < ARRAYS; array++)
         $display("ecc: %s injected %0d found %0d", array_name(array), injected[array], found[array]);
