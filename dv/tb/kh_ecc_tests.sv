@@ -909,6 +909,7 @@ module kh_ecc_tests
     counts_t prior, later;
     bit seen;
     bit predicted;
+    longint unsigned start_cycle;
     int unsigned delta, expected_corrected;
     fault_severity_e severity;
 
@@ -921,7 +922,8 @@ module kh_ecc_tests
     watch_active = is_flop_array(array);
     severity = array == ARRAY_BTB ? SEVERITY_CORRECTED : SEVERITY_DETECTED;
     seen = 0;
-    for (int cycles = 0; cycles < FIND_TIMEOUT && running(); cycles += 32) begin
+    start_cycle = run_cycles;
+    while (run_cycles < start_cycle + FIND_TIMEOUT && running()) begin
       wait_cycles(32);
       read_counts(later);
       if (later.corrected + later.detected != prior.corrected + prior.detected) begin
