@@ -178,3 +178,96 @@ Second reading
      - Slices are counted from the arrays as built, 92 with the micro-op cache, and SLICE_INTERVAL's
        reset value of 40,960 gives a pass of 3,768,320 cycles.
      - Not yet covered, the full-pass run comes with BIST
+
+Review of the safety controller
+-------------------------------
+
+The specification of the safety controller (``doc/units/safety.rst``) and the register map were
+reviewed in the same way once the controller, BIST and the register block were built, by a reviewer
+who read the requirements, the interface specification and the safety, BTB and prediction documents
+but no RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Every exit condition holds, and in that cycle a register request, a pin edge or a BIST hard
+       fault arrives. The exit is decided from flops, so the unit leaves safe state and the new cause
+       is lost.
+     - High
+     - Any cause that comes in safe state clears the re-enable permission, and a cause in the cycle of
+       the exit stops it.
+     - ``unit_safety`` (its model follows the rule in every cycle); no directed case places a cause
+       in the exit cycle
+   * - S2
+     - A safe-state restart in the cycles between a redirect with a target fault and its trap uop
+       reloads P0 at the target without the fault, so the unit fetches the target and delivers its
+       bytes as uops.
+     - High
+     - PENDING
+     - PENDING
+   * - S3
+     - ``WAY_COUNT`` never decays. At one upset every 10,000 cycles over the prediction arrays a BTB
+       way counts a corrected error about every 54,000 cycles, reaches the limit of 64 after about
+       3.5 million cycles, and with two ways retired the third retirement enters safe state.
+     - High
+     - Each nonzero way count loses one every 32,768 cycles unless the way counts or is written in
+       that cycle.
+     - ``unit_safety`` (phase decay) and ``unit_regs`` (decay against writes and increments); a run
+       of millions of cycles at the stated upset rate is not made
+   * - S4
+     - In safe state every FTQ entry and fetch slot may be used, so a re-entry right after an exit,
+       with commit stalled, finds the reserved entry and slot taken and waits for commit.
+     - High
+     - PENDING
+     - PENDING
+   * - S5
+     - A micro-op cache fill sets its valid flops after a slice of its rows went offline, so after the
+       slice the line hits on rows that BIST left at zero.
+     - High
+     - PENDING
+     - PENDING
+   * - S6
+     - A BTB cancel of a block with a target fault was thought to leave P0 stopped, so the trap uop
+       never came.
+     - Medium
+     - None needed: the cancel clears the stop and its replay sets it again. The prediction document
+       now says so.
+     - ``btb_ecc_replay`` exercises cancels; no directed case combines one with a target fault
+   * - S7
+     - ``halted`` is sampled in the cycle the cause is registered, one cycle before the restart, so a
+       trap uop entering the delivery queue in that cycle is followed by a restart and new fetches.
+     - Medium
+     - PENDING
+     - PENDING
+   * - S8
+     - A safe-state request while delivery waits behind a trap uop for a long load is served only
+       after the back end's redirect, which can be hundreds of cycles.
+     - Low
+     - None in the design: no fetch is useful before that redirect. The interface specification
+       states that the 64 cycles leave out this wait, and ``ifu_sm_safe_state`` rises within the
+       budget.
+     - Listed in the known issues as a point to agree with the customer
+   * - S9
+     - A BIST retirement refused at the retire limit leaves BIST rerunning the same slice forever.
+     - Low
+     - ``kh_safety`` tells ``kh_bist`` of the refusal, and BIST moves on as for any other hard fault.
+     - ``unit_bist`` (refused retirement in and out of safe state), ``unit_safety`` (phase retire)
+   * - S10
+     - An upset in another way during a confirming rerun widens the fault's groups, so a fault that
+       should retire one way is taken as fatal.
+     - Low
+     - The groups of a hard fault come only from the reads that repeat the recorded row and bit.
+       Other miscompares of that run count as a transient.
+     - ``unit_bist`` (stuck bit in way 2 with an upset in way 0 during the rerun)
+   * - S11
+     - A forced BIST run starves a scrub that was taken before it, past its four-cycle limit.
+     - Low
+     - A scrub in progress holds its bank against forced requests, which wait at most two cycles.
+     - ``unit_btb`` and ``unit_tage_maint`` (their models check ``request_ready`` in every cycle)
