@@ -89,6 +89,9 @@ Ports
    * - ``deliver_resume_pc``
      - out
      - The resume PC register
+   * - ``deliver_ftq_resume``
+     - out
+     - Resume point for the safe-state restart (``resume_point_t``), from registers
    * - ``ifu_rename_valid``, ``ifu_rename_uop``, ``rename_ifu_ready``
      - out, out, in
      - Up to 6 lanes, contiguous from lane 0. Ready takes every valid lane.
@@ -155,6 +158,31 @@ advanced to the ``next_pc`` of the last uop that enters the delivery queue in a 
 trap uop carries ``next_pc`` zero, so the resume PC reads zero behind an accepted trap until the
 next squash.
 
+Resume point
+~~~~~~~~~~~~
+
+``deliver_ftq_resume`` tells the FTQ where a safe-state restart continues. All of its fields come from
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Content
+   * - ``halted``
+     - A trap uop has been accepted and no squash has followed. The safety controller then changes
+       mode without a restart
+   * - ``entry_valid``, ``entry``
+     - FTQ index of the last uop that entered the delivery queue. A back-end squash clears
+       ``entry_valid``, and a squash from inside the unit (decoder redirect or restart) keeps it,
+       because the delivery queue is kept too
+   * - ``pc``
+     - The resume PC
+
+No uop enters the delivery queue in a squash cycle, so the resume point that you read in that cycle
+is final. The FTQ relies on this when a restart and a decoder redirect meet.
+
 Uop counters
 ------------
 
@@ -216,6 +244,10 @@ Checker
    * - Resume PC
      - Boot PC after reset, squash target after a squash, ``next_pc`` of the last accepted lane,
        otherwise unchanged, and every accepted lane has the expected PC
+   * - Resume point
+     - ``pc`` equals the resume PC and ``halted`` the trap state. ``entry_valid`` is low after reset
+       and after a back-end squash, and after a write it holds the FTQ index of the last accepted
+       lane. Otherwise both are unchanged. No delivery queue write in a squash cycle
 
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and
 ready low while ``rst_n`` is low, no X on valids and status levels after reset, rename lanes

@@ -2,6 +2,7 @@
 
 module kh_deliver_checker
   import kh_pkg::*;
+  import kh_safety_pkg::*;
 #(
     parameter int unsigned DECODE_QUEUE_DEPTH   = 8,
     parameter int unsigned CACHE_QUEUE_DEPTH    = 24,
@@ -30,6 +31,7 @@ module kh_deliver_checker
     input logic                                         deliver_ftq_redirect_valid,
     input decoder_redirect_t                            deliver_ftq_redirect,
     input logic              [            PC_WIDTH-1:0] deliver_resume_pc,
+    input resume_point_t                                deliver_ftq_resume,
     input logic              [        RENAME_WIDTH-1:0] ifu_rename_valid,
     input uop_t              [        RENAME_WIDTH-1:0] ifu_rename_uop,
 
@@ -129,6 +131,7 @@ module kh_deliver_checker
   // Delivery queue writes and the lanes they take
   logic delivery_write;
   logic [PC_WIDTH-1:0] accepted_last_next_pc;
+  logic [FTQ_INDEX_WIDTH-1:0] accepted_last_ftq_index;
   logic accepted_trap;
   logic accepted_pc_chain_ok;
   logic accepted_after_trap;
@@ -144,6 +147,7 @@ module kh_deliver_checker
   always_comb begin
     logic found_reject;
     accepted_last_next_pc = '0;
+    accepted_last_ftq_index = '0;
     accepted_trap         = 1'b0;
     accepted_pc_chain_ok  = 1'b1;
     accepted_after_trap   = 1'b0;
@@ -161,6 +165,7 @@ module kh_deliver_checker
         if (accepted_trap) accepted_after_trap = 1'b1;
         accepted_trap         = accepted_trap | check_lane[lane].uop.trap;
         accepted_last_next_pc = check_lane[lane].next_pc;
+        accepted_last_ftq_index = check_lane[lane].uop.ftq_index;
       end else if (check_valid_c[lane] && !found_reject) begin
         found_reject         = 1'b1;
         rejected_pc          = check_lane[lane].uop.pc;
@@ -523,6 +528,29 @@ module kh_deliver_checker
       active_q && !ftq_squash.valid && !delivery_write |=> $stable(
       deliver_resume_pc
   ));
+  // Resume point for the safe-state restart
+  a_resume_point_pc :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver_ftq_resume.pc == deliver_resume_pc);
+  a_resume_point_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver_ftq_resume.halted == trap_seen_q);
+  a_resume_point_final_in_squash :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_squash.valid |-> !delivery_write);
+  a_resume_entry_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !deliver_ftq_resume.entry_valid);
+  a_resume_entry_backend_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_squash.valid && ftq_squash.from_backend |=> !deliver_ftq_resume.entry_valid);
+  a_resume_entry_advance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delivery_write |=> deliver_ftq_resume.entry_valid && deliver_ftq_resume.entry == $past(
+      accepted_last_ftq_index
+  ));
+  a_resume_entry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !delivery_write && !(ftq_squash.valid && ftq_squash.from_backend) |=>
+      $stable(deliver_ftq_resume.entry_valid) &&
+      (!deliver_ftq_resume.entry_valid || $stable(deliver_ftq_resume.entry)));
+
   a_delivered_pc_chain :
   assert property (@(posedge clk) disable iff (!rst_n) delivery_write |-> accepted_pc_chain_ok);
 

@@ -645,7 +645,29 @@ module kh_deliver
   assign deliver_regs_decode_count = decode_uop_count_q;
   assign deliver_regs_cache_count  = cache_uop_count_q;
 
-  // Resume point
-  assign deliver_ftq_resume = '{halted: 1'b0, entry_valid: 1'b0, entry: '0, pc: deliver_resume_pc};
+  // Track the entry of the youngest uop in the delivery queue. Only a back-end squash clears it,
+  // because a squash from inside the unit keeps the delivery queue.
+  logic                       resume_entry_valid_q;
+  logic [FTQ_INDEX_WIDTH-1:0] resume_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_entry_valid_q <= 1'b0;
+      resume_entry_q       <= '0;
+    end else if (ftq_squash.valid && ftq_squash.from_backend) begin
+      resume_entry_valid_q <= 1'b0;
+    end else if (check_fire_c && check_accept_c[0]) begin
+      resume_entry_valid_q <= 1'b1;
+      resume_entry_q       <= check_last_source_c.ftq_index;
+    end
+  end
+
+  // Show the resume point
+  assign deliver_ftq_resume = '{
+          halted: halted_q,
+          entry_valid: resume_entry_valid_q,
+          entry: resume_entry_q,
+          pc: resume_pc_q
+      };
 
 endmodule
