@@ -46,9 +46,9 @@ commit pointer and trains the predictors from the committed entries.
 
 The pointers always satisfy train <= commit <= route <= enqueue, counted from the train pointer.
 Entries from commit to route have been routed and wait for commit, and entries from route to enqueue
-wait for the router. ``ftq_bpu_ready`` is high while fewer than 15 entries are occupied. The
-sixteenth entry is reserved for the first block of safe-state fetch, which is added with the safety
-controller.
+wait for the router. Outside safe state ``ftq_bpu_ready`` is high while fewer than 15 entries are
+occupied. The sixteenth entry is reserved for safe-state fetch (section Safe state), so a queue full
+of uncommitted entries cannot delay the first safe-state block.
 
 Every entry is kept in flops, about 1,050 bits of them, because a redirect reads the checkpoint in
 the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
@@ -84,6 +84,10 @@ the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
    * - Trainable
      - 1
      - The entry was committed and has not been trained. Reset clears it
+   * - Training allowed
+     - 1
+     - ``bpu_ftq_trainable_p3`` as P3 wrote it, cleared when a restart truncates the entry. A commit
+       marks the entry trainable only while this bit is set
 
 Positions count halfwords from the window base of ``start_pc`` (0 to 31), as in block formation. X's
 position is ``{X.pc[5] ^ start_pc[5], X.pc[4:1]}``.
@@ -111,8 +115,9 @@ Redirects
 ---------
 
 ``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
-so every unit sees a redirect in the cycle it arrives. A back-end redirect wins over a decoder
-redirect in the same cycle, and the decoder redirect is then dropped.
+so every unit sees a redirect in the cycle it arrives. When several arrive in one cycle, the back-end
+redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The losers
+are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
 
 .. list-table::
    :header-rows: 1
@@ -136,10 +141,45 @@ redirect in the same cycle, and the decoder redirect is then dropped.
        source is a transfer that the decoder took (``target`` differs from its fall-through), the
        redirect is not a retry and ``target`` is not at halfword 15
      - ``restore`` = 1, history and return stack of X's entry as below
+   * - Safe-state restart
+     - Enqueue and route move to the kept entry + 1, or to the commit pointer when no entry is kept
+       (section Safe-state restart)
+     - ``target`` = ``deliver_ftq_resume.pc``, ``retry`` = 0, ``sequential`` = 1, no target fault
+     - ``restore`` = 0
 
 ``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
 restart PC. A mispredict and a decoder redirect must name a routed entry. Entries that a flush frees
 without a commit are never trained.
+
+Safe-state restart
+~~~~~~~~~~~~~~~~~~
+
+The safety controller raises ``safety_ftq_restart_valid`` for one cycle when the unit enters or
+leaves safe state. The FTQ treats it like a decoder redirect with the rank given above. It keeps every
+entry up to and including the entry of the youngest kept uop and discards the rest. That entry is
+found as follows:
+
+- ``deliver_ftq_resume.entry`` when ``entry_valid`` is set, which is the entry of the last uop that
+  entered the delivery queue since the last back-end redirect,
+- otherwise the entry that the last mispredict kept. The FTQ records it at every mispredict, and a
+  flush clears the record.
+
+When neither exists, or the entry lies outside the routed range because it has been committed, no
+uncommitted entry is kept. A committed entry cannot be mistaken for a younger one with the same index,
+because no entry after it holds a delivered uop and so none can have been committed. The kept entry is
+truncated. Its undelivered tail is fetched again in a new entry from the resume PC, and its training
+allowed bit is cleared, so it is never trained. A commit in the restart cycle is accepted only up to
+the kept entry. The controller never restarts while ``deliver_ftq_resume.halted`` is set.
+
+Safe state
+~~~~~~~~~~
+
+While ``safety_ftq_safe_state`` is high, ``ftq_bpu_ready`` is high only when fewer than 16 entries are
+occupied, no entry waits for the router and ``fetch_ftq_idle`` is high. Exactly one block is then in
+flight between P3 and the aligner. The router raises ``fetch_ftq_idle`` from a register one cycle
+after it has taken the last window of a block, so the next block is written in that cycle at the
+earliest. All 16 entries may be used, and the queue can hold 16 entries when it leaves safe state.
+Prediction then waits until commits bring the count below 15.
 
 Repair
 ~~~~~~
@@ -236,7 +276,8 @@ Training
 
 Training runs in two stages, and the BTB row in three. In the first, when the train pointer differs
 from the commit pointer, the entry at the train pointer is read into the training registers if it is
-trainable, and the train pointer moves on by one in either case. In the second, ``kh_ftq_train``
+trainable, and the train pointer moves on by one in either case. An entry whose block P3 wrote without
+``bpu_ftq_trainable_p3`` is never marked trainable. In the second, ``kh_ftq_train``
 forms every array's row from the registered entry and hands each row that differs from the row
 stored at prediction to that array's queue. For the BTB, the second stage only finds the transfer's
 PC and registers it with the ways of its window, and the third matches the way, corrects the row and
@@ -255,8 +296,9 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
      - For a valid transfer record: the row of the transfer's window (set A or set B of the stored
        ways), with the way that holds the transfer's tag and offset corrected (kind, length, and the
        target when taken), or cleared when the transfer's kind is ``CFI_NONE``. A taken transfer
-       without a way takes the first invalid way, else the way named by a 2-bit round-robin counter,
-       which advances on each such write
+       without a way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
+       else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
+       counter then moves to the way after the one taken
    * - Bimodal
      - The stored counters, moved for each final slot whose provider was the bimodal table or whose
        alternate was the bimodal table and was used
@@ -339,7 +381,7 @@ Checkers
        write keeps its set and data until it is taken
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
-       at most 15 entries occupied, ready is high exactly below 15, and no block is written when full.
+       at most 16 entries occupied, and no block is written when full.
        The route port follows the pointers and holds until taken. The squash and restart outputs
        equal the winning redirect with the flags above. Commit and redirect indices lie in the routed
        range. Every write, pop, commit, flush and truncation moves the pointers as described, a written
@@ -352,7 +394,15 @@ Checkers
        commit pointer by at most 16 and steps one entry a cycle while behind it, an uncommitted entry
        is never trainable, and no write overwrites an entry that waits for training. Every training
        channel holds its write until ``ready``, and ``force_write`` is set exactly after 16 cycles
-       of waiting
+       of waiting. For safe state: the restart outranks a decoder redirect and loses to a back-end
+       redirect, carries the resume PC with ``sequential`` = 1 and no restore, push or pop, never
+       comes while delivery is halted, and leaves enqueue and route at the kept entry + 1 (from an
+       independent record of the mispredict's entry) or at the commit pointer, with the kept entry
+       no longer trainable. Outside safe state ready is high exactly below 15 entries. In safe state
+       ready is high exactly when fewer than 16 are occupied, nothing waits for the router and
+       ``fetch_ftq_idle`` is high, and only then is a block written. The sixteenth entry is written
+       only in safe state. An entry without the training allowed bit is never trainable, and the bit
+       is stored as P3 gave it
 
 The history repair has its own unit test, ``dv/unit/history_repair`` (``make test-history_repair``).
 It writes a block through the FTQ's ports and redirects at X for every combination of no, one or two

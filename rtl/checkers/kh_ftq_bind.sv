@@ -3,6 +3,11 @@
 bind kh_ftq kh_ftq_checker u_checker (
     .clk                              (clk),
     .rst_n                            (rst_n),
+    .safety_ftq_restart_valid         (safety_ftq_restart_valid),
+    .safety_ftq_safe_state            (safety_ftq_safe_state),
+    .fetch_ftq_idle                   (fetch_ftq_idle),
+    .deliver_ftq_resume               (deliver_ftq_resume),
+    .bpu_ftq_trainable_p3             (bpu_ftq_trainable_p3),
     .be_ftq_redirect_valid            (be_ftq_redirect_valid),
     .be_ftq_redirect                  (be_ftq_redirect),
     .be_ftq_commit_valid              (be_ftq_commit_valid),
@@ -40,6 +45,7 @@ bind kh_ftq kh_ftq_checker u_checker (
     .commit_ptr                       (commit_ptr),
     .train_ptr                        (train_ptr),
     .entry_trainable                  (entry_trainable),
+    .entry_train_allowed              (entry_train_allowed),
     .entry_block                      (entry_block),
     .entry_ghist                      (entry_ghist),
     .entry_ras                        (entry_ras)

@@ -3,9 +3,17 @@
 module kh_ftq_checker
   import kh_pkg::*;
   import kh_bpu_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    // Safety controller
+    input logic          safety_ftq_restart_valid,
+    input logic          safety_ftq_safe_state,
+    input logic          fetch_ftq_idle,
+    input resume_point_t deliver_ftq_resume,
+    input logic          bpu_ftq_trainable_p3,
 
     // Ports
     input logic                                           be_ftq_redirect_valid,
@@ -47,9 +55,10 @@ module kh_ftq_checker
     input logic            [FTQ_INDEX_WIDTH:0] commit_ptr,
     input logic            [FTQ_INDEX_WIDTH:0] train_ptr,
     input logic            [    FTQ_DEPTH-1:0] entry_trainable,
-    input ftq_block_t                          entry_block    [FTQ_DEPTH],
-    input ghist_t                              entry_ghist    [FTQ_DEPTH],
-    input ras_checkpoint_t                     entry_ras      [FTQ_DEPTH]
+    input logic            [    FTQ_DEPTH-1:0] entry_train_allowed,
+    input ftq_block_t                          entry_block        [FTQ_DEPTH],
+    input ghist_t                              entry_ghist        [FTQ_DEPTH],
+    input ras_checkpoint_t                     entry_ras          [FTQ_DEPTH]
 );
 
   default clocking checker_clock @(posedge clk);
@@ -58,6 +67,8 @@ module kh_ftq_checker
   default disable iff (!rst_n);
 
   localparam int unsigned PREDICTION_LIMIT = FTQ_DEPTH - 1;
+  localparam logic [FTQ_INDEX_WIDTH:0] NORMAL_LIMIT = (FTQ_INDEX_WIDTH + 1)'(PREDICTION_LIMIT);
+  localparam logic [FTQ_INDEX_WIDTH:0] SAFE_LIMIT = (FTQ_INDEX_WIDTH + 1)'(FTQ_DEPTH);
 
   // Measure distances from the commit pointer
   logic [  FTQ_INDEX_WIDTH:0] occupied_count;
@@ -75,14 +86,17 @@ module kh_ftq_checker
   logic squash;
   logic flush;
   logic backend_truncate;
+  logic restart;
   logic decoder_truncate;
   logic write_fire;
   logic pop_fire;
 
-  assign squash = be_ftq_redirect_valid || deliver_ftq_redirect_valid;
+  assign squash = be_ftq_redirect_valid || safety_ftq_restart_valid || deliver_ftq_redirect_valid;
   assign flush = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_FLUSH;
   assign backend_truncate = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_MISPREDICT;
-  assign decoder_truncate = !be_ftq_redirect_valid && deliver_ftq_redirect_valid;
+  assign restart = !be_ftq_redirect_valid && safety_ftq_restart_valid;
+  assign decoder_truncate = !be_ftq_redirect_valid && !safety_ftq_restart_valid &&
+      deliver_ftq_redirect_valid;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash;
   assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash;
 
@@ -114,13 +128,29 @@ module kh_ftq_checker
   assert property (routed_count <= occupied_count);
 
   occupancy_limit :
-  assert property (occupied_count <= (FTQ_INDEX_WIDTH + 1)'(PREDICTION_LIMIT));
+  assert property (occupied_count <= SAFE_LIMIT);
 
   ready_matches_occupancy :
-  assert property (ftq_bpu_ready == (occupied_count < (FTQ_INDEX_WIDTH + 1)'(PREDICTION_LIMIT)));
+  assert property (!safety_ftq_safe_state |-> ftq_bpu_ready == (occupied_count < NORMAL_LIMIT));
 
   no_write_when_full :
-  assert property (write_fire |-> occupied_count < (FTQ_INDEX_WIDTH + 1)'(PREDICTION_LIMIT));
+  assert property (write_fire |-> occupied_count < NORMAL_LIMIT || safety_ftq_safe_state &&
+                   occupied_count < SAFE_LIMIT);
+
+  // In safe state a block is taken only while the router and fetch hold nothing
+  safe_ready_one_block :
+  assert property (safety_ftq_safe_state |-> ftq_bpu_ready ==
+                   (occupied_count < SAFE_LIMIT && route_ptr == enqueue_ptr && fetch_ftq_idle));
+
+  safe_one_block_in_flight :
+  assert property (write_fire && safety_ftq_safe_state |-> route_ptr == enqueue_ptr &&
+                   fetch_ftq_idle);
+
+  reserved_entry_only_in_safe_state :
+  assert property (write_fire && occupied_count == NORMAL_LIMIT |-> safety_ftq_safe_state);
+
+  reserved_entry_seen :
+  cover property (write_fire && occupied_count == NORMAL_LIMIT);
 
   // Check the router port
   fetch_valid_matches_pointers :
@@ -145,7 +175,9 @@ module kh_ftq_checker
 
   squash_target :
   assert property (squash |-> ftq_squash.target ==
-                   (be_ftq_redirect_valid ? be_ftq_redirect.target : deliver_ftq_redirect.target));
+                   (be_ftq_redirect_valid ? be_ftq_redirect.target :
+                    safety_ftq_restart_valid ? deliver_ftq_resume.pc :
+                    deliver_ftq_redirect.target));
 
   restart_with_squash :
   assert property (ftq_bpu_restart_valid == ftq_squash.valid);
@@ -157,6 +189,20 @@ module kh_ftq_checker
   assert property (be_ftq_redirect_valid |->
                    !ftq_bpu_restart.retry && !ftq_bpu_restart.sequential &&
                    ftq_bpu_restart.target_fault == be_ftq_redirect.target_fault);
+
+  restart_safe_flags :
+  assert property (restart |-> !ftq_bpu_restart.retry && ftq_bpu_restart.sequential &&
+                   ftq_bpu_restart.target_fault == TARGET_FAULT_NONE &&
+                   !ftq_bpu_repair.restore && !ftq_bpu_repair.ras.push && !ftq_bpu_repair.ras.pop);
+
+  restart_not_halted :
+  assert property (safety_ftq_restart_valid |-> !deliver_ftq_resume.halted);
+
+  restart_over_decoder_seen :
+  cover property (restart && deliver_ftq_redirect_valid);
+
+  backend_over_restart_seen :
+  cover property (be_ftq_redirect_valid && safety_ftq_restart_valid);
 
   // A decoder redirect restarts sequentially unless the decoder took a transfer to a target
   // below halfword 15
@@ -182,11 +228,38 @@ module kh_ftq_checker
                    deliver_ftq_redirect.target == deliver_ftq_redirect.pc);
 
   // Commits outside the routed entries are ignored
-  logic commit_in_range;
+  logic                       commit_in_range;
+
+  logic                       mispredict_kept_valid;
+  logic [FTQ_INDEX_WIDTH-1:0] mispredict_kept;
+  logic                       restart_known;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_index;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_distance;
+  logic                       restart_keep;
+
+  assign restart_known = deliver_ftq_resume.entry_valid || mispredict_kept_valid;
+  assign restart_index = deliver_ftq_resume.entry_valid ? deliver_ftq_resume.entry
+                                                        : mispredict_kept;
+  assign restart_distance = restart_index - commit_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign restart_keep = restart_known && (FTQ_INDEX_WIDTH + 1)'(restart_distance) < routed_count;
 
   assign commit_in_range = (FTQ_INDEX_WIDTH + 1)'(commit_distance) < routed_count &&
       (!backend_truncate || commit_distance <= backend_distance) &&
-      (!decoder_truncate || commit_distance <= decoder_distance);
+      (!decoder_truncate || commit_distance <= decoder_distance) &&
+      (!restart || restart_keep && commit_distance <= restart_distance);
+
+  // Follow the entry that the last mispredict kept
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mispredict_kept_valid <= 1'b0;
+      mispredict_kept       <= '0;
+    end else if (flush) begin
+      mispredict_kept_valid <= 1'b0;
+    end else if (backend_truncate) begin
+      mispredict_kept_valid <= 1'b1;
+      mispredict_kept       <= be_ftq_redirect.ftq_index;
+    end
+  end
 
   // Require routed entries in redirects
   mispredict_in_range :
@@ -223,6 +296,28 @@ module kh_ftq_checker
                    $past(
       backend_truncate ? be_ftq_redirect.ftq_index : deliver_ftq_redirect.ftq_index
   ) + 1'b1);
+
+  // A restart keeps every entry up to the youngest kept uop's, or no uncommitted entry
+  restart_moves_pointers :
+  assert property (restart |=> enqueue_ptr == route_ptr && enqueue_ptr == $past(
+      restart_keep ? commit_ptr + (FTQ_INDEX_WIDTH + 1)'(restart_distance) + 1'b1 : commit_ptr
+  ));
+
+  restart_untrains_kept :
+  assert property (restart && restart_keep |=> !entry_train_allowed[$past(
+      restart_index
+  )] && !entry_trainable[$past(
+      restart_index
+  )]);
+
+  restart_keeps_entry_seen :
+  cover property (restart && restart_keep && deliver_ftq_resume.entry_valid);
+
+  restart_keeps_mispredict_entry_seen :
+  cover property (restart && restart_keep && !deliver_ftq_resume.entry_valid);
+
+  restart_keeps_nothing_seen :
+  cover property (restart && !restart_keep);
 
   commit_moves_pointer :
   assert property (be_ftq_commit_valid && commit_in_range && !flush |=>
@@ -264,10 +359,21 @@ module kh_ftq_checker
                                                    : deliver_ftq_redirect.ftq_index];
   end
 
+  logic write_trainable;
+
+  always_ff @(posedge clk) begin
+    write_trainable <= bpu_ftq_trainable_p3;
+  end
+
   write_stored :
   assert property (write_seen |-> entry_block[write_index] == write_block &&
                    entry_ghist[write_index] == write_meta.ghist &&
-                   entry_ras[write_index] == write_meta.ras);
+                   entry_ras[write_index] == write_meta.ras &&
+                   entry_train_allowed[write_index] == write_trainable);
+
+  // An entry formed without the predictors, or truncated by a restart, is never trained
+  untrainable_never_trains :
+  assert property ((entry_trainable & ~entry_train_allowed) == '0);
 
   // The cut entry keeps its block; training forms the final block from the redirect record
   truncate_keeps_block :
@@ -304,8 +410,9 @@ module kh_ftq_checker
     if (x_bit) expected_ghist = {expected_ghist[GHIST_LENGTH-2:0], be_ftq_redirect.taken};
   end
 
-  restore_unless_flush :
-  assert property (ftq_bpu_restart_valid |-> ftq_bpu_repair.restore == !flush);
+  restore_on_truncate :
+  assert property (ftq_bpu_restart_valid |-> ftq_bpu_repair.restore ==
+                   (backend_truncate || decoder_truncate));
 
   repair_history :
   assert property (backend_truncate || decoder_truncate |-> ftq_bpu_repair.ghist == expected_ghist);

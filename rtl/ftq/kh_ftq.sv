@@ -66,6 +66,7 @@ module kh_ftq
 
   // One entry stays free for the first safe-state block
   localparam logic [POINTER_WIDTH-1:0] PREDICTION_LIMIT = POINTER_WIDTH'(FTQ_DEPTH - 1);
+  localparam logic [POINTER_WIDTH-1:0] SAFE_LIMIT = POINTER_WIDTH'(FTQ_DEPTH);
 
   // A 32-bit instruction that starts here straddles into the next window
   localparam logic [HALFWORD_INDEX_WIDTH-1:0] LAST_HALFWORD = '1;
@@ -113,13 +114,14 @@ module kh_ftq
   logic            [  POINTER_WIDTH-1:0] occupied_count;
   logic            [  POINTER_WIDTH-1:0] routed_count;
 
-  ftq_block_t                            entry_block     [FTQ_DEPTH];
-  ghist_t                                entry_ghist     [FTQ_DEPTH];
-  ras_checkpoint_t                       entry_ras       [FTQ_DEPTH];
-  train_meta_t                           entry_meta      [FTQ_DEPTH];
-  cut_t                                  entry_cut       [FTQ_DEPTH];
-  event_t                                entry_event     [FTQ_DEPTH];
+  ftq_block_t                            entry_block         [FTQ_DEPTH];
+  ghist_t                                entry_ghist         [FTQ_DEPTH];
+  ras_checkpoint_t                       entry_ras           [FTQ_DEPTH];
+  train_meta_t                           entry_meta          [FTQ_DEPTH];
+  cut_t                                  entry_cut           [FTQ_DEPTH];
+  event_t                                entry_event         [FTQ_DEPTH];
   logic            [      FTQ_DEPTH-1:0] entry_trainable;
+  logic            [      FTQ_DEPTH-1:0] entry_train_allowed;
 
   assign enqueue_index  = enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
   assign route_index    = route_ptr[FTQ_INDEX_WIDTH-1:0];
@@ -142,15 +144,25 @@ module kh_ftq
       deliver_ftq_redirect_source.cfi != CFI_NONE && source_transfer_taken &&
       deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != LAST_HALFWORD;
 
-  // Broadcast the squash and restart, back end first
+  // Rank the redirects: back end, safe-state restart, decoder
   logic squash_valid;
+  logic restart_win;
+  logic decoder_win;
 
-  assign squash_valid = be_ftq_redirect_valid || deliver_ftq_redirect_valid;
+  assign restart_win = safety_ftq_restart_valid && !be_ftq_redirect_valid;
+  assign decoder_win = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
+      !safety_ftq_restart_valid;
+  assign squash_valid = be_ftq_redirect_valid || safety_ftq_restart_valid ||
+      deliver_ftq_redirect_valid;
 
-  assign ftq_squash.valid = squash_valid;
-  assign ftq_squash.from_backend = be_ftq_redirect_valid;
-  assign ftq_squash.target       = be_ftq_redirect_valid ? be_ftq_redirect.target
-                                                         : deliver_ftq_redirect.target;
+  // Broadcast the squash and restart
+  always_comb begin
+    ftq_squash.valid = squash_valid;
+    ftq_squash.from_backend = be_ftq_redirect_valid;
+    if (be_ftq_redirect_valid) ftq_squash.target = be_ftq_redirect.target;
+    else if (safety_ftq_restart_valid) ftq_squash.target = deliver_ftq_resume.pc;
+    else ftq_squash.target = deliver_ftq_redirect.target;
+  end
 
   always_comb begin
     ftq_bpu_restart_valid = squash_valid;
@@ -159,6 +171,10 @@ module kh_ftq
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b0;
       ftq_bpu_restart.target_fault = be_ftq_redirect.target_fault;
+    end else if (safety_ftq_restart_valid) begin
+      ftq_bpu_restart.retry        = 1'b0;
+      ftq_bpu_restart.sequential   = 1'b1;
+      ftq_bpu_restart.target_fault = TARGET_FAULT_NONE;
     end else begin
       ftq_bpu_restart.retry        = deliver_ftq_redirect.retry;
       ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
@@ -177,19 +193,55 @@ module kh_ftq
 
   assign flush = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_FLUSH;
   assign truncate_backend = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_MISPREDICT;
-  assign truncate = truncate_backend || (!be_ftq_redirect_valid && deliver_ftq_redirect_valid);
+  assign truncate = truncate_backend || decoder_win;
   assign truncate_index = be_ftq_redirect_valid ? be_ftq_redirect.ftq_index
                                                 : deliver_ftq_redirect.ftq_index;
   assign truncate_pc = be_ftq_redirect_valid ? be_ftq_redirect.pc : deliver_ftq_redirect.pc;
   assign truncate_offset = truncate_index - commit_index;
   assign truncate_ptr = commit_ptr + POINTER_WIDTH'(truncate_offset) + 1'b1;
 
+  // Record the entry that the last mispredict kept; a flush keeps none
+  logic                       mispredict_kept_valid_q;
+  logic [FTQ_INDEX_WIDTH-1:0] mispredict_kept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mispredict_kept_valid_q <= 1'b0;
+      mispredict_kept_q       <= '0;
+    end else if (flush) begin
+      mispredict_kept_valid_q <= 1'b0;
+    end else if (truncate_backend) begin
+      mispredict_kept_valid_q <= 1'b1;
+      mispredict_kept_q       <= be_ftq_redirect.ftq_index;
+    end
+  end
+
+  // Keep the entry of the youngest kept uop when it is still uncommitted. A committed entry
+  // cannot alias a younger one here, because no entry after it has a delivered uop and so none
+  // can be committed.
+  logic                       restart_known;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_index;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_offset;
+  logic                       restart_keep;
+  logic [  POINTER_WIDTH-1:0] restart_ptr;
+
+  assign restart_known = deliver_ftq_resume.entry_valid || mispredict_kept_valid_q;
+  assign restart_index = deliver_ftq_resume.entry_valid ? deliver_ftq_resume.entry
+                                                        : mispredict_kept_q;
+  assign restart_offset = restart_index - commit_index;
+  assign restart_keep = restart_known && POINTER_WIDTH'(restart_offset) < routed_count;
+  assign restart_ptr = restart_keep ? commit_ptr + POINTER_WIDTH'(restart_offset) + 1'b1
+                                    : commit_ptr;
+
   // Drop both handshakes in a squash cycle
   logic write_fire;
   logic pop_fire;
 
-  assign ftq_bpu_ready = occupied_count < PREDICTION_LIMIT;
-  assign write_fire    = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
+  // Take one block at a time in safe state, into any of the 16 entries
+  assign ftq_bpu_ready = safety_ftq_safe_state ?
+      (occupied_count < SAFE_LIMIT && route_ptr == enqueue_ptr && fetch_ftq_idle) :
+      occupied_count < PREDICTION_LIMIT;
+  assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
   assign ftq_fetch_valid = route_ptr != enqueue_ptr;
   assign ftq_fetch_index = route_index;
@@ -202,7 +254,8 @@ module kh_ftq
 
   assign commit_offset = be_ftq_commit_index - commit_index;
   assign commit_accept = be_ftq_commit_valid && POINTER_WIDTH'(commit_offset) < routed_count &&
-      (!truncate || commit_offset <= truncate_offset);
+      (!truncate || commit_offset <= truncate_offset) &&
+      (!restart_win || (restart_keep && commit_offset <= restart_offset));
 
   // Walk the train pointer over committed entries, one a cycle
   logic train_active;
@@ -229,6 +282,9 @@ module kh_ftq
     end else if (truncate) begin
       enqueue_ptr_next = truncate_ptr;
       route_ptr_next   = truncate_ptr;
+    end else if (restart_win) begin
+      enqueue_ptr_next = restart_ptr;
+      route_ptr_next   = restart_ptr;
     end
   end
 
@@ -246,6 +302,31 @@ module kh_ftq
     end
   end
 
+  // Drop training for a block formed without the predictors and for the entry that a restart
+  // truncates, whose tail is fetched again in a new entry
+  logic [FTQ_DEPTH-1:0] restart_untrain;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+      restart_untrain[entry] = restart_win && restart_keep &&
+          restart_index == FTQ_INDEX_WIDTH'(entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_train_allowed <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry)) begin
+          entry_train_allowed[entry] <= bpu_ftq_trainable_p3;
+        end else if (restart_untrain[entry]) begin
+          entry_train_allowed[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Mark committed entries for training; a flush frees the others untrained
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,7 +336,7 @@ module kh_ftq
         logic [FTQ_INDEX_WIDTH-1:0] entry_offset;
         entry_offset = FTQ_INDEX_WIDTH'(entry) - commit_index;
         if (commit_accept && entry_offset <= commit_offset) begin
-          entry_trainable[entry] <= 1'b1;
+          entry_trainable[entry] <= entry_train_allowed[entry] && !restart_untrain[entry];
         end else if ((train_take && train_index == FTQ_INDEX_WIDTH'(entry)) ||
                      (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry))) begin
           entry_trainable[entry] <= 1'b0;
@@ -319,8 +400,7 @@ module kh_ftq
   assign source_taken = deliver_ftq_redirect.target != instruction_end(
       source.pc, source.compressed
   );
-  assign source_valid = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
-      deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+  assign source_valid = decoder_win && deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
       POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset;
   assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
       (source.cfi == CFI_BRANCH && source_taken);
@@ -473,6 +553,7 @@ module kh_ftq
       .train_tage_directions (train_meta.tage_directions),
       .train_itc             (train_meta.itc),
       .train_btb_victim      (btb_victim),
+      .train_btb_retired     (safety_ftq_retired_ways),
       .train_btb_stage_valid (train_btb_stage_valid),
       .train_btb_write       (train_btb_write),
       .train_btb_update      (train_btb_update),
@@ -485,12 +566,23 @@ module kh_ftq
       .train_itc_update      (train_itc_update)
   );
 
-  // Replace BTB ways round robin when the set is full
+  // Replace BTB ways round robin when the set is full, stepping over retired ways
+  logic [BTB_WAY_WIDTH-1:0] btb_round_robin;
+
+  always_comb begin
+    btb_victim = btb_round_robin;
+    for (int unsigned step = BTB_WAYS; step > 0; step--) begin
+      logic [BTB_WAY_WIDTH-1:0] way;
+      way = btb_round_robin + BTB_WAY_WIDTH'(step - 1);
+      if (!safety_ftq_retired_ways[way]) btb_victim = way;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      btb_victim <= '0;
+      btb_round_robin <= '0;
     end else if (train_btb_allocate) begin
-      btb_victim <= btb_victim + 1'b1;
+      btb_round_robin <= btb_victim + 1'b1;
     end
   end
 
@@ -609,9 +701,9 @@ module kh_ftq
   assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.retry,
                            train_block.target_fault};
 
-  // Maintenance port idle
-  logic unused_safety;
+  // The controller never restarts while delivery is halted, so the halt bit is not read
+  logic unused_resume;
 
-  assign unused_safety = ^{safety_ftq_restart_valid, safety_ftq_safe_state, fetch_ftq_idle, deliver_ftq_resume, bpu_ftq_trainable_p3, safety_ftq_retired_ways};
+  assign unused_resume = deliver_ftq_resume.halted;
 
 endmodule

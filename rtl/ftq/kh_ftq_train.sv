@@ -41,8 +41,9 @@ module kh_ftq_train
     input tage_direction_t  [ BRANCH_SLOTS-1:0]                   train_tage_directions,
     input itc_result_t                                            train_itc,
 
-    // Way replaced when the BTB set has no free way
+    // Way replaced when the BTB set has no free way, and the retired ways never allocated
     input logic [BTB_WAY_WIDTH-1:0] train_btb_victim,
+    input logic [     BTB_WAYS-1:0] train_btb_retired,
 
     // Rows to write, each only when it changed. The BTB row comes one cycle after the others,
     // with its own stage valid.
@@ -300,7 +301,7 @@ module kh_ftq_train
     for (int unsigned way = 0; way < BTB_WAYS; way++) begin
       event_match[way] = btb_row_q[way].valid && btb_row_q[way].tag == btb_tag(btb_event_pc_q) &&
           btb_row_q[way].offset == btb_event_pc_q[WINDOW_OFFSET_WIDTH-1:1];
-      event_free[way] = !btb_row_q[way].valid;
+      event_free[way] = !btb_row_q[way].valid && !train_btb_retired[way];
       event_changes[way] = btb_row_q[way].cfi != btb_event_cfi_q ||
           btb_row_q[way].compressed != btb_event_compressed_q ||
           (btb_event_taken_q &&
