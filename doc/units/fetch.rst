@@ -220,8 +220,8 @@ which slots are free. Slots are allocated in ring order, so windows leave in pro
 
 The parameter ``RESERVED_SLOTS`` (default 1) keeps slots for the first fetch in safe state. It is a
 credit, not a fixed slot number: normal fetch allocates only while fewer than ``FETCH_SLOTS -
-RESERVED_SLOTS`` slots are occupied, so at most 7 slots are in use. No input uses the reserved slot
-yet.
+RESERVED_SLOTS`` slots are occupied, so at most 7 slots are in use. In safe state all 8 slots may be
+allocated (section Safe state).
 
 Each slot has a state and a squashed flag.
 
@@ -270,6 +270,50 @@ wait behind an older one that is not.
 A response is used only when its slot is not squashed and its epoch is the current one. The squashed
 flag alone decides exactly, because the epoch wraps after eight squashes while a slow response may
 still be pending.
+
+Safe state
+----------
+
+The safety controller drives ``safety_fetch_safe_state``, and the FTQ reads ``fetch_ftq_idle`` to keep
+exactly one block in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Use
+   * - ``safety_fetch_safe_state``
+     - in
+     - Safe-state level, from a register of the controller
+   * - ``fetch_ftq_idle``
+     - out
+     - From a register. High while the unit holds no block in the flight queue, no decode segment
+       and no window of the current path that the aligner has not popped. Squashed slots waiting
+       for their responses do not count. It is high in the cycle after a squash
+
+While the level is high the router works as follows:
+
+- No lookup is started. A lookup already shown stays on the port until the cache takes it, and its
+  block is routed with its result as usual.
+- A block that was not looked up is routed in the cycle after it was accepted, without a result, to
+  decode from its ``start_pc``. A continuation after a window-end decode segment still has
+  ``continues`` set. Such a block gives one decode token and no accept.
+- A window gets a slot only while no live window is in the buffer, so the next window is requested
+  only after the aligner has popped the previous one. A two-window block therefore fetches its
+  windows one after the other.
+- All 8 slots may be allocated. The buffer opens the reserved slot one cycle after the level rises,
+  because the restart squashes the old path in the cycle the level rises, so no window of the old
+  path can take the reserved slot.
+
+A fresh iTLB request that is shown and not yet accepted keeps its credit when the level changes, so
+no request is withdrawn. The level can change without a squash when delivery is halted behind a trap.
+
+From the cycle in which the FTQ writes the first safe-state block, the router accepts it in the next
+cycle, routes it in the one after and shows the iTLB request in the third, with the reserved slot when
+the other 7 are held by squashed requests. These are the 3 cycles that the entry budget of the safety
+controller specification (section Safe state, Entry) gives to routing.
 
 Timing
 ------
@@ -323,8 +367,21 @@ fetch buffer from ``u_buffer``. It holds these assertions.
        built from that translation
    * - ``a_outstanding_within_slots``
      - Outstanding iTLB and L1I requests never exceed the occupied slots
+   * - ``a_slots_within_ring``
+     - Occupied slots never exceed ``FETCH_SLOTS``
    * - ``a_reserved_slot_free``
-     - Occupied slots never exceed ``FETCH_SLOTS - RESERVED_SLOTS``
+     - A slot beyond ``FETCH_SLOTS - RESERVED_SLOTS`` is allocated only in safe state, or for a
+       request shown before the level fell
+   * - ``a_safe_no_new_lookup``
+     - In safe state a lookup is shown only if it was shown and not taken in the cycle before
+   * - ``a_direct_route_unlooked``
+     - A block routed without a result is routed in safe state, outside a squash, was never looked
+       up and gets no accept
+   * - ``a_safe_one_window``
+     - In safe state a window gets a slot only while no live window is in the buffer
+   * - ``a_idle_matches_state``, ``a_idle_after_squash``
+     - ``fetch_ftq_idle`` is high exactly when the flight queue, the segment queue and the live
+       part of the buffer are empty, and it is high after a squash
    * - ``a_align_window_held``
      - An offered window stays offered and unchanged until popped, unless a squash intervenes
    * - ``a_align_window_shape``
@@ -333,7 +390,8 @@ fetch buffer from ``u_buffer``. It holds these assertions.
    * - ``a_align_continues_in_order``
      - A continuing window follows the previous popped window
    * - ``a_lookup_in_order``
-     - Every accepted block is looked up once, in order, with ``pc`` equal to its ``start_pc``
+     - Every accepted block is looked up once, in order, with ``pc`` equal to its ``start_pc``,
+       except blocks routed in safe state without a lookup
    * - ``a_lookup_held``
      - A lookup shown and not taken is shown again next cycle unchanged, unless a squash intervenes
    * - ``a_lookup_block_end``

@@ -38,5 +38,15 @@ bind kh_fetch kh_fetch_checker #(
     .ucache_fetch_result       (ucache_fetch_result),
     .fetch_ucache_result_ready (fetch_ucache_result_ready),
     .fetch_ucache_result_accept(fetch_ucache_result_accept),
-    .slot_occupancy            (u_buffer.slot_occupancy)
+    .slot_occupancy            (u_buffer.slot_occupancy),
+    .safety_fetch_safe_state   (safety_fetch_safe_state),
+    .fetch_ftq_idle            (fetch_ftq_idle),
+    .route_direct              (route_direct),
+    .buffer_safe_state         (safe_state_q),
+    .buffer_alloc_valid        (route_buffer_alloc_valid),
+    .itlb_shown                (itlb_shown_q),
+    .buffer_head               (u_buffer.head_q),
+    .buffer_tail               (u_buffer.tail_q),
+    .flight_count              (flight_write_q - flight_route_q),
+    .segment_count             (segment_count_q)
 );

@@ -50,7 +50,19 @@ module kh_fetch_checker
     input logic              fetch_ucache_result_ready,
     input logic              fetch_ucache_result_accept,
 
-    input logic [FETCH_SLOT_WIDTH:0] slot_occupancy
+    input logic [FETCH_SLOT_WIDTH:0] slot_occupancy,
+
+    // Safe state
+    input logic                        safety_fetch_safe_state,
+    input logic                        fetch_ftq_idle,
+    input logic                        route_direct,
+    input logic                        buffer_safe_state,
+    input logic                        buffer_alloc_valid,
+    input logic                        itlb_shown,
+    input logic [  FETCH_SLOT_WIDTH:0] buffer_head,
+    input logic [  FETCH_SLOT_WIDTH:0] buffer_tail,
+    input logic [FETCH_SLOT_WIDTH+1:0] flight_count,
+    input logic [                 1:0] segment_count
 );
 
   localparam int unsigned TRACK_DEPTH = 16;
@@ -100,6 +112,7 @@ module kh_fetch_checker
   logic                                    block_fire;
   logic                                    lookup_fire;
   logic                                    result_fire;
+  logic                                    routed_fire;
   logic                                    lookup_pending;
   logic                                    result_pending;
   logic           [          PC_WIDTH-1:0] result_start;
@@ -150,6 +163,7 @@ module kh_fetch_checker
   assign block_fire = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
   assign lookup_fire = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !squash_valid;
   assign result_fire = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid;
+  assign routed_fire = result_fire || route_direct;
   assign lookup_slot = lookup_read_q[TRACK_INDEX_WIDTH-1:0];
   assign result_slot = result_read_q[TRACK_INDEX_WIDTH-1:0];
   assign lookup_pending = block_write_q != lookup_read_q;
@@ -168,8 +182,8 @@ module kh_fetch_checker
       result_read_q <= '0;
     end else begin
       block_write_q <= block_write_q + TRACK_COUNT_WIDTH'(block_fire);
-      lookup_read_q <= lookup_read_q + TRACK_COUNT_WIDTH'(lookup_fire);
-      result_read_q <= result_read_q + TRACK_COUNT_WIDTH'(result_fire);
+      lookup_read_q <= lookup_read_q + TRACK_COUNT_WIDTH'(lookup_fire || route_direct);
+      result_read_q <= result_read_q + TRACK_COUNT_WIDTH'(routed_fire);
     end
   end
 
@@ -188,7 +202,7 @@ module kh_fetch_checker
   assign result_remainder = fetch_ucache_result_accept && !ucache_fetch_result.block_done;
   assign result_decode = !fetch_ucache_result_accept || !ucache_fetch_result.block_done;
   assign token_fire = fetch_deliver_token_valid && deliver_fetch_token_ready;
-  assign token_push_count = result_fire ? (TRACK_COUNT_WIDTH'(fetch_ucache_result_accept)
+  assign token_push_count = routed_fire ? (TRACK_COUNT_WIDTH'(fetch_ucache_result_accept)
                                            + TRACK_COUNT_WIDTH'(result_decode)) : '0;
   assign token_first.path = fetch_ucache_result_accept ? PATH_UOP_CACHE : PATH_DECODE;
   assign token_first.ftq_index = block_index_q[result_slot];
@@ -210,10 +224,10 @@ module kh_fetch_checker
   end
 
   always_ff @(posedge clk) begin
-    if (result_fire) begin
+    if (routed_fire) begin
       token_expected_q[token_write_q] <= token_first;
     end
-    if (result_fire && result_remainder) begin
+    if (routed_fire && result_remainder) begin
       token_expected_q[token_write_q+1'b1].path      <= PATH_DECODE;
       token_expected_q[token_write_q+1'b1].ftq_index <= block_index_q[result_slot];
     end
@@ -236,13 +250,13 @@ module kh_fetch_checker
       segment_count_q <= '0;
       segment_first_q <= 1'b1;
     end else begin
-      if (result_fire && result_decode) begin
+      if (routed_fire && result_decode) begin
         segment_write_q <= segment_write_q + 1'b1;
       end
       if (segment_begins) begin
         segment_read_q <= segment_read_q + 1'b1;
       end
-      segment_count_q <= segment_count_q + TRACK_COUNT_WIDTH'(result_fire && result_decode)
+      segment_count_q <= segment_count_q + TRACK_COUNT_WIDTH'(routed_fire && result_decode)
                          - TRACK_COUNT_WIDTH'(segment_begins);
       if (align_fire) begin
         segment_first_q <= fetch_align_window.block_last;
@@ -251,7 +265,7 @@ module kh_fetch_checker
   end
 
   always_ff @(posedge clk) begin
-    if (result_fire && result_decode) begin
+    if (routed_fire && result_decode) begin
       segment_index_q[segment_write_q]     <= block_index_q[result_slot];
       segment_remainder_q[segment_write_q] <= result_remainder;
       segment_start_q[segment_write_q]     <= result_start;
@@ -445,9 +459,49 @@ module kh_fetch_checker
                    TRACK_COUNT_WIDTH'(itlb_count_q + l1i_count_q)
                    <= TRACK_COUNT_WIDTH'(slot_occupancy));
 
+  a_slots_within_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_occupancy <= (FETCH_SLOT_WIDTH + 1)'(FETCH_SLOTS));
+
+  // The reserved slot is taken only in safe state, or by a request shown before the level fell
   a_reserved_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   slot_occupancy <= (FETCH_SLOT_WIDTH + 1)'(NORMAL_SLOTS));
+                   buffer_alloc_valid && slot_occupancy >= (FETCH_SLOT_WIDTH + 1)'(NORMAL_SLOTS)
+                   |-> buffer_safe_state || itlb_shown);
+
+  c_reserved_slot_used :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  buffer_alloc_valid && slot_occupancy == (FETCH_SLOT_WIDTH + 1)'(NORMAL_SLOTS));
+
+  // Safe state: no new lookup, blocks routed without a result, one window at a time
+  a_safe_no_new_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   safety_fetch_safe_state && fetch_ucache_lookup_valid |->
+                   $past(
+      fetch_ucache_lookup_valid && !ucache_fetch_lookup_ready
+  ));
+
+  a_direct_route_unlooked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   route_direct |-> safety_fetch_safe_state && !squash_valid && lookup_pending
+                   && !result_pending && !fetch_ucache_result_accept);
+
+  a_safe_one_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   buffer_alloc_valid && buffer_safe_state && !itlb_shown && !squash_valid
+                   |-> buffer_head == buffer_tail && !fetch_align_valid);
+
+  // Idle from flops: nothing of the current path left before the aligner
+  a_idle_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ftq_idle == (flight_count == '0 && segment_count == '0
+                   && buffer_head == buffer_tail));
+
+  a_idle_after_squash :
+  assert property (@(posedge clk) disable iff (!rst_n) squash_valid |=> fetch_ftq_idle);
+
+  c_safe_direct_route :
+  cover property (@(posedge clk) disable iff (!rst_n) route_direct);
 
   // Aligner handshake
   a_align_window_held :

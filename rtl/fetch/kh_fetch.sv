@@ -137,6 +137,9 @@ module kh_fetch
   flight_pointer_t                            flight_route_q;
   logic                                       flight_push;
   logic                                       lookup_fire;
+  logic                                       lookup_held_q;
+  logic                                       issue_pending;
+  logic                                       route_direct;
   ftq_block_t                                 issue_block;
   logic            [     FTQ_INDEX_WIDTH-1:0] issue_index;
   flight_block_t                              route_block;
@@ -148,6 +151,7 @@ module kh_fetch
 
   // Routing decision
   logic                                       route_fire;
+  logic                                       route_room;
   logic                                       route_continues;
   logic                                       previous_end_inside;
   logic            [            PC_WIDTH-1:0] required_start;
@@ -188,7 +192,13 @@ module kh_fetch
   fetch_window_t                              route_buffer_alloc_window;
   logic                                       buffer_route_credit;
   logic            [      FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
+  logic                                       buffer_route_empty_next;
   logic                                       window_advance;
+
+  // Safe state
+  logic                                       safe_state_q;
+  logic                                       itlb_shown_q;
+  logic                                       idle_q;
 
   // iTLB request
   logic                                       itlb_fresh_valid;
@@ -286,7 +296,7 @@ module kh_fetch
       flight_route_q <= '0;
     end else begin
       flight_write_q <= flight_write_q + FLIGHT_POINTER_WIDTH'(flight_push);
-      flight_issue_q <= flight_issue_q + FLIGHT_POINTER_WIDTH'(lookup_fire);
+      flight_issue_q <= flight_issue_q + FLIGHT_POINTER_WIDTH'(lookup_fire || route_direct);
       flight_route_q <= flight_route_q + FLIGHT_POINTER_WIDTH'(route_fire);
     end
   end
@@ -300,22 +310,39 @@ module kh_fetch
 
   // Offer every block as a lookup in order
   // A lookup is withdrawn in the squash cycle, so no lookup of the old path
-  // can enter the cache after the squash.
+  // can enter the cache after the squash. In safe state no lookup starts, but one already shown
+  // stays until taken.
   assign issue_block = flight_q[flight_issue_q[FLIGHT_INDEX_WIDTH-1:0]].block;
   assign issue_index = flight_q[flight_issue_q[FLIGHT_INDEX_WIDTH-1:0]].ftq_index;
-  assign fetch_ucache_lookup_valid = (flight_issue_q != flight_write_q) && !squash_valid;
+  assign issue_pending = flight_issue_q != flight_write_q;
+  assign fetch_ucache_lookup_valid = issue_pending && !squash_valid &&
+      (!safety_fetch_safe_state || lookup_held_q);
   assign fetch_ucache_lookup.pc = issue_block.start_pc;
   assign fetch_ucache_lookup.ftq_index = issue_index;
   assign fetch_ucache_lookup.block = issue_block;
   assign lookup_fire = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready;
 
+  // Remember a lookup left on the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_held_q <= 1'b0;
+    end else begin
+      lookup_held_q <= fetch_ucache_lookup_valid && !ucache_fetch_lookup_ready;
+    end
+  end
+
   // Take a result when both segments of the block fit
   // Ready looks only at registers: an outstanding lookup, two free token
   // entries and one free segment entry.
-  assign fetch_ucache_result_ready = out_of_reset_q && (flight_route_q != flight_issue_q)
-      && (token_count_q <= TOKEN_COUNT_WIDTH'(TOKEN_DEPTH - 2))
+  assign route_room = out_of_reset_q && (token_count_q <= TOKEN_COUNT_WIDTH'(TOKEN_DEPTH - 2))
       && (segment_count_q < SEGMENT_COUNT_WIDTH'(SEGMENT_DEPTH));
-  assign route_fire = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid;
+  assign fetch_ucache_result_ready = route_room && (flight_route_q != flight_issue_q);
+
+  // Route a block that was never looked up in safe state at once, without a result
+  assign route_direct = safety_fetch_safe_state && route_room && !squash_valid &&
+      (flight_route_q == flight_issue_q) && issue_pending && !lookup_held_q;
+  assign route_fire = (ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid) ||
+      route_direct;
   assign route_block = flight_q[flight_route_q[FLIGHT_INDEX_WIDTH-1:0]];
 
   // Route the head block
@@ -323,12 +350,13 @@ module kh_fetch
     route_continues = previous_decode_aligned_q && route_block.sequential;
 
     // Start after the previous cache segment when it ends inside this block
-    previous_end_inside = previous_cache_q && route_block.sequential
+    previous_end_inside = previous_cache_q && route_block.sequential && !route_direct
                           && (previous_cache_end_q < route_block.block.end_pc);
     required_start = previous_end_inside ? previous_cache_end_q : route_block.block.start_pc;
 
     take_cache = ucache_fetch_result.hit && (ucache_fetch_result.lookup_pc == required_start)
-                 && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE);
+                 && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE)
+                 && !route_direct;
     take_decode = !take_cache || !ucache_fetch_result.block_done;
     segment_start = take_cache ? ucache_fetch_result.end_pc : required_start;
   end
@@ -514,8 +542,10 @@ module kh_fetch
 
   // Allocate a slot per window
   // A request still unaccepted when a squash arrives is kept valid and gets its
-  // slot now, so the iTLB sees no withdrawn request. Its response is dropped.
-  assign itlb_fresh_valid = !itlb_hold_q && head_valid && head_translate && buffer_route_credit;
+  // slot now, so the iTLB sees no withdrawn request. Its response is dropped. A request already
+  // shown also keeps its slot credit when the safe-state level changes.
+  assign itlb_fresh_valid = !itlb_hold_q && head_valid && head_translate &&
+      (buffer_route_credit || itlb_shown_q);
   assign route_buffer_alloc_translate = head_translate;
   assign route_buffer_alloc_window = head_window;
   assign route_buffer_alloc_valid = head_translate
@@ -543,6 +573,15 @@ module kh_fetch
   end
 
   assign ifu_itlb_req_valid = itlb_hold_q || itlb_fresh_valid;
+
+  // Note a fresh request left on the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itlb_shown_q <= 1'b0;
+    end else begin
+      itlb_shown_q <= itlb_fresh_valid && !itlb_ifu_req_ready && !squash_valid;
+    end
+  end
   assign ifu_itlb_req_vaddr = itlb_hold_q ? itlb_hold_vaddr_q : head_window.base_pc;
   assign ifu_itlb_req_id    = itlb_hold_q ? itlb_hold_id_q : buffer_route_alloc_id;
 
@@ -553,6 +592,8 @@ module kh_fetch
       .clk                         (clk),
       .rst_n                       (rst_n),
       .squash_valid                (squash_valid),
+      .route_buffer_safe_state     (safe_state_q),
+      .buffer_route_empty_next     (buffer_route_empty_next),
       .route_buffer_alloc_valid    (route_buffer_alloc_valid),
       .route_buffer_alloc_translate(route_buffer_alloc_translate),
       .route_buffer_alloc_window   (route_buffer_alloc_window),
@@ -577,11 +618,33 @@ module kh_fetch
       .align_fetch_ready           (align_fetch_ready)
   );
 
-  // Maintenance port idle
-  logic unused_safety;
+  // Open the reserved slot one cycle after safe state begins. The restart squashes the old path
+  // in the cycle the level rises, so a window of that path never takes the reserved slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      safe_state_q <= 1'b0;
+    end else begin
+      safe_state_q <= safety_fetch_safe_state;
+    end
+  end
 
-  assign unused_safety = ^{safety_fetch_safe_state};
+  // Report idle when no block, segment or live window will be left after this cycle
+  logic flight_empty_next;
+  logic segment_empty_next;
 
-  assign fetch_ftq_idle = 1'b0;
+  assign flight_empty_next = flight_write_q + FLIGHT_POINTER_WIDTH'(flight_push) ==
+      flight_route_q + FLIGHT_POINTER_WIDTH'(route_fire);
+  assign segment_empty_next = segment_count_q + SEGMENT_COUNT_WIDTH'(segment_push) ==
+      SEGMENT_COUNT_WIDTH'(segment_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= squash_valid || (flight_empty_next && segment_empty_next && buffer_route_empty_next);
+    end
+  end
+
+  assign fetch_ftq_idle = idle_q;
 
 endmodule

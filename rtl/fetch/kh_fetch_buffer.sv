@@ -9,6 +9,10 @@ module kh_fetch_buffer
     input logic rst_n,
     input logic squash_valid,
 
+    // Safe state opens the reserved slots and fetches one window at a time
+    input  logic route_buffer_safe_state,
+    output logic buffer_route_empty_next,
+
     // Slot allocation
     input  logic                               route_buffer_alloc_valid,
     input  logic                               route_buffer_alloc_translate,
@@ -114,14 +118,16 @@ module kh_fetch_buffer
   logic          [SLOT_COUNT_WIDTH-1:0] l1i_count_next;
 
   assign reclaim_slot = reclaim_q[FETCH_SLOT_WIDTH-1:0];
-  assign head_slot    = head_q[FETCH_SLOT_WIDTH-1:0];
-  assign tail_slot    = tail_q[FETCH_SLOT_WIDTH-1:0];
+  assign head_slot = head_q[FETCH_SLOT_WIDTH-1:0];
+  assign tail_slot = tail_q[FETCH_SLOT_WIDTH-1:0];
 
   // Grant slots up to the normal limit
   // The reserved slot is a credit, not a fixed index: normal fetch stops at
   // NORMAL_SLOTS occupied slots and the ring has room for one more.
   assign slot_occupancy = tail_q - reclaim_q;
-  assign buffer_route_credit = slot_occupancy < SLOT_COUNT_WIDTH'(NORMAL_SLOTS);
+  assign buffer_route_credit = route_buffer_safe_state ?
+      (slot_occupancy < SLOT_COUNT_WIDTH'(FETCH_SLOTS) && head_q == tail_q) :
+      slot_occupancy < SLOT_COUNT_WIDTH'(NORMAL_SLOTS);
   assign buffer_route_alloc_id = {epoch_q, tail_slot};
 
   // Register the responses
@@ -230,6 +236,11 @@ module kh_fetch_buffer
   // squashed slots, at most one slot is freed a cycle.
   assign reclaim_advance = (reclaim_q != head_q) ? (slot_state_q[reclaim_slot] == SLOT_READY)
                                                  : align_pop;
+
+  // Tell the router whether a live window will remain; the squash empties the live range
+  assign buffer_route_empty_next = squash_valid ||
+      (tail_q + SLOT_POINTER_WIDTH'(route_buffer_alloc_valid) ==
+       head_q + SLOT_POINTER_WIDTH'(align_pop));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
