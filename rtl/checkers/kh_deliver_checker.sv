@@ -146,25 +146,25 @@ module kh_deliver_checker
 
   always_comb begin
     logic found_reject;
-    accepted_last_next_pc = '0;
+    accepted_last_next_pc   = '0;
     accepted_last_ftq_index = '0;
-    accepted_trap         = 1'b0;
-    accepted_pc_chain_ok  = 1'b1;
-    accepted_after_trap   = 1'b0;
-    rejected_pc           = '0;
-    rejected_ftq_index    = '0;
-    rejected_expected_pc  = '0;
-    rejected_pc_match     = 1'b0;
-    rejected_refetch      = 1'b0;
-    rejected_incomplete   = 1'b0;
-    found_reject          = 1'b0;
+    accepted_trap           = 1'b0;
+    accepted_pc_chain_ok    = 1'b1;
+    accepted_after_trap     = 1'b0;
+    rejected_pc             = '0;
+    rejected_ftq_index      = '0;
+    rejected_expected_pc    = '0;
+    rejected_pc_match       = 1'b0;
+    rejected_refetch        = 1'b0;
+    rejected_incomplete     = 1'b0;
+    found_reject            = 1'b0;
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
       if (check_accept_c[lane]) begin
         if (check_lane[lane].uop.pc != ((lane == 0) ? deliver_resume_pc : check_lane[lane-1].next_pc))
           accepted_pc_chain_ok = 1'b0;
         if (accepted_trap) accepted_after_trap = 1'b1;
-        accepted_trap         = accepted_trap | check_lane[lane].uop.trap;
-        accepted_last_next_pc = check_lane[lane].next_pc;
+        accepted_trap           = accepted_trap | check_lane[lane].uop.trap;
+        accepted_last_next_pc   = check_lane[lane].next_pc;
         accepted_last_ftq_index = check_lane[lane].uop.ftq_index;
       end else if (check_valid_c[lane] && !found_reject) begin
         found_reject         = 1'b1;
@@ -548,8 +548,11 @@ module kh_deliver_checker
   a_resume_entry_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       !delivery_write && !(ftq_squash.valid && ftq_squash.from_backend) |=>
-      $stable(deliver_ftq_resume.entry_valid) &&
-      (!deliver_ftq_resume.entry_valid || $stable(deliver_ftq_resume.entry)));
+      $stable(
+      deliver_ftq_resume.entry_valid
+  ) && (!deliver_ftq_resume.entry_valid || $stable(
+      deliver_ftq_resume.entry
+  )));
 
   a_delivered_pc_chain :
   assert property (@(posedge clk) disable iff (!rst_n) delivery_write |-> accepted_pc_chain_ok);
