@@ -8,6 +8,7 @@ bind kh_ftq kh_ftq_checker u_checker (
     .fetch_ftq_idle                   (fetch_ftq_idle),
     .deliver_ftq_resume               (deliver_ftq_resume),
     .bpu_ftq_trainable_p3             (bpu_ftq_trainable_p3),
+    .safety_ftq_retired_ways          (safety_ftq_retired_ways),
     .be_ftq_redirect_valid            (be_ftq_redirect_valid),
     .be_ftq_redirect                  (be_ftq_redirect),
     .be_ftq_commit_valid              (be_ftq_commit_valid),
@@ -48,5 +49,10 @@ bind kh_ftq kh_ftq_checker u_checker (
     .entry_train_allowed              (entry_train_allowed),
     .entry_block                      (entry_block),
     .entry_ghist                      (entry_ghist),
-    .entry_ras                        (entry_ras)
+    .entry_ras                        (entry_ras),
+    .train_btb_write                  (train_btb_write),
+    .train_btb_update                 (train_btb_update),
+    .train_btb_row                    (u_train.btb_row_q),
+    .train_btb_found                  (u_train.event_found),
+    .train_btb_found_way              (u_train.event_way)
 );

@@ -14,6 +14,7 @@ module kh_ftq_checker
     input logic          fetch_ftq_idle,
     input resume_point_t deliver_ftq_resume,
     input logic          bpu_ftq_trainable_p3,
+    input retire_mask_t  safety_ftq_retired_ways,
 
     // Ports
     input logic                                           be_ftq_redirect_valid,
@@ -58,7 +59,14 @@ module kh_ftq_checker
     input logic            [    FTQ_DEPTH-1:0] entry_train_allowed,
     input ftq_block_t                          entry_block        [FTQ_DEPTH],
     input ghist_t                              entry_ghist        [FTQ_DEPTH],
-    input ras_checkpoint_t                     entry_ras          [FTQ_DEPTH]
+    input ras_checkpoint_t                     entry_ras          [FTQ_DEPTH],
+
+    // BTB row formed by training
+    input logic                            train_btb_write,
+    input btb_update_t                     train_btb_update,
+    input btb_entry_t  [     BTB_WAYS-1:0] train_btb_row,
+    input logic                            train_btb_found,
+    input logic        [BTB_WAY_WIDTH-1:0] train_btb_found_way
 );
 
   default clocking checker_clock @(posedge clk);
@@ -481,6 +489,25 @@ module kh_ftq_checker
 
   uncommitted_not_trainable :
   assert property (occupied_count != 0 |-> !entry_trainable[commit_ptr[FTQ_INDEX_WIDTH-1:0]]);
+
+  // A retired way is written back as read unless training corrects the way that holds the transfer
+  logic btb_retired_way_changed;
+
+  always_comb begin
+    btb_retired_way_changed = 1'b0;
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      if (safety_ftq_retired_ways[way] && train_btb_update.ways[way] != train_btb_row[way] &&
+          !(train_btb_found && train_btb_found_way == BTB_WAY_WIDTH'(way))) begin
+        btb_retired_way_changed = 1'b1;
+      end
+    end
+  end
+
+  btb_no_retired_allocation :
+  assert property (train_btb_write |-> !btb_retired_way_changed);
+
+  btb_allocation_with_retired_seen :
+  cover property (train_btb_write && !train_btb_found && safety_ftq_retired_ways != '0);
 
   // Check the training channels: known valids, and a write holds until taken
   training_valids_known :
