@@ -144,7 +144,8 @@ are dropped. A decoder redirect that loses to a restart would have restarted at 
    * - Safe-state restart
      - Enqueue and route move to the kept entry + 1, or to the commit pointer when no entry is kept
        (section Safe-state restart)
-     - ``target`` = ``deliver_ftq_resume.pc``, ``retry`` = 0, ``sequential`` = 1, no target fault
+     - ``target`` = ``deliver_ftq_resume.pc``, ``retry`` = 0, ``sequential`` = 1, target fault as
+       below
      - ``restore`` = 0
 
 ``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
@@ -171,11 +172,17 @@ truncated. Its undelivered tail is fetched again in a new entry from the resume 
 allowed bit is cleared, so it is never trained. A commit in the restart cycle is accepted only up to
 the kept entry. The controller never restarts while ``deliver_ftq_resume.halted`` is set.
 
+The restart carries no target fault, with one exception. The FTQ keeps the ``target_fault`` of the last
+back-end redirect, and while ``deliver_ftq_resume.entry_valid`` is low the restart carries that fault.
+No uop has then entered the delivery queue since that redirect, so the resume PC is still its target.
+Without the fault the unit would fetch from an address that the back end reported as faulting,
+because the trap uop of the fault block has not yet been delivered and delivery is not halted.
+
 Safe state
 ~~~~~~~~~~
 
 While ``safety_ftq_safe_state`` is high, ``ftq_bpu_ready`` is high only when fewer than 16 entries are
-occupied, no entry waits for the router and ``fetch_ftq_idle`` is high. Exactly one block is then in
+occupied, no entry waits for the router and ``fetch_ftq_idle`` is high. At most one block is then in
 flight between P3 and the aligner. The router raises ``fetch_ftq_idle`` from a register one cycle
 after it has taken the last window of a block, so the next block is written in that cycle at the
 earliest. All 16 entries may be used, and the queue can hold 16 entries when it leaves safe state.
@@ -394,15 +401,17 @@ Checkers
        commit pointer by at most 16 and steps one entry a cycle while behind it, an uncommitted entry
        is never trainable, and no write overwrites an entry that waits for training. Every training
        channel holds its write until ``ready``, and ``force_write`` is set exactly after 16 cycles
-       of waiting. For safe state: the restart outranks a decoder redirect and loses to a back-end
-       redirect, carries the resume PC with ``sequential`` = 1 and no restore, push or pop, never
-       comes while delivery is halted, and leaves enqueue and route at the kept entry + 1 (from an
+       of waiting. A BTB training write leaves every retired way as it was read unless it corrects
+       the way that holds the transfer. For safe state: the restart outranks a decoder redirect and
+       loses to a back-end redirect, carries the resume PC with ``sequential`` = 1, the target fault
+       of the last back-end redirect while nothing has been delivered since (else none), and no
+       restore, push or pop, never comes while delivery is halted, and leaves enqueue and route at the kept entry + 1 (from an
        independent record of the mispredict's entry) or at the commit pointer, with the kept entry
        no longer trainable. Outside safe state ready is high exactly below 15 entries. In safe state
        ready is high exactly when fewer than 16 are occupied, nothing waits for the router and
        ``fetch_ftq_idle`` is high, and only then is a block written. The sixteenth entry is written
        only in safe state. An entry without the training allowed bit is never trainable, and the bit
-       is stored as P3 gave it
+       is stored as P3 gave it and changes otherwise only when a restart keeps its entry
 
 The history repair has its own unit test, ``dv/unit/history_repair`` (``make test-history_repair``).
 It writes a block through the FTQ's ports and redirects at X for every combination of no, one or two

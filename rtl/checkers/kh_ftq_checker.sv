@@ -198,10 +198,25 @@ module kh_ftq_checker
                    !ftq_bpu_restart.retry && !ftq_bpu_restart.sequential &&
                    ftq_bpu_restart.target_fault == be_ftq_redirect.target_fault);
 
+  // A restart before any delivery since a back-end redirect carries that redirect's target fault
+  target_fault_e backend_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backend_fault <= TARGET_FAULT_NONE;
+    end else if (be_ftq_redirect_valid) begin
+      backend_fault <= be_ftq_redirect.target_fault;
+    end
+  end
+
   restart_safe_flags :
   assert property (restart |-> !ftq_bpu_restart.retry && ftq_bpu_restart.sequential &&
-                   ftq_bpu_restart.target_fault == TARGET_FAULT_NONE &&
+                   ftq_bpu_restart.target_fault ==
+                   (deliver_ftq_resume.entry_valid ? TARGET_FAULT_NONE : backend_fault) &&
                    !ftq_bpu_repair.restore && !ftq_bpu_repair.ras.push && !ftq_bpu_repair.ras.pop);
+
+  restart_with_target_fault_seen :
+  cover property (restart && ftq_bpu_restart.target_fault != TARGET_FAULT_NONE);
 
   restart_not_halted :
   assert property (safety_ftq_restart_valid |-> !deliver_ftq_resume.halted);
@@ -317,6 +332,16 @@ module kh_ftq_checker
   )] && !entry_trainable[$past(
       restart_index
   )]);
+
+  // The training allowed bit changes only on a write, or falls for the entry a restart keeps
+  for (genvar entry = 0; entry < FTQ_DEPTH; entry++) begin : g_allowed
+    train_allowed_stable :
+    assert property (!(write_fire && enqueue_ptr[FTQ_INDEX_WIDTH-1:0] == FTQ_INDEX_WIDTH'(entry)) &&
+                     !(restart && restart_keep && restart_index == FTQ_INDEX_WIDTH'(entry)) |=>
+                     $stable(
+        entry_train_allowed[entry]
+    ));
+  end
 
   restart_keeps_entry_seen :
   cover property (restart && restart_keep && deliver_ftq_resume.entry_valid);

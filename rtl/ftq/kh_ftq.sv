@@ -155,6 +155,22 @@ module kh_ftq
   assign squash_valid = be_ftq_redirect_valid || safety_ftq_restart_valid ||
       deliver_ftq_redirect_valid;
 
+  // Keep the target fault of the last back-end redirect. A restart before any uop has entered the
+  // delivery queue since then continues at that target, so it must carry the fault, or the unit
+  // would fetch from an address that faulted.
+  target_fault_e backend_fault_q;
+  target_fault_e restart_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backend_fault_q <= TARGET_FAULT_NONE;
+    end else if (be_ftq_redirect_valid) begin
+      backend_fault_q <= be_ftq_redirect.target_fault;
+    end
+  end
+
+  assign restart_fault = deliver_ftq_resume.entry_valid ? TARGET_FAULT_NONE : backend_fault_q;
+
   // Broadcast the squash and restart
   always_comb begin
     ftq_squash.valid = squash_valid;
@@ -174,7 +190,7 @@ module kh_ftq
     end else if (safety_ftq_restart_valid) begin
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b1;
-      ftq_bpu_restart.target_fault = TARGET_FAULT_NONE;
+      ftq_bpu_restart.target_fault = restart_fault;
     end else begin
       ftq_bpu_restart.retry        = deliver_ftq_redirect.retry;
       ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
