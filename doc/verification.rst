@@ -120,6 +120,11 @@ Other unit testbenches
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
        return-stack repair
+   * - ``ftq_restart``
+     - The FTQ's safe-state restart and one-block mode against a reference queue, under random
+       writes, pops, commits and redirects, with phases in and out of safe state and with commits
+       stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
+       kept entry, the pointers after every cycle and which committed entries are trained
 
 Kernel traces
 ~~~~~~~~~~~~~

@@ -420,3 +420,13 @@ them), X being a conditional branch or another kind, and X's direction, six time
 positions, histories and PCs, for mispredicts, decoder redirects and flushes. A reference history in
 the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
 the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
+
+The safe-state restart has its own unit test, ``dv/unit/ftq_restart`` (``make test-ftq_restart``). It
+drives the FTQ's ports for 40,000 cycles in phases of 400 with random knobs: write, pop, commit and
+redirect rates, safe state on or off, commits stalled in some phases, and random retired ways. A
+reference queue in the testbench follows the pointers, the mispredict record, the last back-end target
+fault and the training allowed bits. Each cycle it compares ready and the squash and restart outputs,
+and after each edge the three pointers. It also checks that exactly the committed entries with the
+allowed bit are trained. The test fails unless it has seen each kind of kept entry, a restart with a
+target fault, a restart together with a decoder redirect and with a back-end redirect, a write into
+the sixteenth entry, and committed entries both trained and skipped.
