@@ -641,7 +641,8 @@ module kh_fetch
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= squash_valid || (flight_empty_next && segment_empty_next && buffer_route_empty_next);
+      idle_q <= squash_valid ||
+          (flight_empty_next && segment_empty_next && buffer_route_empty_next);
     end
   end
 

@@ -416,8 +416,9 @@ module kh_ftq
   assign source_taken = deliver_ftq_redirect.target != instruction_end(
       source.pc, source.compressed
   );
-  assign source_valid = decoder_win && deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
-      POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset;
+  assign source_valid = decoder_win && deliver_ftq_redirect_source_valid &&
+      !deliver_ftq_redirect.retry && POINTER_WIDTH'(source_offset) < routed_count &&
+      source_offset <= truncate_offset;
   assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
       (source.cfi == CFI_BRANCH && source_taken);
   assign source_accept = source_valid && source_kind &&
