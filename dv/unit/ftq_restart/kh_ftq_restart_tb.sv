@@ -392,18 +392,19 @@ module tb;
       expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue);
     end
 
+    $display({"ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, ",
+              "%0d none, %0d with a target fault"}, restarts, restart_keeps,
+               restart_mispredict_keeps, restart_none, restart_faults);
     $display(
-        "ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, %0d none, %0d with a target fault",
-        restarts, restart_keeps, restart_mispredict_keeps, restart_none, restart_faults);
-    $display(
-        "ftq_restart: %0d restarts with a decoder redirect, %0d lost to a back-end redirect, %0d reserved-entry writes",
-        restart_with_decoder, restart_with_backend, reserved_writes);
+        {"ftq_restart: %0d restarts with a decoder redirect, %0d lost to a back-end redirect, ",
+         "%0d reserved-entry writes"}, restart_with_decoder, restart_with_backend, reserved_writes);
     $display("ftq_restart: %0d entries trained, %0d committed without training", trained,
              untrainable_skips);
     $display("ftq_restart: %0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0 && restart_keeps > 0 && restart_mispredict_keeps > 0 &&
         restart_none > 0 && restart_faults > 0 && restart_with_decoder > 0 &&
-        restart_with_backend > 0 && reserved_writes > 0 && trained > 0 && untrainable_skips > 0) begin
+        restart_with_backend > 0 && reserved_writes > 0 && trained > 0 &&
+        untrainable_skips > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
