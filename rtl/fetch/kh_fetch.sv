@@ -140,6 +140,7 @@ module kh_fetch
   logic                                       lookup_held_q;
   logic                                       issue_pending;
   logic                                       route_direct;
+  logic                                       head_unlooked;
   ftq_block_t                                 issue_block;
   logic            [     FTQ_INDEX_WIDTH-1:0] issue_index;
   flight_block_t                              route_block;
@@ -338,9 +339,11 @@ module kh_fetch
       && (segment_count_q < SEGMENT_COUNT_WIDTH'(SEGMENT_DEPTH));
   assign fetch_ucache_result_ready = route_room && (flight_route_q != flight_issue_q);
 
-  // Route a block that was never looked up in safe state at once, without a result
-  assign route_direct = safety_fetch_safe_state && route_room && !squash_valid &&
-      (flight_route_q == flight_issue_q) && issue_pending && !lookup_held_q;
+  // Route a block that was never looked up in safe state at once, without a result. The routing
+  // decision reads only the pointer compare, which keeps the squash off its path.
+  assign head_unlooked = flight_route_q == flight_issue_q;
+  assign route_direct = safety_fetch_safe_state && route_room && !squash_valid && head_unlooked &&
+      issue_pending && !lookup_held_q;
   assign route_fire = (ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid) ||
       route_direct;
   assign route_block = flight_q[flight_route_q[FLIGHT_INDEX_WIDTH-1:0]];
@@ -350,13 +353,13 @@ module kh_fetch
     route_continues = previous_decode_aligned_q && route_block.sequential;
 
     // Start after the previous cache segment when it ends inside this block
-    previous_end_inside = previous_cache_q && route_block.sequential && !route_direct
+    previous_end_inside = previous_cache_q && route_block.sequential && !head_unlooked
                           && (previous_cache_end_q < route_block.block.end_pc);
     required_start = previous_end_inside ? previous_cache_end_q : route_block.block.start_pc;
 
     take_cache = ucache_fetch_result.hit && (ucache_fetch_result.lookup_pc == required_start)
                  && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE)
-                 && !route_direct;
+                 && !head_unlooked;
     take_decode = !take_cache || !ucache_fetch_result.block_done;
     segment_start = take_cache ? ucache_fetch_result.end_pc : required_start;
   end
