@@ -151,6 +151,11 @@ Other unit testbenches
      - The maintained bank port of the direction tables and the ITC against a cycle model written
        from ``doc/units/safety.rst``, on three shapes of random traffic, and the maintenance wiring
        of ``kh_tage`` and ``kh_itc`` in directed cases (``doc/units/tage.rst``, section Unit test)
+   * - ``ftq_restart``
+     - The FTQ's safe-state restart and one-block mode against a reference queue, under random
+       writes, pops, commits and redirects, with phases in and out of safe state and with commits
+       stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
+       kept entry, the pointers after every cycle and which committed entries are trained
 
 Kernel traces
 ~~~~~~~~~~~~~
