@@ -63,10 +63,11 @@ module kh_btb_checker
   assign next_set = reuse_set_q[0] + 1'b1;
   assign request_taken = safety_btb_maint.request_valid && btb_safety_report.request_ready;
 
-  function automatic logic row_offline(logic [BTB_BANK_WIDTH-1:0] bank,
+  // The rows are an argument, so that an assertion samples them with the other operands
+  function automatic logic row_offline(maint_offline_t rows, logic [BTB_BANK_WIDTH-1:0] bank,
                                        logic [BTB_BANK_ROW_WIDTH-1:0] row);
-    return offline.valid && offline.bank == bank &&
-        offline.slice == MAINT_SLICE_WIDTH'(row[BTB_BANK_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH]);
+    return rows.valid && rows.bank == bank &&
+        rows.slice == MAINT_SLICE_WIDTH'(row[BTB_BANK_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH]);
   endfunction
 
   // Known values after reset
@@ -169,11 +170,13 @@ module kh_btb_checker
   for (genvar bank = 0; bank < BTB_BANKS; bank++) begin : g_offline
     a_no_lookup_offline :
     assert property (@(posedge clk) disable iff (!rst_n) bank_read_p0[bank] |-> !row_offline(
+        offline,
         BTB_BANK_WIDTH'(bank), bank_address[bank]
     ));
 
     a_no_training_offline :
     assert property (@(posedge clk) disable iff (!rst_n) bank_write[bank] |-> !row_offline(
+        offline,
         BTB_BANK_WIDTH'(bank), bank_address[bank]
     ));
   end
