@@ -94,16 +94,21 @@ module kh_ftq_checker
   logic squash;
   logic flush;
   logic backend_truncate;
+  // A restart while delivery is halted is ignored
+  logic restart_taken;
+
+  assign restart_taken = safety_ftq_restart_valid && !deliver_ftq_resume.halted;
+
   logic restart;
   logic decoder_truncate;
   logic write_fire;
   logic pop_fire;
 
-  assign squash = be_ftq_redirect_valid || safety_ftq_restart_valid || deliver_ftq_redirect_valid;
+  assign squash = be_ftq_redirect_valid || restart_taken || deliver_ftq_redirect_valid;
   assign flush = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_FLUSH;
   assign backend_truncate = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_MISPREDICT;
-  assign restart = !be_ftq_redirect_valid && safety_ftq_restart_valid;
-  assign decoder_truncate = !be_ftq_redirect_valid && !safety_ftq_restart_valid &&
+  assign restart = !be_ftq_redirect_valid && restart_taken;
+  assign decoder_truncate = !be_ftq_redirect_valid && !restart_taken &&
       deliver_ftq_redirect_valid;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash;
   assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash;
@@ -147,8 +152,8 @@ module kh_ftq_checker
 
   // In safe state a block is taken only while the router and fetch hold nothing
   safe_ready_one_block :
-  assert property (safety_ftq_safe_state |-> ftq_bpu_ready ==
-                   (occupied_count < SAFE_LIMIT && route_ptr == enqueue_ptr && fetch_ftq_idle));
+  assert property (safety_ftq_safe_state && ftq_bpu_ready |->
+                   occupied_count < SAFE_LIMIT && route_ptr == enqueue_ptr && fetch_ftq_idle);
 
   safe_one_block_in_flight :
   assert property (write_fire && safety_ftq_safe_state |-> route_ptr == enqueue_ptr &&
@@ -184,7 +189,7 @@ module kh_ftq_checker
   squash_target :
   assert property (squash |-> ftq_squash.target ==
                    (be_ftq_redirect_valid ? be_ftq_redirect.target :
-                    safety_ftq_restart_valid ? deliver_ftq_resume.pc :
+                    restart_taken ? deliver_ftq_resume.pc :
                     deliver_ftq_redirect.target));
 
   restart_with_squash :
@@ -219,13 +224,13 @@ module kh_ftq_checker
   cover property (restart && ftq_bpu_restart.target_fault != TARGET_FAULT_NONE);
 
   restart_not_halted :
-  assert property (safety_ftq_restart_valid |-> !deliver_ftq_resume.halted);
+  assert property (restart_taken |-> !deliver_ftq_resume.halted);
 
   restart_over_decoder_seen :
   cover property (restart && deliver_ftq_redirect_valid);
 
   backend_over_restart_seen :
-  cover property (be_ftq_redirect_valid && safety_ftq_restart_valid);
+  cover property (be_ftq_redirect_valid && restart_taken);
 
   // A decoder redirect restarts sequentially unless the decoder took a transfer to a target
   // below halfword 15

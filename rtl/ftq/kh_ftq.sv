@@ -144,15 +144,21 @@ module kh_ftq
       deliver_ftq_redirect_source.cfi != CFI_NONE && source_transfer_taken &&
       deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != LAST_HALFWORD;
 
+  // Take a restart only while delivery is not halted behind a trap uop. The controller samples the
+  // halt a cycle earlier, so a trap uop that enters the delivery queue in between cancels it here.
+  logic restart_valid;
+
+  assign restart_valid = safety_ftq_restart_valid && !deliver_ftq_resume.halted;
+
   // Rank the redirects: back end, safe-state restart, decoder
   logic squash_valid;
   logic restart_win;
   logic decoder_win;
 
-  assign restart_win = safety_ftq_restart_valid && !be_ftq_redirect_valid;
+  assign restart_win = restart_valid && !be_ftq_redirect_valid;
   assign decoder_win = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
-      !safety_ftq_restart_valid;
-  assign squash_valid = be_ftq_redirect_valid || safety_ftq_restart_valid ||
+      !restart_valid;
+  assign squash_valid = be_ftq_redirect_valid || restart_valid ||
       deliver_ftq_redirect_valid;
 
   // Keep the target fault of the last back-end redirect. A restart before any uop has entered the
@@ -176,7 +182,7 @@ module kh_ftq
     ftq_squash.valid = squash_valid;
     ftq_squash.from_backend = be_ftq_redirect_valid;
     if (be_ftq_redirect_valid) ftq_squash.target = be_ftq_redirect.target;
-    else if (safety_ftq_restart_valid) ftq_squash.target = deliver_ftq_resume.pc;
+    else if (restart_valid) ftq_squash.target = deliver_ftq_resume.pc;
     else ftq_squash.target = deliver_ftq_redirect.target;
   end
 
@@ -187,7 +193,7 @@ module kh_ftq
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b0;
       ftq_bpu_restart.target_fault = be_ftq_redirect.target_fault;
-    end else if (safety_ftq_restart_valid) begin
+    end else if (restart_valid) begin
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b1;
       ftq_bpu_restart.target_fault = restart_fault;
@@ -253,9 +259,24 @@ module kh_ftq
   logic write_fire;
   logic pop_fire;
 
-  // Take one block at a time in safe state, into any of the 16 entries
+  // Take one block at a time in safe state. Only the first block after a restart may take the
+  // sixteenth entry, so a later restart finds it free again once that block commits.
+  logic first_after_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_after_restart_q <= 1'b0;
+    end else if (squash_valid) begin
+      first_after_restart_q <= 1'b1;
+    end else if (bpu_ftq_write_valid_p3 && ftq_bpu_ready) begin
+      first_after_restart_q <= 1'b0;
+    end
+  end
+
   assign ftq_bpu_ready = safety_ftq_safe_state ?
-      (occupied_count < SAFE_LIMIT && route_ptr == enqueue_ptr && fetch_ftq_idle) :
+      ((occupied_count < PREDICTION_LIMIT ||
+        (first_after_restart_q && occupied_count < SAFE_LIMIT)) &&
+       route_ptr == enqueue_ptr && fetch_ftq_idle) :
       occupied_count < PREDICTION_LIMIT;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
@@ -717,10 +738,5 @@ module kh_ftq
 
   assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.retry,
                            train_block.target_fault};
-
-  // The controller never restarts while delivery is halted, so the halt bit is not read
-  logic unused_resume;
-
-  assign unused_resume = deliver_ftq_resume.halted;
 
 endmodule

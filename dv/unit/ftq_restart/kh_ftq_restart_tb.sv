@@ -111,6 +111,8 @@ module tb;
   int unsigned model_route;
   int unsigned model_commit;
   bit model_mispredict_valid;
+  bit model_first_after_restart;
+  int unsigned halted_restarts;
   int unsigned model_mispredict_index;
   target_fault_e model_backend_fault;
   bit [FTQ_DEPTH-1:0] model_allowed;
@@ -209,26 +211,32 @@ module tb;
       end
       safety_ftq_restart_valid = restart;
     end
-    deliver_ftq_resume.halted = !safety_ftq_restart_valid && $urandom_range(7) == 0;
+    deliver_ftq_resume.halted = $urandom_range(7) == 0;
   endtask
 
   // Check the combinational outputs and step the model over the clock edge
   task automatic check_and_step();
-    bit squash, flush, mispredict, restart, decoder, write, pop, commit_accept;
+    bit squash, flush, mispredict, restart, decoder, write, pop, commit_accept, restart_taken;
     bit ready, keep_known, keep;
     int unsigned occupied, routed, keep_index, keep_offset, truncate_offset, commit_offset;
     int unsigned next_enqueue, next_route, next_commit;
 
     occupied = model_enqueue - model_commit;
     routed = model_route - model_commit;
-    squash = be_ftq_redirect_valid || safety_ftq_restart_valid || deliver_ftq_redirect_valid;
+    // A restart in a cycle in which delivery is halted is ignored
+    restart_taken = safety_ftq_restart_valid && !deliver_ftq_resume.halted;
+    if (safety_ftq_restart_valid && deliver_ftq_resume.halted) halted_restarts++;
+    squash = be_ftq_redirect_valid || restart_taken || deliver_ftq_redirect_valid;
     flush = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_FLUSH;
     mispredict = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_MISPREDICT;
-    restart = !be_ftq_redirect_valid && safety_ftq_restart_valid;
-    decoder = !be_ftq_redirect_valid && !safety_ftq_restart_valid && deliver_ftq_redirect_valid;
+    restart = !be_ftq_redirect_valid && restart_taken;
+    decoder = !be_ftq_redirect_valid && !restart_taken && deliver_ftq_redirect_valid;
 
-    // Ready: one block at a time into any of the 16 entries in safe state
-    if (safety_ftq_safe_state) ready = occupied < FTQ_DEPTH && routed == occupied && fetch_ftq_idle;
+    // Ready: one block at a time in safe state, and the sixteenth entry only for the first block
+    // after a restart
+    if (safety_ftq_safe_state)
+      ready = (occupied < FTQ_DEPTH - 1 || (model_first_after_restart && occupied < FTQ_DEPTH)) &&
+          routed == occupied && fetch_ftq_idle;
     else ready = occupied < FTQ_DEPTH - 1;
     expect_equal("ready", ftq_bpu_ready, ready);
     write = bpu_ftq_write_valid_p3 && ready && !squash;
@@ -254,7 +262,7 @@ module tb;
       expect_equal("restart target fault", ftq_bpu_restart.target_fault, fault);
       expect_equal("restart restore", ftq_bpu_repair.restore, 1'b0);
     end
-    if (be_ftq_redirect_valid && safety_ftq_restart_valid) begin
+    if (be_ftq_redirect_valid && restart_taken) begin
       restart_with_backend++;
       expect_equal("back-end target wins", ftq_squash.target, be_ftq_redirect.target);
     end
@@ -313,6 +321,9 @@ module tb;
     end
     if (be_ftq_redirect_valid) model_backend_fault = be_ftq_redirect.target_fault;
 
+    if (squash) model_first_after_restart = 1'b1;
+    else if (bpu_ftq_write_valid_p3 && ready) model_first_after_restart = 1'b0;
+
     model_enqueue = next_enqueue;
     model_route   = next_route;
     model_commit  = next_commit;
@@ -341,6 +352,8 @@ module tb;
     model_route = 0;
     model_commit = 0;
     model_mispredict_valid = 1'b0;
+    model_first_after_restart = 1'b0;
+    halted_restarts = 0;
     model_mispredict_index = 0;
     model_backend_fault = TARGET_FAULT_NONE;
     model_allowed = '0;
@@ -392,18 +405,15 @@ module tb;
       expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue);
     end
 
-    $display({"ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, ",
-              "%0d none, %0d with a target fault"}, restarts, restart_keeps,
+    $display("ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, %0d none, %0d with a target fault", restarts, restart_keeps,
                restart_mispredict_keeps, restart_none, restart_faults);
-    $display(
-        {"ftq_restart: %0d restarts with a decoder redirect, %0d lost to a back-end redirect, ",
-         "%0d reserved-entry writes"}, restart_with_decoder, restart_with_backend, reserved_writes);
+    $display("ftq_restart: %0d restarts with a decoder redirect, %0d lost to a back-end redirect, %0d reserved-entry writes", restart_with_decoder, restart_with_backend, reserved_writes);
     $display("ftq_restart: %0d entries trained, %0d committed without training", trained,
              untrainable_skips);
     $display("ftq_restart: %0d checks, %0d failures", checks, failures);
     if (failures == 0 && checks > 0 && restart_keeps > 0 && restart_mispredict_keeps > 0 &&
         restart_none > 0 && restart_faults > 0 && restart_with_decoder > 0 &&
-        restart_with_backend > 0 && reserved_writes > 0 && trained > 0 &&
+        halted_restarts > 0 && restart_with_backend > 0 && reserved_writes > 0 && trained > 0 &&
         untrainable_skips > 0) begin
       $display("TEST PASSED");
     end else begin
