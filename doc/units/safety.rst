@@ -594,7 +594,9 @@ cycle in which the cause is registered. The restart squashes everything behind t
 delivery queue and restarts fetch at the resume PC, as a decoder redirect would:
 
 - ``kh_ftq`` drives ``ftq_squash`` with ``from_backend`` = 0 and ``target`` = the resume PC, and
-  restarts P0 there with ``sequential`` = 1, ``retry`` = 0, no target fault and ``restore`` = 0.
+  restarts P0 there with ``sequential`` = 1, ``retry`` = 0 and ``restore`` = 0. When no uop has
+  entered the delivery queue since the last back-end redirect, the resume PC is that redirect's
+  target, and the restart carries its target fault, so a faulting target is never fetched.
 - The FTQ keeps every entry up to and including the entry of the youngest kept uop and discards the
   rest. That entry is the one of the last uop that entered the delivery queue since the last back-end
   redirect, or, without such a uop, the entry that the last mispredict kept. After a flush with no uop
@@ -605,7 +607,9 @@ delivery queue and restarts fetch at the resume PC, as a decoder redirect would:
 A back-end redirect in the same cycle wins over the restart, and its own restart then runs in safe
 state. The restart wins over a decoder redirect in the same cycle, which restarts at the same PC. While
 delivery is halted behind a trap uop, the mode changes without a restart, because the back end must
-redirect after the trap and that redirect restarts fetch.
+redirect after the trap and that redirect restarts fetch. The FTQ also ignores a restart in a cycle in
+which delivery shows ``halted``, because the controller sampled the halt one cycle earlier and a trap
+uop can enter the delivery queue in between.
 
 The first safe-state block uses the reserved FTQ entry and the reserved fetch-buffer slot, so a full
 FTQ of uncommitted entries and a fetch buffer held by squashed requests cannot delay it.
@@ -648,7 +652,9 @@ In safe state
        uBTB is not written, the return stack is neither pushed nor popped, and no block is trainable
    * - FTQ
      - Takes a block from P3 only while no entry waits for the router and ``fetch_ftq_idle`` is high,
-       so one block is in flight. All 16 entries may be used
+       so one block is in flight. Only the first block after a restart may take the sixteenth entry,
+       so a later restart, a quick re-entry after an exit among them, finds it free once that block
+       has committed
    * - Router and fetch buffer
      - No micro-op cache lookup. Every block goes to decode from its start. All 8 slots may be used.
        A safe-state block covers one window, so the next window is requested only after the
