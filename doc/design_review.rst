@@ -210,8 +210,9 @@ but no RTL.
        reloads P0 at the target without the fault, so the unit fetches the target and delivers its
        bytes as uops.
      - High
-     - PENDING
-     - PENDING
+     - A restart made before any uop has entered the delivery queue since the last back-end redirect
+       carries that redirect's target fault.
+     - ``unit_ftq_restart`` (restarts with a target fault against its reference queue)
    * - S3
      - ``WAY_COUNT`` never decays. At one upset every 10,000 cycles over the prediction arrays a BTB
        way counts a corrected error about every 54,000 cycles, reaches the limit of 64 after about
@@ -225,8 +226,9 @@ but no RTL.
      - In safe state every FTQ entry and fetch slot may be used, so a re-entry right after an exit,
        with commit stalled, finds the reserved entry and slot taken and waits for commit.
      - High
-     - PENDING
-     - PENDING
+     - In safe state only the first block after a restart may take the sixteenth entry.
+     - ``unit_ftq_restart`` (ready rule in and out of safe state); no top-level re-entry right after an
+       exit is run
    * - S5
      - A micro-op cache fill sets its valid flops after a slice of its rows went offline, so after the
        slice the line hits on rows that BIST left at zero.
@@ -244,8 +246,8 @@ but no RTL.
      - ``halted`` is sampled in the cycle the cause is registered, one cycle before the restart, so a
        trap uop entering the delivery queue in that cycle is followed by a restart and new fetches.
      - Medium
-     - PENDING
-     - PENDING
+     - The FTQ ignores a restart in a cycle in which delivery shows ``halted``.
+     - ``unit_ftq_restart`` (restarts with delivery halted, counted and required)
    * - S8
      - A safe-state request while delivery waits behind a trap uop for a long load is served only
        after the back end's redirect, which can be hundreds of cycles.
