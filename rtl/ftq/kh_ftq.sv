@@ -407,7 +407,6 @@ module kh_ftq
   // Read the committed entry into the training stage
   logic        train_valid;
   ftq_block_t  train_block;
-  ghist_t      train_ghist;
   train_meta_t train_meta;
   cut_t        train_cut;
   event_t      train_event;
@@ -423,66 +422,84 @@ module kh_ftq
   always_ff @(posedge clk) begin
     if (train_take) begin
       train_block <= entry_block[train_index];
-      train_ghist <= entry_ghist[train_index];
       train_meta  <= entry_meta[train_index];
       train_cut   <= entry_cut[train_index];
       train_event <= entry_event[train_index];
     end
   end
 
-  // Form the training rows
-  logic            [BTB_WAY_WIDTH-1:0] btb_victim;
-  logic                                train_btb_stage_valid;
-  logic                                train_btb_write;
-  btb_update_t                         train_btb_update;
-  logic                                train_btb_allocate;
-  logic                                train_bimodal_write;
-  bimodal_update_t                     train_bimodal_update;
-  logic            [  TAGE_TABLES-1:0] train_tage_write;
-  tage_update_t    [  TAGE_TABLES-1:0] train_tage_update;
-  logic                                train_itc_write;
-  itc_update_t                         train_itc_update;
+  // Form the training rows and queue them
+  logic        [     BTB_WAY_WIDTH-1:0] btb_victim;
+  logic                                 train_btb_stage_valid;
+  logic                                 train_btb_write;
+  btb_update_t                          train_btb_update;
+  logic                                 train_btb_allocate;
+
+  // Drop and eviction counters, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count       [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_evict_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_evict_count      [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] itc_evict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kh_ftq_train u_train (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .train_valid           (train_valid),
-      .train_start_pc        (train_block.start_pc),
-      .train_ghist           (train_ghist),
-      .train_branch_valid    (train_block.branch_valid),
-      .train_branch_offset   (train_block.branch_offset),
-      .train_branch_taken    (train_block.branch_taken),
-      .train_end_kind        (train_block.end_kind),
-      .train_end_cfi         (train_block.end_cfi),
-      .train_end_pc          (train_block.end_pc),
-      .train_next_pc         (train_block.next_pc),
-      .train_cut_valid       (train_cut.valid),
-      .train_cut_backend     (train_cut.backend),
-      .train_cut_position    (train_cut.position),
-      .train_cut_branch      (train_cut.branch),
-      .train_cut_taken       (train_cut.taken),
-      .train_event_valid     (train_event.valid),
-      .train_event_pc        (train_event.pc),
-      .train_event_compressed(train_event.compressed),
-      .train_event_cfi       (train_event.cfi),
-      .train_event_taken     (train_event.taken),
-      .train_event_target    (train_event.target),
-      .train_btb_ways        (train_meta.btb_ways),
-      .train_bimodal_counters(train_meta.bimodal_counters),
-      .train_tage_slots      (train_meta.tage_slots),
-      .train_tage_directions (train_meta.tage_directions),
-      .train_itc             (train_meta.itc),
-      .train_btb_victim      (btb_victim),
-      .train_btb_stage_valid (train_btb_stage_valid),
-      .train_btb_write       (train_btb_write),
-      .train_btb_update      (train_btb_update),
-      .train_btb_allocate    (train_btb_allocate),
-      .train_bimodal_write   (train_bimodal_write),
-      .train_bimodal_update  (train_bimodal_update),
-      .train_tage_write      (train_tage_write),
-      .train_tage_update     (train_tage_update),
-      .train_itc_write       (train_itc_write),
-      .train_itc_update      (train_itc_update)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .select_valid              (train_take),
+      .select_start_pc           (entry_block[train_index].start_pc),
+      .select_ghist              (entry_ghist[train_index]),
+      .ftq_train_enqueue_ptr     (enqueue_ptr),
+      .ftq_train_train_ptr       (train_ptr),
+      .train_valid               (train_valid),
+      .train_start_pc            (train_block.start_pc),
+      .train_branch_valid        (train_block.branch_valid),
+      .train_branch_offset       (train_block.branch_offset),
+      .train_branch_taken        (train_block.branch_taken),
+      .train_end_kind            (train_block.end_kind),
+      .train_end_cfi             (train_block.end_cfi),
+      .train_end_pc              (train_block.end_pc),
+      .train_next_pc             (train_block.next_pc),
+      .train_cut_valid           (train_cut.valid),
+      .train_cut_backend         (train_cut.backend),
+      .train_cut_position        (train_cut.position),
+      .train_cut_branch          (train_cut.branch),
+      .train_cut_taken           (train_cut.taken),
+      .train_event_valid         (train_event.valid),
+      .train_event_pc            (train_event.pc),
+      .train_event_compressed    (train_event.compressed),
+      .train_event_cfi           (train_event.cfi),
+      .train_event_taken         (train_event.taken),
+      .train_event_target        (train_event.target),
+      .train_btb_ways            (train_meta.btb_ways),
+      .train_bimodal_counters    (train_meta.bimodal_counters),
+      .train_tage_slots          (train_meta.tage_slots),
+      .train_tage_directions     (train_meta.tage_directions),
+      .train_itc                 (train_meta.itc),
+      .train_btb_victim          (btb_victim),
+      .train_btb_stage_valid     (train_btb_stage_valid),
+      .train_btb_write           (train_btb_write),
+      .train_btb_update          (train_btb_update),
+      .train_btb_allocate        (train_btb_allocate),
+      .train_bimodal_update_valid(ftq_bpu_bimodal_update_valid),
+      .train_bimodal_update_head (ftq_bpu_bimodal_update),
+      .bimodal_train_update_ready(bpu_ftq_bimodal_update_ready),
+      .train_tage_update_valid   (ftq_bpu_tage_update_valid),
+      .train_tage_update_head    (ftq_bpu_tage_update),
+      .tage_train_update_ready   (bpu_ftq_tage_update_ready),
+      .train_itc_update_valid    (ftq_bpu_itc_update_valid),
+      .train_itc_update_head     (ftq_bpu_itc_update),
+      .itc_train_update_ready    (bpu_ftq_itc_update_ready),
+      .train_bimodal_drop_count  (bimodal_drop_count),
+      .train_tage_drop_count     (tage_drop_count),
+      .train_itc_drop_count      (itc_drop_count),
+      .train_bimodal_evict_count (bimodal_evict_count),
+      .train_tage_evict_count    (tage_evict_count),
+      .train_itc_evict_count     (itc_evict_count)
   );
 
   // Replace BTB ways round robin when the set is full
@@ -494,16 +511,8 @@ module kh_ftq
     end
   end
 
-  // Queue each array's writes; the drop counters are read by the testbench
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count    [TAGE_TABLES];
-  logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  btb_update_t                          btb_queue_head;
+  // Queue the BTB writes
+  btb_update_t btb_queue_head;
 
   kh_ftq_queue #(
       .WIDTH($bits(btb_update_t)),
@@ -518,53 +527,6 @@ module kh_ftq
       .queue_array_data       (btb_queue_head),
       .array_queue_ready      (bpu_ftq_btb_update_ready),
       .queue_drop_count       (btb_drop_count)
-  );
-
-  kh_ftq_queue #(
-      .WIDTH($bits(bimodal_update_t)),
-      .DEPTH(TRAIN_QUEUE_DEPTH)
-  ) u_bimodal_queue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .train_queue_stage_valid(train_valid),
-      .train_queue_push_valid (train_bimodal_write),
-      .train_queue_push_data  (train_bimodal_update),
-      .queue_array_valid      (ftq_bpu_bimodal_update_valid),
-      .queue_array_data       (ftq_bpu_bimodal_update),
-      .array_queue_ready      (bpu_ftq_bimodal_update_ready),
-      .queue_drop_count       (bimodal_drop_count)
-  );
-
-  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_tage_queue
-    kh_ftq_queue #(
-        .WIDTH($bits(tage_update_t)),
-        .DEPTH(TRAIN_QUEUE_DEPTH)
-    ) u_tage_queue (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .train_queue_stage_valid(train_valid),
-        .train_queue_push_valid (train_tage_write[table_index]),
-        .train_queue_push_data  (train_tage_update[table_index]),
-        .queue_array_valid      (ftq_bpu_tage_update_valid[table_index]),
-        .queue_array_data       (ftq_bpu_tage_update[table_index]),
-        .array_queue_ready      (bpu_ftq_tage_update_ready[table_index]),
-        .queue_drop_count       (tage_drop_count[table_index])
-    );
-  end
-
-  kh_ftq_queue #(
-      .WIDTH($bits(itc_update_t)),
-      .DEPTH(TRAIN_QUEUE_DEPTH)
-  ) u_itc_queue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .train_queue_stage_valid(train_valid),
-      .train_queue_push_valid (train_itc_write),
-      .train_queue_push_data  (train_itc_update),
-      .queue_array_valid      (ftq_bpu_itc_update_valid),
-      .queue_array_data       (ftq_bpu_itc_update),
-      .array_queue_ready      (bpu_ftq_itc_update_ready),
-      .queue_drop_count       (itc_drop_count)
   );
 
   // Force the BTB head onto the port after 16 cycles of waiting
