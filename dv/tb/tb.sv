@@ -259,6 +259,11 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_train_tests train_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_latency_tests latency_tests (
       .clk  (clk),
       .rst_n(rst_n)
@@ -471,7 +476,7 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
-            && !latency_tests.set_knobs(test_name))
+            && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -511,6 +516,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
@@ -565,6 +571,7 @@ module tb;
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
         latency_tests.final_checks(test_name);
+        train_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -634,6 +641,7 @@ module tb;
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
         latency_tests.run_events(test_name);
+        train_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
