@@ -271,3 +271,61 @@ but no RTL.
      - Low
      - A scrub in progress holds its bank against forced requests, which wait at most two cycles.
      - ``unit_btb`` and ``unit_tage_maint`` (their models check ``request_ready`` in every cycle)
+
+Review of the training change
+-----------------------------
+
+The proposal to merge training writes and forward rows into newer trainings (the training part of
+the proposed changes in ``doc/units/bpu_ftq.rst`` before it was built) was reviewed before any RTL
+was written. The built design is described in that document, section Training.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L8
+     - A mark taken at prediction can be younger than writes that the prediction read missed, because
+       a row reaches its array late when the bank is busy or P3 holds. Small pointers in a file of
+       eight rows also alias after 16 writes.
+     - High
+     - No mark. Stage 1 forwards the youngest copy of the row from the entry in stage 2, the push
+       register, the queue slots and a file of recent array writes. A recent write stays live until
+       the train pointer reaches the enqueue pointer of its write cycle plus 3, compared for
+       equality so that nothing aliases, and an eviction of a live row is counted.
+     - ``train_short_loop`` (arrays equal the model at the end, no eviction counted)
+   * - L9
+     - Without a compare against stage 2, a loop of one block loses every other outcome, and a
+       pattern r, q, r can write q's slots into r.
+     - High
+     - Stage 1 compares its rows with the rows of the entry in stage 2. On a match stage 2 trains on
+       that entry's write, taken from the queue's push register.
+     - ``train_short_loop``
+   * - L10
+     - Skipping an unchanged write against the stored row loses the second write of a bimodal
+       taken-then-not-taken pair, and a provider update can land on a slot that now holds another
+       tag.
+     - High
+     - The write is skipped only when it equals the row it was formed on. Stage 2 finds the provider
+       and the alternate again from the tags of the forwarded rows, so a slot that no longer holds the
+       entry's tag is a miss.
+     - ``train_short_loop``
+   * - L11
+     - A merge into the head in the cycle the array takes it is lost, and a merge into a waiting head
+       breaks the rule that a waiting write stays unchanged.
+     - High
+     - The head is never merged into. A write to the head's row takes a new slot or merges into a
+       later one.
+     - ``train_short_loop``, and the bound checkers of the tables and the ITC (a waiting write keeps
+       its row)
+   * - L13
+     - The BTB is not covered by forwarding, so in a cold loop two trainings can allocate the same
+       way of one set and one entry is lost.
+     - Medium
+     - BTB writes are neither merged nor forwarded, so merging adds no loss. The lost allocation
+       remains and is relearned at the next mispredict.
+     - Not covered. Listed in the known issues

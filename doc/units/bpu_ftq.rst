@@ -322,7 +322,40 @@ is lost to a reused entry, and none is counted.
 
 Each array has its own queue of four writes: BTB, bimodal, each tagged table and ITC. The head of a
 queue is presented on the array's channel until ``ready``. A write that finds its queue full is
-dropped and counted, because the contents are hints. A row enters its queue one cycle after
+dropped and counted, because the contents are hints.
+
+Forwarding and merging
+~~~~~~~~~~~~~~~~~~~~~~
+
+An entry's rows were read at prediction, about 20 cycles before its training at a commit latency
+of 6. When a block recurs within that time, both instances read the same old row, and without
+correction the younger write would undo the older one. Training therefore forms each bimodal, tagged
+and ITC row on the youngest copy of that row it can find, because the youngest write already holds
+every older outcome.
+
+- In stage 1 the rows and tags of the entry at the train pointer are hashed from its start PC and
+  history checkpoint, and each row is looked up in its queue: the push register first, then the
+  slots from the tail, then the recent-write file. The copy found is registered into stage 2.
+- Stage 1 also compares each row with the row of the entry now in stage 2. On a match, and when that
+  entry writes, stage 2 trains on its write, which the queue's push register holds by then.
+- Stage 2 finds the provider and the alternate of each slot again from the tags and counters of the
+  rows it trains on, as the lookup does, so a slot that was allocated or replaced after prediction is
+  judged as it now stands. The directions stored at prediction are not read.
+- A write is skipped when it equals the row it was formed on, and an ITC write when that row's entry
+  already gives the target.
+
+A write whose row equals a queued slot other than the head replaces that slot's data. The head is
+never merged into, because the array may take it in that cycle and a waiting write must stay
+unchanged, so a write to the head's row takes a new slot. A loop of one block therefore keeps at most
+two slots of a row while lookups hold its bank.
+
+Every row written to the array enters the recent-write file of eight rows, replacing a live copy of
+the same row. A copy stays live until the train pointer equals the enqueue pointer of its write
+cycle plus 3, because at most the blocks in P1 to P3 have read the row without being written into the
+FTQ. When all eight copies are live, a write replaces one in turn and counts an eviction, which can
+lose the outcomes of that copy. BTB writes are neither merged nor forwarded, so two trainings in a
+cold loop that allocate the same way of one set keep only the younger entry until the next
+mispredict. A row enters its queue one cycle after
 training forms it, and the head is always the first slot, so no index select lies in front of the
 array. The BTB queue counts the cycles its head has
 waited and sets ``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the
@@ -344,6 +377,8 @@ write takes its bank in that cycle.
      - ITC writes dropped on a full queue
    * - ``btb_force_count``
      - BTB writes taken with ``force_write`` set
+   * - ``bimodal_evict_count``, ``tage_evict_count[0]`` to ``[3]``, ``itc_evict_count``
+     - Live recent writes replaced in a full file
 
 Timing
 ~~~~~~
@@ -352,8 +387,10 @@ No adder lies between the redirect inputs and the entries. The cut record takes 
 bits and one bit of the stored start PC, and the transfer record stores X's PC and length as they
 arrive. The repair reads the checkpoint through a 16-to-1 select by the redirect's index and shifts
 it by at most two bits. The BPU registers the restart and the repair before P0 and the return stack
-use them. Training reads the entry in one cycle and forms the rows in the next, and each queue
-registers the row before storing it. The BTB row is formed over two cycles instead of one, so the
+use them. Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
+next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
+update and the tag compares of the provider search. Each queue registers the row before storing
+it. The BTB row is formed over two cycles instead of one, so the
 search for the way at the block's end and the tag match with the row update are not in series. In
 one cycle they were the unit's worst path at the slow corner (``make synth``). The BTB write is decided by comparing only the fields of the
 way that a correction changes, because clearing a found way and allocating always change the row.
@@ -421,6 +458,15 @@ positions, histories and PCs, for mispredicts, decoder redirects and flushes. A 
 the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
 the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
 
+``make run-test TEST=train_short_loop`` runs two conditional branches with outcome patterns of period
+4 and 3 and an indirect jump with a target pattern of period 3, about six blocks a round, for 300
+rounds. Periodic BIST is switched off and the loop's transfers are planted in the BTB once the init
+sweep has cleared the arrays, so every outcome is in a slot from the first round. After a straight
+tail lets training drain, the test reads every bimodal, tagged and ITC row that the loop trains by
+backdoor and compares it with a model in the testbench that applies every committed outcome in order
+by the training rules of the prediction document. It also requires that no write was dropped and no
+live recent write evicted.
+
 The safe-state restart has its own unit test, ``dv/unit/ftq_restart`` (``make test-ftq_restart``). It
 drives the FTQ's ports for 40,000 cycles in phases of 400 with random knobs: write, pop, commit and
 redirect rates, safe state on or off, commits stalled in some phases, and random retired ways. A
@@ -435,8 +481,7 @@ Proposed changes
 ----------------
 
 This section is a proposal for review. No RTL implements it yet. It brings the redirect-to-rename
-latency for a micro-op cache hit from 13 cycles to 7, and keeps training from losing committed
-outcomes in short loops. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
+latency for a micro-op cache hit from 13 cycles to 7. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
 cycles that go are those in which a stage only passes data along. The parts in the other units are
 described in their own documents, in the sections with the same title.
 
@@ -638,50 +683,3 @@ Hazards of the shorter refill
      - A restart with a target fault launches no early lookup, because its block goes to decode. A
        retry or a sequential restart is looked up as any other, and the router applies its rules
        to the early result as to any result
-
-Training in loops shorter than the training latency
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every training write carries a whole row formed from the row read at prediction. When a block
-recurs before the write of its previous instance reaches the array, both instances read the same
-old row, and the younger write overwrites the older one. The prediction read of an entry and its
-training are about 20 cycles apart at a commit latency of 6 (P1 to P3, routing, the lookup and
-delivery of the timeline above, the commit latency, two training stages, the queue register and the
-array's ready), so a loop shorter than that loses outcomes. The proposal forwards rows that are newer than an entry's
-prediction read into its training and merges writes to one row in the queues.
-
-Forwarding. Each array's queue (``kh_ftq_queue``) keeps, beside its four slots, a file of the last
-8 rows it pushed, written or not, each with its row index and the FTQ pointer of the entry that
-pushed it. The FTQ stores, with each entry, the train pointer as it was two cycles before P3 wrote
-the entry (``train_mark``), which is no younger than the train pointer at the entry's prediction
-read. In training stage 1, the row index is computed from ``start_pc`` and the history checkpoint,
-as stage 2 does today, and compared with the file entries pushed by entries at or after
-``train_mark``, and with the queue's push register. In stage 2 the row is formed on the youngest
-matching row instead of the stored one. A row forwarded that the array already held when the entry
-was predicted changes nothing, so ``train_mark`` may be older than needed but not younger. The
-push register takes part so that a loop of one block, whose entries train in consecutive cycles,
-forwards without a gap. Stage 2 gains a 2-to-1 select in front of the row update, and the compares
-run in stage 1.
-
-Merging. A push whose row index equals that of a queued slot replaces that slot's data in place
-instead of taking a new slot. Its row already contains the older write through forwarding, so the
-array receives one write with both outcomes, and a short loop no longer fills the queue and drops
-writes. The BTB queue, whose rows are corrections of one way each, merges only when the set and the
-way match.
-
-.. list-table:: Forwarding file per array
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Array
-     - Bits of one file entry
-   * - Bimodal
-     - 11 (row) + 6 (row data) + 5 (FTQ pointer) + 1 (valid)
-   * - Tagged table 1 to 4
-     - 9 + 32 + 5 + 1
-   * - ITC
-     - 8 + 49 + 5 + 1
-
-An entry trained more than 8 pushes after its mark loses the rows older than the file, as today. A
-new counter per array (``*_stale_count`` in ``u_ftq``) counts the trainings whose mark lies before
-the oldest file entry, so the throughput report can tell whether 8 is enough.

@@ -354,5 +354,6 @@ Known limits
 
 - A write waits while lookups keep reading its bank. A loop of one block reads the same bimodal row
   and, once its history settles, the same tagged rows every cycle, so updates to those rows wait
-  until the loop ends, and the FTQ drops them when its queue of four fills. Unlike the BTB, these
-  tables have no forced write.
+  until the loop ends. The FTQ merges them into one queued write per row behind the waiting head
+  (``doc/units/bpu_ftq.rst``, Forwarding and merging), so they no longer fill the queue. Unlike the
+  BTB, these tables have no forced write.
