@@ -269,6 +269,11 @@ module tb;
       .sm_safe_state   (ifu_sm_safe_state)
   );
 
+  kh_train_tests train_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_latency_tests latency_tests (
       .clk  (clk),
       .rst_n(rst_n)
@@ -482,7 +487,7 @@ module tb;
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
             && !ecc_tests.set_knobs(test_name)
-            && !latency_tests.set_knobs(test_name))
+            && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -522,6 +527,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
       default:
         if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
@@ -579,6 +585,7 @@ module tb;
         bimodal_tests.final_checks(test_name);
         ecc_tests.final_checks(test_name);
         latency_tests.final_checks(test_name);
+        train_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -650,6 +657,7 @@ module tb;
         bimodal_tests.run_events(test_name);
         ecc_tests.run_events(test_name);
         latency_tests.run_events(test_name);
+        train_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);
