@@ -1,6 +1,7 @@
 rtl/checkers/kh_bpu_checker.sv
 rtl/checkers/kh_btb_checker.sv
 rtl/checkers/kh_tage_checker.sv
+rtl/checkers/kh_flop_maint_checker.sv
 rtl/checkers/kh_ubtb_checker.sv
 rtl/checkers/kh_itc_checker.sv
 rtl/checkers/kh_ras_checker.sv
@@ -14,6 +15,7 @@ rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_bpu_bind.sv
 rtl/checkers/kh_btb_bind.sv
 rtl/checkers/kh_tage_bind.sv
+rtl/checkers/kh_flop_maint_bind.sv
 rtl/checkers/kh_ubtb_bind.sv
 rtl/checkers/kh_itc_bind.sv
 rtl/checkers/kh_ras_bind.sv

@@ -23,6 +23,28 @@ checkpoint's top entry back at the checkpoint's pointer, with new parity, and th
 or pop to that pointer. A repair with a push writes two entries in one cycle, at different
 pointers.
 
+Maintenance
+~~~~~~~~~~~
+
+The safety controller reaches the entries through ``safety_ras_maint`` and ``ras_safety_report``
+(array 8 of the safety document). The port logic is the same ``kh_flop_maint`` as in the uBTB, whose
+page gives the operations. Row *i* is entry *i* with all 41 bits. A maintenance write or clear of an
+entry wins over a push, a repair or an error clear in the same cycle.
+
+While ``offline.valid`` is high the top reads as invalid in the checkpoint, no error is found or
+reported, and pushes and repairs write no entry. The pointer still moves with every update and
+repair, so the stack stays in step with the program once the slice ends, with every entry cleared
+by the March run.
+
+Error report
+~~~~~~~~~~~~
+
+When ``bpu_ras_update_valid_p2`` is high (a P2 block moves into P3) and the top entry has odd
+parity, the top is reported in ``ras_safety_report.error`` in the next cycle, from flops: ``valid``,
+``detected`` with the bit of the entry at the pointer, ``index`` 0 and no ``corrected`` units. In the
+same cycle that entry is written as zero, unless a repair writes the stack then. A push by the same
+block writes the entry above it, so both writes can land together.
+
 Ports
 -----
 
@@ -43,6 +65,10 @@ Ports
    * - ``bpu_ras_repair_valid``, ``bpu_ras_repair``
      - in
      - Applied at the end of the cycle, instead of any update in that cycle
+   * - ``safety_ras_maint``, ``ras_safety_report``
+     - in, out
+     - Maintenance port (section Maintenance). The offline level acts in its own cycle, and the
+       report comes from flops
 
 Testbench backdoor
 ------------------
@@ -64,7 +90,8 @@ The return stack instance is ``u_bpu.u_ras`` in ``kh_ifu``. The names below are 
 To plant an entry, assign ``entry_q[i]`` from the testbench with the parity bit set to the XOR of
 bits 39:0, after a clock edge. It holds until a push or a repair writes that entry. To inject an
 error, invert one bit of ``entry_q[i]``. While that entry is the top, the checkpoint reads it as
-invalid, so a return is predicted from the BTB target instead.
+invalid, so a return is predicted from the BTB target instead. The next block that leaves P2 with it
+on top reports it and clears it.
 
 Checker
 -------
@@ -75,18 +102,27 @@ neither asks for a push and a pop together, that the checkpoint is the entry at 
 its parity checked, that the pointer follows a shadow pointer kept by the checker from the updates
 and repairs, and that an entry written by a push or restored by a repair holds the written value in
 the next cycle. The entry checks skip entries with odd parity, so an injected single-bit error does
-not fire them.
+not fire them. It also asserts that the checkpoint is invalid while offline, that the error report
+names exactly the corrupt top of the last leaving block, and that this entry is zero in the next
+cycle unless a repair or maintenance wrote it. The port itself is checked by
+``kh_flop_maint_checker`` (see the uBTB page).
+
+Unit test
+---------
+
+``make test-flop_arrays`` tests the return stack together with the uBTB against a model of both.
+The uBTB page describes it.
 
 Known limits
 ------------
 
 - A wrong path that pops below the checkpoint and then pushes overwrites entries under the top,
   which a repair does not restore. Only the top entry is part of the checkpoint.
-- An entry with a parity error stays in the stack until a push or a repair writes it.
-- No unit test of the return stack is committed. A scratch testbench was run with the checker bound:
-  an independent model of the stack under random updates, repairs and flipped bits, and return
-  checks against the program's own call stack for calls followed directly by one-block leaf
-  functions, nested calls up to 31 deep, recursion beyond 32 levels, and mispredicted calls repaired
-  from their checkpoint. A second scratch testbench ran ``kh_bpu`` with planted BTB entries for calls
-  to one-block leaves and calls nested nine deep, with the FTQ stalling at random, and compared every
-  written block with the program's walk. Neither is part of ``make test``.
+- An entry with a parity error below the top stays in the stack until a push, a repair or BIST
+  writes it, or until it becomes the top of a block leaving P2.
+- A P2 block that the pipeline drops without moving it into P3 (a restart in that cycle) neither
+  reports nor clears a corrupt top.
+- The return checks against a program's call stack (one-block leaf functions, deep nesting,
+  recursion past 32 levels, repaired mispredicted calls) were run on a scratch testbench that is not
+  part of ``make test``. ``make test-flop_arrays`` checks the stack against a model, not against a
+  program.

@@ -34,6 +34,49 @@ search to the lower half, and 1 to the upper half. A touch sets every node on th
 so that it points away from it. In one cycle the lookup hit is applied first and the stored entry
 second, so a newly written entry is the most recently used. Clears do not touch the tree.
 
+Maintenance
+~~~~~~~~~~~
+
+The safety controller reaches the entries through ``safety_ubtb_maint`` and ``ubtb_safety_report``
+(array 0 of the safety document). The port logic is ``kh_flop_maint``, which the return stack uses
+too. The array is one bank and one slice of 32 rows, and row *i* is entry *i* with all 69 bits,
+parity included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Effect
+   * - ``MAINT_WRITE``
+     - Writes every bit of the entry with ``background`` at the end of the cycle, also while offline
+   * - ``MAINT_READ``
+     - Takes the entry as it stands in the cycle of the request and compares every bit with
+       ``background`` in the next cycle. The response comes 2 cycles after the request, with
+       ``mismatch``, the lowest differing bit in ``mismatch_bit`` and group 0
+   * - ``MAINT_SCRUB``
+     - Responds like a read, without a compare. In the response cycle the entry is written as zero
+       if it has odd parity
+   * - ``MAINT_INVALIDATE``
+     - Writes the entry as zero at the end of the cycle
+
+``request_ready`` is always high, because the flops have no other user of a port. ``bank``,
+``forced``, ``all_banks`` and the offline bank and slice are ignored. A maintenance write or clear
+of an entry wins over a write from P3 or a clear in the same cycle.
+
+While ``offline.valid`` is high the whole array belongs to BIST. Every lookup misses, so no entry
+is cleared, reported or touched in the tree, and every write from P3 (a store or a clear) is dropped.
+Scrubs and invalidates are dropped too, but their responses still come. ``offline_ready`` is high
+from the cycle after ``offline.valid`` rises for as long as it stays high.
+
+Error report
+~~~~~~~~~~~~
+
+The corrupt entries that a launched lookup clears are reported in ``ubtb_safety_report.error`` in
+the next cycle, from flops: ``valid``, ``detected`` with a bit for each entry cleared, ``index`` 0 and
+no ``corrected`` units. An entry that a P3 write overwrites in the same cycle is still reported,
+because the lookup found it corrupt.
+
 Ports
 -----
 
@@ -55,6 +98,10 @@ Ports
      - in
      - The entry is written at the end of the cycle. ``hit`` and ``index`` are not used, because the
        write finds its entry by tag (see Known limits)
+   * - ``safety_ubtb_maint``, ``ubtb_safety_report``
+     - in, out
+     - Maintenance port (section Maintenance). The offline level acts in its own cycle, and the
+       report comes from flops
 
 Testbench backdoor
 ------------------
@@ -96,6 +143,28 @@ Injected single-bit errors leave odd parity, so every check of stored state look
 with even parity. Two flips in one entry restore even parity and can fire the checks that a clean
 entry changes only by a write and that tags are unique.
 
+The checker also asserts that an offline array gives no hit, stores and clears nothing and keeps its
+tree, and that the error report shows exactly the entries that the last cycle's lookup cleared.
+``kh_flop_maint_checker``, bound to ``kh_flop_maint`` by ``kh_flop_maint_bind``, checks the port for
+both flop arrays: ``request_ready`` is high, a read or scrub responds exactly 2 cycles after it was
+taken with its operation, bank and row, a read's compare matches the checker's own compare of the
+entry as it stood when the read was taken, a write or invalidate leaves the entry at its value in
+the next cycle, a scrub leaves even parity, ``offline_ready`` follows the offline level one cycle
+late, and an offline row with even parity changes only by maintenance.
+
+Unit test
+---------
+
+``make test-flop_arrays`` runs the uBTB and the return stack side by side with their checkers bound
+(``dv/unit/flop_arrays``). A model of both arrays, written from this page, the return stack page and
+the maintenance rules of the safety document, predicts every guess, checkpoint, error report,
+response and ``offline_ready``, and every entry, the tree and the pointer are compared with it after
+each clock. Eight rounds each run 1,500 cycles of random lookups, P3 writes, pushes, pops, repairs
+and maintenance requests of every kind, then take both arrays offline for a March C- run over all
+32 rows while the random traffic goes on. Single bits of clean entries are flipped at random in the
+design and the model. The test fails if no read, mismatch, error report of either array, hit,
+dropped offline write or scrub repair was seen.
+
 Known limits
 ------------
 
@@ -105,6 +174,6 @@ Known limits
   tag more than once.
 - A lookup whose launch is suppressed (``sequential``) neither touches the tree nor clears a
   corrupt entry.
-- No unit test of the uBTB is committed. A scratch testbench with an independent model of the
-  entries and of the tree (random lookups, writes and clears over a small set of PCs, with flipped
-  bits) was run with the checker bound, but it is not part of ``make test``.
+- A corrupt entry is found only by a lookup with its tag or by a scrub. The controller keeps no scrub
+  queue for the uBTB, so a corrupt entry that no lookup matches stays until it is replaced or BIST
+  rewrites it.

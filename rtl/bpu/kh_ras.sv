@@ -28,16 +28,66 @@ module kh_ras
 
   typedef logic [RAS_POINTER_WIDTH-1:0] ras_pointer_t;
 
+  typedef logic [RAS_ENTRIES-1:0] entry_mask_t;
+
   ras_entry_t   entry_q   [RAS_ENTRIES];
   ras_pointer_t pointer_q;
 
+  // Maintenance port; while offline the top reads as empty and no entry is written
+  localparam int unsigned ENTRY_WIDTH = $bits(ras_entry_t);
+
+  logic                                            maint_offline;
+  entry_mask_t                                     maint_write;
+  entry_mask_t                                     maint_clear;
+  logic         [ENTRY_WIDTH-1:0]                  maint_write_entry;
+  logic         [RAS_ENTRIES-1:0][ENTRY_WIDTH-1:0] entry_bits;
+  array_error_t                                    error_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) entry_bits[entry] = entry_q[entry];
+  end
+
+  kh_flop_maint #(
+      .ENTRIES(RAS_ENTRIES),
+      .WIDTH  (ENTRY_WIDTH)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .maint      (safety_ras_maint),
+      .error      (error_q),
+      .report     (ras_safety_report),
+      .entry      (entry_bits),
+      .offline    (maint_offline),
+      .write      (maint_write),
+      .write_entry(maint_write_entry),
+      .clear      (maint_clear)
+  );
+
   // Read the top
-  ras_entry_t   top_entry;
+  ras_entry_t top_entry;
+  logic       top_error;
 
   assign top_entry                         = entry_q[pointer_q];
+  assign top_error                         = ^top_entry;
   assign ras_bpu_checkpoint_p2.pointer     = pointer_q;
-  assign ras_bpu_checkpoint_p2.top.valid   = top_entry.data.valid && !(^top_entry);
+  assign ras_bpu_checkpoint_p2.top.valid   = top_entry.data.valid && !top_error && !maint_offline;
   assign ras_bpu_checkpoint_p2.top.address = top_entry.data.address;
+
+  // A block leaving P2 reports a corrupt top, which is cleared unless a repair writes the stack
+  logic error_found;
+  logic error_clear;
+
+  assign error_found = bpu_ras_update_valid_p2 && top_error && !maint_offline;
+  assign error_clear = error_found && !bpu_ras_repair_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+    end else begin
+      error_q.valid    <= error_found;
+      error_q.detected <= error_found ? ERROR_UNITS'(1) << pointer_q : '0;
+    end
+  end
 
   // Pick the new pointer and the entries to write
   // A repair writes the checkpoint's top back and can push above it in the same cycle, so up to
@@ -105,16 +155,30 @@ module kh_ras
     end
   end
 
+  // Drop the stack writes while offline; the pointer still moves
+  logic push_store;
+  logic restore_store;
+
+  assign push_store    = push_write && !maint_offline;
+  assign restore_store = restore_write && !maint_offline;
+
+  // Store the entries; a maintenance request takes the entry over the stack writes
   // Reset leaves the all-zero entry, which is a clean empty one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) entry_q[entry] <= '0;
     end else begin
       for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) begin
-        if (push_write && push_pointer == RAS_POINTER_WIDTH'(entry)) begin
+        if (maint_write[entry]) begin
+          entry_q[entry] <= ras_entry_t'(maint_write_entry);
+        end else if (maint_clear[entry]) begin
+          entry_q[entry] <= '0;
+        end else if (push_store && push_pointer == RAS_POINTER_WIDTH'(entry)) begin
           entry_q[entry] <= push_entry;
-        end else if (restore_write && restore_pointer == RAS_POINTER_WIDTH'(entry)) begin
+        end else if (restore_store && restore_pointer == RAS_POINTER_WIDTH'(entry)) begin
           entry_q[entry] <= restore_entry;
+        end else if (error_clear && pointer_q == RAS_POINTER_WIDTH'(entry)) begin
+          entry_q[entry] <= '0;
         end
       end
     end
@@ -125,11 +189,5 @@ module kh_ras
 
   assign unused_address_bits = bpu_ras_push_address_p2[0] ^ bpu_ras_repair.push_address[0];
 
-  // Maintenance port idle
-  logic unused_maint;
-
-  assign unused_maint = ^{safety_ras_maint};
-
-  assign ras_safety_report = '0;
 
 endmodule

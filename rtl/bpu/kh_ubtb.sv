@@ -55,8 +55,38 @@ module kh_ubtb
     return victim;
   endfunction
 
-  ubtb_entry_t                      entry_q         [UBTB_ENTRIES];
-  tree_t                            tree_q;
+  ubtb_entry_t entry_q[UBTB_ENTRIES];
+  tree_t       tree_q;
+
+  // Maintenance port; while offline every lookup misses and every write is dropped
+  localparam int unsigned ENTRY_WIDTH = $bits(ubtb_entry_t);
+
+  logic                                             maint_offline;
+  entry_mask_t                                      maint_write;
+  entry_mask_t                                      maint_clear;
+  logic         [ ENTRY_WIDTH-1:0]                  maint_write_entry;
+  logic         [UBTB_ENTRIES-1:0][ENTRY_WIDTH-1:0] entry_bits;
+  array_error_t                                     error_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_bits[entry] = entry_q[entry];
+  end
+
+  kh_flop_maint #(
+      .ENTRIES(UBTB_ENTRIES),
+      .WIDTH  (ENTRY_WIDTH)
+  ) u_maint (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .maint      (safety_ubtb_maint),
+      .error      (error_q),
+      .report     (ubtb_safety_report),
+      .entry      (entry_bits),
+      .offline    (maint_offline),
+      .write      (maint_write),
+      .write_entry(maint_write_entry),
+      .clear      (maint_clear)
+  );
 
   // Compare every entry with the lookup and the write
   logic        [UBTB_TAG_WIDTH-1:0] lookup_tag_p0;
@@ -73,7 +103,7 @@ module kh_ubtb
     assign entry_error[entry] = ^entry_q[entry];
     assign lookup_match_p0[entry] = entry_q[entry].data.tag == lookup_tag_p0;
     assign lookup_hit_p0[entry] = entry_q[entry].data.valid && lookup_match_p0[entry] &&
-        !entry_error[entry];
+        !entry_error[entry] && !maint_offline;
     assign write_match_p3[entry] = entry_q[entry].data.valid &&
         entry_q[entry].data.tag == write_tag_p3;
   end
@@ -100,7 +130,8 @@ module kh_ubtb
   // Clear an entry whose tag matched a launched lookup with a parity error
   entry_mask_t error_clear_p0;
 
-  assign error_clear_p0 = {UBTB_ENTRIES{bpu_ubtb_lookup_valid_p0}} & lookup_match_p0 & entry_error;
+  assign error_clear_p0 = {UBTB_ENTRIES{bpu_ubtb_lookup_valid_p0 && !maint_offline}} &
+      lookup_match_p0 & entry_error;
 
   // Pick the entry to write: the one holding the tag, else the tree's victim
   logic         write_store_p3;
@@ -119,7 +150,8 @@ module kh_ubtb
   end
 
   assign write_found_p3 = |write_match_p3;
-  assign write_store_p3 = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate;
+  assign write_store_p3 = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate &&
+      !maint_offline;
   assign write_index_p3 = write_found_p3 ? write_found_index_p3 : tree_victim(tree_q);
 
   always_comb begin
@@ -128,7 +160,8 @@ module kh_ubtb
   end
 
   // Clear every other entry with the tag, so a tag is never held twice
-  assign write_clear_p3 = bpu_ubtb_write_valid_p3 ? write_match_p3 & ~write_target_p3 : '0;
+  assign write_clear_p3 = (bpu_ubtb_write_valid_p3 && !maint_offline) ?
+      write_match_p3 & ~write_target_p3 : '0;
 
   always_comb begin
     write_entry_p3.data.valid        = 1'b1;
@@ -139,14 +172,18 @@ module kh_ubtb
     write_entry_p3.parity            = ubtb_parity(write_entry_p3.data);
   end
 
-  // Store the entries
+  // Store the entries; a maintenance request takes the entry over a write from P3
   // Reset leaves the all-zero entry, which is a clean empty one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_q[entry] <= '0;
     end else begin
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
-        if (write_target_p3[entry]) begin
+        if (maint_write[entry]) begin
+          entry_q[entry] <= ubtb_entry_t'(maint_write_entry);
+        end else if (maint_clear[entry]) begin
+          entry_q[entry] <= '0;
+        end else if (write_target_p3[entry]) begin
           entry_q[entry] <= write_entry_p3;
         end else if (write_clear_p3[entry] || error_clear_p0[entry]) begin
           entry_q[entry] <= '0;
@@ -186,11 +223,14 @@ module kh_ubtb
                                  bpu_ubtb_lookup_pc_p0[0],
                                  bpu_ubtb_lookup_pc_p0[PC_WIDTH-1:UBTB_TAG_WIDTH+1], tree_q[0]};
 
-  // Maintenance port idle
-  logic unused_maint;
-
-  assign unused_maint = ^{safety_ubtb_maint};
-
-  assign ubtb_safety_report = '0;
+  // Report the corrupt entries that a launched lookup cleared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+    end else begin
+      error_q.valid    <= |error_clear_p0;
+      error_q.detected <= ERROR_UNITS'(error_clear_p0);
+    end
+  end
 
 endmodule

@@ -11,5 +11,9 @@ bind kh_ras kh_ras_checker u_checker (
     .bpu_ras_repair_valid   (bpu_ras_repair_valid),
     .bpu_ras_repair         (bpu_ras_repair),
     .entry_q                (entry_q),
-    .pointer_q              (pointer_q)
+    .pointer_q              (pointer_q),
+    .maint_offline          (maint_offline),
+    .maint_write            (maint_write),
+    .maint_clear            (maint_clear),
+    .error_q                (error_q)
 );

@@ -18,7 +18,13 @@ module kh_ras_checker
 
     // Stack
     input ras_entry_t                         entry_q  [RAS_ENTRIES],
-    input logic       [RAS_POINTER_WIDTH-1:0] pointer_q
+    input logic       [RAS_POINTER_WIDTH-1:0] pointer_q,
+
+    // Maintenance: offline level, entries it writes or clears, and the error report
+    input logic                                          maint_offline,
+    input logic                        [RAS_ENTRIES-1:0] maint_write,
+    input logic                        [RAS_ENTRIES-1:0] maint_clear,
+    input kh_safety_pkg::array_error_t                   error_q
 );
 
   default clocking checker_clock @(posedge clk);
@@ -28,6 +34,12 @@ module kh_ras_checker
 
   logic update_push;
   logic update_pop;
+  logic stack_write;
+  logic top_corrupt;
+
+  // Stack writes land only while online, and a maintenance write to the same entry wins
+  assign stack_write = !maint_offline;
+  assign top_corrupt = ^entry_q[pointer_q];
 
   assign update_push = bpu_ras_update_valid_p2 && bpu_ras_push_p2 && !bpu_ras_repair_valid;
   assign update_pop  = bpu_ras_update_valid_p2 && bpu_ras_pop_p2 && !bpu_ras_repair_valid;
@@ -57,12 +69,12 @@ module kh_ras_checker
       pushed_q   <= 1'b0;
       restored_q <= 1'b0;
       if (bpu_ras_repair_valid) begin
-        restored_q         <= 1'b1;
+        restored_q         <= stack_write;
         restored_pointer_q <= bpu_ras_repair.checkpoint.pointer;
         restored_data_q    <= bpu_ras_repair.checkpoint.top;
         if (bpu_ras_repair.push) begin
           expected_pointer_q    <= bpu_ras_repair.checkpoint.pointer + 1'b1;
-          pushed_q              <= 1'b1;
+          pushed_q              <= stack_write;
           pushed_pointer_q      <= bpu_ras_repair.checkpoint.pointer + 1'b1;
           pushed_data_q.valid   <= 1'b1;
           pushed_data_q.address <= bpu_ras_repair.push_address[PC_WIDTH-1:1];
@@ -73,13 +85,31 @@ module kh_ras_checker
         end
       end else if (update_push) begin
         expected_pointer_q    <= expected_pointer_q + 1'b1;
-        pushed_q              <= 1'b1;
+        pushed_q              <= stack_write;
         pushed_pointer_q      <= expected_pointer_q + 1'b1;
         pushed_data_q.valid   <= 1'b1;
         pushed_data_q.address <= bpu_ras_push_address_p2[PC_WIDTH-1:1];
       end else if (update_pop) begin
         expected_pointer_q <= expected_pointer_q - 1'b1;
       end
+    end
+  end
+
+  // Entries that maintenance wrote in the last cycle, and the corrupt top that a block cleared
+  logic         [RAS_ENTRIES-1:0] maint_written_q;
+  logic                           corrupt_clear_q;
+  ras_pointer_t                   corrupt_pointer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_written_q   <= '0;
+      corrupt_clear_q   <= 1'b0;
+      corrupt_pointer_q <= '0;
+    end else begin
+      maint_written_q <= maint_write | maint_clear;
+      corrupt_clear_q   <= bpu_ras_update_valid_p2 && top_corrupt && !maint_offline &&
+          !bpu_ras_repair_valid && !maint_write[pointer_q] && !maint_clear[pointer_q];
+      corrupt_pointer_q <= pointer_q;
     end
   end
 
@@ -114,19 +144,32 @@ module kh_ras_checker
   assert property (ras_bpu_checkpoint_p2.pointer == pointer_q &&
                    ras_bpu_checkpoint_p2.top.address == entry_q[pointer_q].data.address &&
                    ras_bpu_checkpoint_p2.top.valid ==
-                   (entry_q[pointer_q].data.valid && !(^entry_q[pointer_q])));
+                   (entry_q[pointer_q].data.valid && !(^entry_q[pointer_q]) && !maint_offline));
 
   // Check the pointer and the written entries
   pointer_follows_updates :
   assert property (pointer_q == expected_pointer_q);
 
   pushed_entry_stored :
-  assert property (pushed_q && !(^entry_q[pushed_pointer_q]) |->
+  assert property (pushed_q && !maint_written_q[pushed_pointer_q] &&
+                   !(^entry_q[pushed_pointer_q]) |->
                    entry_q[pushed_pointer_q].data == pushed_data_q);
 
   restored_entry_stored :
-  assert property (restored_q && !(^entry_q[restored_pointer_q]) |->
+  assert property (restored_q && !maint_written_q[restored_pointer_q] &&
+                   !(^entry_q[restored_pointer_q]) |->
                    entry_q[restored_pointer_q].data == restored_data_q);
+
+  // Check the corrupt top: reported by a leaving block, then cleared unless a repair wrote
+  error_reports_top :
+  assert property (error_q.valid == $past(
+      bpu_ras_update_valid_p2 && top_corrupt && !maint_offline
+  ) && error_q.detected == (error_q.valid ? kh_safety_pkg::ERROR_UNITS'(1) << $past(
+      pointer_q
+  ) : '0) && error_q.corrected == '0 && error_q.index == '0);
+
+  corrupt_top_cleared :
+  assert property (corrupt_clear_q |-> entry_q[corrupt_pointer_q] == '0);
 
   // Cover pushes, pops, wrap-around and repairs
   push_seen :
@@ -149,6 +192,12 @@ module kh_ras_checker
 
   repair_with_pop_seen :
   cover property (bpu_ras_repair_valid && bpu_ras_repair.pop);
+
+  corrupt_top_seen :
+  cover property (bpu_ras_update_valid_p2 && top_corrupt && !maint_offline);
+
+  offline_push_seen :
+  cover property (maint_offline && update_push);
 
   repair_over_update_seen :
   cover property (bpu_ras_repair_valid && bpu_ras_update_valid_p2 &&

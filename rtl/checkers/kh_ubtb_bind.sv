@@ -13,5 +13,9 @@ bind kh_ubtb kh_ubtb_checker u_checker (
     .write_target_p3         (write_target_p3),
     .write_clear_p3          (write_clear_p3),
     .error_clear_p0          (error_clear_p0),
-    .write_entry_p3          (write_entry_p3)
+    .write_entry_p3          (write_entry_p3),
+    .maint_offline           (maint_offline),
+    .maint_write             (maint_write),
+    .maint_clear             (maint_clear),
+    .error_q                 (error_q)
 );

@@ -20,7 +20,13 @@ module kh_ubtb_checker
     input logic        [UBTB_ENTRIES-1:0] write_target_p3,
     input logic        [UBTB_ENTRIES-1:0] write_clear_p3,
     input logic        [UBTB_ENTRIES-1:0] error_clear_p0,
-    input ubtb_entry_t                    write_entry_p3
+    input ubtb_entry_t                    write_entry_p3,
+
+    // Maintenance: offline level, entries it writes or clears, and the error report
+    input logic                                           maint_offline,
+    input logic                        [UBTB_ENTRIES-1:0] maint_write,
+    input logic                        [UBTB_ENTRIES-1:0] maint_clear,
+    input kh_safety_pkg::array_error_t                    error_q
 );
 
   default clocking checker_clock @(posedge clk);
@@ -40,6 +46,7 @@ module kh_ubtb_checker
   entry_mask_t                      lookup_match;
   entry_mask_t                      write_match;
   entry_mask_t                      written_q;
+  entry_mask_t                      maint_written_q;
   entry_mask_t                      cleared_q;
   entry_mask_t                      changed_clean;
   ubtb_entry_t                      written_entry_q;
@@ -49,7 +56,7 @@ module kh_ubtb_checker
 
   assign lookup_tag  = bpu_ubtb_lookup_pc_p0[UBTB_TAG_WIDTH:1];
   assign write_tag   = bpu_ubtb_write_p3.start_pc[UBTB_TAG_WIDTH:1];
-  assign write_store = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate;
+  assign write_store = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate && !maint_offline;
 
   // Classify every entry
   always_comb begin
@@ -80,12 +87,14 @@ module kh_ubtb_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q       <= '0;
+      maint_written_q <= '0;
       cleared_q       <= '0;
       written_entry_q <= '0;
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_last_q[entry] <= '0;
     end else begin
-      written_q       <= write_target_p3;
-      cleared_q       <= (write_clear_p3 | error_clear_p0) & ~write_target_p3;
+      written_q       <= write_target_p3 & ~maint_write & ~maint_clear;
+      maint_written_q <= maint_write | maint_clear;
+      cleared_q       <= (write_clear_p3 | error_clear_p0) & ~write_target_p3 & ~maint_write;
       written_entry_q <= write_entry_p3;
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
         entry_last_q[entry] <= entry_q[entry];
@@ -118,11 +127,13 @@ module kh_ubtb_checker
                    {entry_q[ubtb_bpu_guess_p0.index].data.next_pc, 1'b0});
 
   hit_when_clean_match :
-  assert property (|(lookup_match & entry_clean & entry_valid) |-> ubtb_bpu_guess_p0.hit);
+  assert property (|(lookup_match & entry_clean & entry_valid) && !maint_offline |->
+                   ubtb_bpu_guess_p0.hit);
 
   error_clear_exact :
   assert property (error_clear_p0 ==
-                   ({UBTB_ENTRIES{bpu_ubtb_lookup_valid_p0}} & lookup_match & ~entry_clean));
+                   ({UBTB_ENTRIES{bpu_ubtb_lookup_valid_p0 && !maint_offline}} & lookup_match &
+                    ~entry_clean));
 
   // Check the writes
   write_one_target :
@@ -136,8 +147,27 @@ module kh_ubtb_checker
                    |(write_target_p3 & write_match & entry_valid));
 
   write_clears_other_holders :
-  assert property (bpu_ubtb_write_valid_p3 |->
+  assert property (bpu_ubtb_write_valid_p3 && !maint_offline |->
                    write_clear_p3 == (write_match & entry_valid & ~write_target_p3));
+
+  // Check the offline array: no hit, no clear and no write from P3
+  offline_no_hit :
+  assert property (maint_offline |-> !ubtb_bpu_guess_p0.hit);
+
+  offline_no_write :
+  assert property (maint_offline |->
+                   write_target_p3 == '0 && write_clear_p3 == '0 && error_clear_p0 == '0);
+
+  offline_tree_stable :
+  assert property (maint_offline |=> $stable(tree_q));
+
+  // Check the error report
+  error_reports_clears :
+  assert property (error_q.valid == $past(
+      |error_clear_p0
+  ) && error_q.detected == kh_safety_pkg::ERROR_UNITS'($past(
+      error_clear_p0
+  )) && error_q.corrected == '0 && error_q.index == '0);
 
   write_entry_encoded :
   assert property (write_store |->
@@ -160,7 +190,7 @@ module kh_ubtb_checker
   assert property ((cleared_q & entry_clean & entry_valid) == '0);
 
   entries_change_only_on_write :
-  assert property ((changed_clean & ~written_q) == '0);
+  assert property ((changed_clean & ~written_q & ~maint_written_q) == '0);
 
   tree_changes_only_on_use :
   assert property (!write_store && !(bpu_ubtb_lookup_valid_p0 && ubtb_bpu_guess_p0.hit) |=> $stable(
@@ -173,6 +203,12 @@ module kh_ubtb_checker
 
   error_clear_seen :
   cover property (|error_clear_p0);
+
+  offline_write_dropped_seen :
+  cover property (maint_offline && bpu_ubtb_write_valid_p3);
+
+  offline_lookup_seen :
+  cover property (maint_offline && bpu_ubtb_lookup_valid_p0 && |(lookup_match & entry_valid));
 
   write_over_holder_seen :
   cover property (write_store && |(write_match & entry_valid));
