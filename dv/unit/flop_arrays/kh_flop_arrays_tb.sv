@@ -15,27 +15,27 @@ module tb;
 
   typedef logic [UBTB_ENTRIES-1:0] tree_t;
 
-  logic clk;
-  logic rst_n;
+  logic                           clk;
+  logic                           rst_n;
 
   // Ports of the two arrays
-  array_maint_t    ubtb_maint;
-  array_report_t   ubtb_report;
-  logic            lookup_valid;
-  logic [PC_WIDTH-1:0] lookup_pc;
-  ubtb_guess_t     guess;
-  logic            ubtb_write_valid;
-  ubtb_write_t     ubtb_write;
+  array_maint_t                   ubtb_maint;
+  array_report_t                  ubtb_report;
+  logic                           lookup_valid;
+  logic            [PC_WIDTH-1:0] lookup_pc;
+  ubtb_guess_t                    guess;
+  logic                           ubtb_write_valid;
+  ubtb_write_t                    ubtb_write;
 
-  array_maint_t    ras_maint;
-  array_report_t   ras_report;
-  ras_checkpoint_t checkpoint;
-  logic            update_valid;
-  logic            update_push;
-  logic            update_pop;
-  logic [PC_WIDTH-1:0] push_address;
-  logic            repair_valid;
-  ras_repair_t     repair;
+  array_maint_t                   ras_maint;
+  array_report_t                  ras_report;
+  ras_checkpoint_t                checkpoint;
+  logic                           update_valid;
+  logic                           update_push;
+  logic                           update_pop;
+  logic            [PC_WIDTH-1:0] push_address;
+  logic                           repair_valid;
+  ras_repair_t                    repair;
 
   kh_ubtb u_ubtb (
       .clk                     (clk),
@@ -69,22 +69,22 @@ module tb;
   end
 
   // Model of both arrays, written from the unit documents and the maintenance rules
-  ubtb_entry_t     model_ubtb     [UBTB_ENTRIES];
-  tree_t           model_tree;
-  ras_entry_t      model_ras      [RAS_ENTRIES];
-  logic [RAS_POINTER_WIDTH-1:0] model_pointer;
+  ubtb_entry_t                         model_ubtb    [UBTB_ENTRIES];
+  tree_t                               model_tree;
+  ras_entry_t                          model_ras     [ RAS_ENTRIES];
+  logic        [RAS_POINTER_WIDTH-1:0] model_pointer;
 
   typedef struct {
-    logic            valid;
-    maint_op_e       op;
+    logic                       valid;
+    maint_op_e                  op;
     logic [MAINT_ROW_WIDTH-1:0] row;
-    logic            mismatch;
+    logic                       mismatch;
     logic [MAINT_BIT_WIDTH-1:0] mismatch_bit;
   } expected_response_t;
 
   // Responses due in one and in two cycles, per array
-  expected_response_t ubtb_due [2];
-  expected_response_t ras_due  [2];
+  expected_response_t ubtb_due[2];
+  expected_response_t ras_due[2];
   logic ubtb_offline_q;
   logic ras_offline_q;
   array_error_t ubtb_error_expected;
@@ -163,9 +163,18 @@ module tb;
           report.response.mismatch !== due.mismatch ||
           report.response.mismatch_groups !== MAINT_GROUPS'(due.mismatch) ||
           report.response.mismatch_bit !== due.mismatch_bit) begin
-        fail($sformatf("%s response op %0d row %0d mismatch %b bit %0d, expected op %0d row %0d mismatch %b bit %0d",
-                       name, report.response.op, report.response.row, report.response.mismatch,
-                       report.response.mismatch_bit, due.op, due.row, due.mismatch, due.mismatch_bit));
+        fail($sformatf(
+             "%s response op %0d row %0d mismatch %b bit %0d, expected op %0d row %0d mismatch %b bit %0d",
+             name,
+             report.response.op,
+             report.response.row,
+             report.response.mismatch,
+             report.response.mismatch_bit,
+             due.op,
+             due.row,
+             due.mismatch,
+             due.mismatch_bit
+             ));
       end
     end
   endtask
@@ -279,7 +288,7 @@ module tb;
       march_request(ubtb_request, march_step, march_row, UBTB_ENTRIES, element_done);
       march_request(ras_request, march_step, march_row, RAS_ENTRIES, element_done);
       ubtb_request_valid = 1'b1;
-      ras_request_valid = 1'b1;
+      ras_request_valid  = 1'b1;
       if (element_done) begin
         march_row = 0;
         march_step++;
@@ -363,8 +372,13 @@ module tb;
     if (checkpoint.pointer !== model_pointer ||
         checkpoint.top.valid !== (top.data.valid && !top_corrupt && !offline) ||
         checkpoint.top.address !== top.data.address) begin
-      fail($sformatf("checkpoint pointer %0d valid %b, expected %0d %b", checkpoint.pointer,
-                     checkpoint.top.valid, model_pointer, top.data.valid && !top_corrupt && !offline));
+      fail($sformatf(
+           "checkpoint pointer %0d valid %b, expected %0d %b",
+           checkpoint.pointer,
+           checkpoint.top.valid,
+           model_pointer,
+           top.data.valid && !top_corrupt && !offline
+           ));
     end
 
     // Next uBTB state: the write from P3, the lookup's clears, then maintenance on top
@@ -376,7 +390,7 @@ module tb;
     for (int entry = UBTB_ENTRIES - 1; entry >= 0; entry--) begin
       if (model_ubtb[entry].data.valid &&
           model_ubtb[entry].data.tag == ubtb_write.start_pc[UBTB_TAG_WIDTH:1]) begin
-        found = 1'b1;
+        found  = 1'b1;
         target = entry;
       end
     end
@@ -406,7 +420,7 @@ module tb;
     ras_error = update_valid && top_corrupt && !offline;
     if (repair_valid) begin
       if (!offline) begin
-        next_ras[repair.checkpoint.pointer].data = repair.checkpoint.top;
+        next_ras[repair.checkpoint.pointer].data   = repair.checkpoint.top;
         next_ras[repair.checkpoint.pointer].parity = ^repair.checkpoint.top;
       end
       next_pointer = repair.checkpoint.pointer;
@@ -446,12 +460,13 @@ module tb;
       scrub_repairs_seen++;
     end
     ubtb_now = '{default: '0};
-    ras_now = '{default: '0};
+    ras_now  = '{default: '0};
     if (ubtb_request_valid) begin
       case (ubtb_request.op)
         MAINT_WRITE: next_ubtb[ubtb_request.row[4:0]] = {UBTB_WIDTH{ubtb_request.background}};
         MAINT_INVALIDATE: if (!offline) next_ubtb[ubtb_request.row[4:0]] = '0;
-        default: ubtb_now = take_read(ubtb_request, 128'(model_ubtb[ubtb_request.row[4:0]]), UBTB_WIDTH);
+        default:
+        ubtb_now = take_read(ubtb_request, 128'(model_ubtb[ubtb_request.row[4:0]]), UBTB_WIDTH);
       endcase
     end
     if (ras_request_valid) begin
@@ -468,13 +483,17 @@ module tb;
     end
     if (ubtb_report.offline_ready !== (ubtb_offline_q && offline) ||
         ras_report.offline_ready !== (ras_offline_q && offline)) begin
-      fail($sformatf("offline_ready %b %b, expected %b", ubtb_report.offline_ready,
-                     ras_report.offline_ready, ubtb_offline_q && offline));
+      fail($sformatf(
+           "offline_ready %b %b, expected %b",
+           ubtb_report.offline_ready,
+           ras_report.offline_ready,
+           ubtb_offline_q && offline
+           ));
     end
 
     // Clock edge
     ubtb_maint_busy = ubtb_request_valid || ubtb_due[0].valid;
-    ras_maint_busy = ras_request_valid || ras_due[0].valid;
+    ras_maint_busy  = ras_request_valid || ras_due[0].valid;
     @(posedge clk);
     #1;
     model_ubtb = next_ubtb;
@@ -500,16 +519,16 @@ module tb;
     end
     if (ubtb_report.error.valid) ubtb_errors_seen++;
     if (ras_report.error !== ras_error_expected) begin
-      fail($sformatf("return stack error report %h, expected %h", ras_report.error,
-                     ras_error_expected));
+      fail($sformatf(
+           "return stack error report %h, expected %h", ras_report.error, ras_error_expected));
     end
     if (ras_report.error.valid) ras_errors_seen++;
     check_response("uBTB", ubtb_report, ubtb_due[0]);
     check_response("return stack", ras_report, ras_due[0]);
     for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
       if (u_ubtb.entry_q[entry] !== model_ubtb[entry]) begin
-        fail($sformatf("uBTB entry %0d is %h, expected %h", entry, u_ubtb.entry_q[entry],
-                       model_ubtb[entry]));
+        fail($sformatf(
+             "uBTB entry %0d is %h, expected %h", entry, u_ubtb.entry_q[entry], model_ubtb[entry]));
       end
     end
     if (u_ubtb.tree_q[UBTB_ENTRIES-1:1] !== model_tree[UBTB_ENTRIES-1:1]) begin
@@ -517,8 +536,12 @@ module tb;
     end
     for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) begin
       if (u_ras.entry_q[entry] !== model_ras[entry]) begin
-        fail($sformatf("return stack entry %0d is %h, expected %h", entry, u_ras.entry_q[entry],
-                       model_ras[entry]));
+        fail($sformatf(
+             "return stack entry %0d is %h, expected %h",
+             entry,
+             u_ras.entry_q[entry],
+             model_ras[entry]
+             ));
       end
     end
     if (u_ras.pointer_q !== model_pointer) begin
