@@ -8,7 +8,7 @@ bits 39:10 and the entry halfword (PC bits 4:1). A lookup reads up to two lines 
 line at the entry PC and the line that continues it, which can be in the same window or in the next
 one.
 
-The unit has three files and a package, compiled in this order:
+The unit has four files and a package, compiled in this order:
 
 .. list-table::
    :header-rows: 1
@@ -18,12 +18,14 @@ The unit has three files and a package, compiled in this order:
      - Contents
    * - ``rtl/uop_cache/kh_uop_cache_pkg.sv``
      - Tag entry and line layouts, their codes, way helpers
+   * - ``rtl/uop_cache/kh_uop_cache_compare.sv``
+     - Compare of a maintenance read with its background
    * - ``rtl/uop_cache/kh_uop_cache_lookup.sv``
      - Lookup pipeline, result and the uop register to delivery
    * - ``rtl/uop_cache/kh_uop_cache_fill.sv``
      - Line assembly, fill queue, way choice, fill epoch and notice blocking
    * - ``rtl/uop_cache/kh_uop_cache.sv``
-     - Arrays, valid flops, replacement bits, notices and the error counter
+     - Arrays, valid flops, replacement bits, notices, maintenance ports and the error reports
 
 Ports
 -----
@@ -72,10 +74,10 @@ Ports
      - in, out, in
      - 40
      - L1I eviction notice. Ready is high in every cycle after reset
-   * - ``ucache_safety_error_valid``
-     - out
-     - 1
-     - High for one cycle when detected errors are counted
+   * - ``safety_ucache_maint``, ``ucache_safety_report``
+     - in, out
+     - 2 x ``array_maint_t``, 2 x ``array_report_t``
+     - Maintenance ports, index 0 for the tags (array 9) and 1 for the lines (array 10)
 
 Lookup
 ------
@@ -217,9 +219,26 @@ A line hits only with both valid flops set and clean tag and line codes. In U2 e
 sets read that was valid in U1 and is still valid is checked for a valid flop mismatch and a tag
 code error, and the lines read for a line code error. Every line with an error has both valid flops
 cleared at the end of the U2 cycle, and the lookup reports a miss if the error was in its first
-line, or ends at its first line if the error was in the continuation. One cycle later
-``ucache_safety_error_valid`` is high and ``detected_error_count`` (32 bits, wrapping, reset to 0)
-adds the number of lines found in error.
+line, or ends at its first line if the error was in the continuation. One cycle later the errors are
+reported to the safety controller from flops, and ``detected_error_count`` (32 bits, wrapping, reset
+to 0) adds the number of lines found in error.
+
+.. list-table:: Error reports
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Lines reported
+   * - ``ucache_safety_report[0].error``
+     - Lines with a tag code error or with valid flops that disagree
+   * - ``ucache_safety_report[1].error``
+     - Lines with a line code error and no tag error
+   * - Both
+     - ``index`` is the entry set of the lookup. Units 0 to 7 are the ways of the entry set and 8 to
+       15 those of the next set. Every unit is ``detected``, none ``corrected``
+
+A line with both kinds of error is reported with the tags only, so the two reports together name
+each line once and add up to the counter's increment.
 
 Flush and eviction
 ------------------
@@ -233,6 +252,50 @@ valid flop of both sets and the valid flops of straddle-flagged lines of the set
 cancels queued and open fill lines of all three sets, and until the next squash blocks fills into
 the two sets and fills of straddling lines into the set before them. A lookup whose U2 check is in
 the notice cycle or earlier keeps its hit. A lookup checked in a later cycle misses.
+
+Maintenance and rows under test
+-------------------------------
+
+The safety controller tests the two arrays slice by slice through ``safety_ucache_maint``. The cache
+takes only ``MAINT_WRITE`` and ``MAINT_READ``. Its rows are laid out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Array
+     - Rows
+     - Row ``r`` of bank ``b``
+   * - Tags (0)
+     - 2 x 16 x 664
+     - Row ``r`` of the eight way arrays of tag bank ``b`` side by side, bits ``83 w + 82`` to ``83 w``
+       for way ``w``. It holds set ``2 r + b``. One slice is a whole bank
+   * - Lines (1)
+     - 2 x 128 x 736
+     - The line of set ``r[6:2]``, way ``{r[1:0], b}``. A slice is 64 rows (``offline.slice`` 0 or 1)
+
+A write stores ``background`` in every bit of the row, check bits included. A read takes the row
+from the arrays in the next cycle, compares every bit with ``background`` there and answers 2 cycles
+after it was taken with ``mismatch``, the lowest differing bit of the row and the groups (the ways of
+a tag row, group 0 for a line row). Writes have no response.
+
+While ``offline.valid`` of either array is high:
+
+- both valid flops of every line with its tag or its data in the slice's rows are cleared in every
+  cycle. A tag slice covers all ways of the 16 sets of its bank, a line slice 64 lines (the ways
+  with way bit 0 equal to the bank in the sets with set bit 4 equal to the slice),
+- a lookup is taken as usual but reads no tag, and a lookup in U1 treats every way as absent, so
+  both answer as a miss without a data read and check nothing,
+- the fill writes nothing and reads no tag. Its queue keeps filling and drops lines as usual when
+  full, and the head waits with its way kept until the slice ends. The fill's request for the
+  ports is ignored, so lookups are not held back.
+
+The cache is quiet once no lookup that read the tags is left in U1 or U2 and the fill is not
+comparing a tag read of the previous cycle. ``offline_ready`` of an offline array is high while the
+cache is quiet, and ``request_ready`` is high for a write or read to an offline array while the cache
+is quiet. A lookup checked in U2 before its rows went offline keeps its verdict, and its data stays
+in the array outputs because no request is taken until it leaves U2. A result shown as a hit
+therefore never changes, and no line is hit on rows that a slice has written.
 
 Testbench backdoor
 ------------------
@@ -273,6 +336,32 @@ flop clear, that no fill is written into a blocked set, that a fill never leaves
 with one tag in a set, that a line with a detected error is invalid in the next cycle, and that the
 error count grows by the number of lines in error and otherwise holds.
 
+For the maintenance ports it asserts that the error reports name exactly the lines found in error,
+split into tag and line errors with the entry set as ``index``, that a request is ready only for a
+write or read to an offline array while no reading lookup is in flight, that a read answers exactly
+2 cycles later with its bank and row, that ``offline_ready`` is high only for an offline array with
+no reading lookup in flight, that no lookup or fill uses an array while one is offline, and that the
+lines of the rows under test are invalid from the cycle after the slice goes offline.
+
+Unit test
+---------
+
+``make test-uop_cache_offline`` runs the cache with its checker bound (``dv/unit/uop_cache_offline``)
+and acts as router, decode and safety controller. Decode fills whole windows of 4-byte instructions,
+each with an encoding computed from its PC that no background can give. The router looks up window
+bases and second lines and takes results and uops at random. Every 300 cycles one of the six slices
+(two of the tags, four of the lines) goes offline and is written, read with one flipped bit, written
+and read with the other background, and written to zero, with a refused invalidate and scrub first.
+
+A model built from the row layout above tracks each line: filled when a fill writes its tag at the
+array port, invalid when its slice goes offline, and written by maintenance. The test checks that
+the lines of the slice are clear the cycle after the slice goes offline and that no other line
+changes then, that every lookup taken while offline misses, that a hit comes only from a line the
+model holds filled and not written by maintenance when the lookup read its tags, that every
+delivered uop carries its PC's encoding, that no fill writes while offline, that ``offline_ready``
+is low while a lookup taken online is in flight and high from the second offline cycle once none is,
+and that every read answers 2 cycles later with the mismatch, bit and groups that the model predicts.
+
 Known limits
 ------------
 
@@ -280,3 +369,7 @@ Known limits
   of two, so at full decode rate many lines are not cached on their first pass.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
+- While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,
+  so the lines that the slice cleared, and others, are refilled only after it.
+- A result that the router does not take keeps ``offline_ready`` low, so a slice cannot start
+  while the router stalls the cache.

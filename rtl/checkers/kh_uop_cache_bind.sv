@@ -16,7 +16,8 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .ucache_deliver_uop        (ucache_deliver_uop),
     .deliver_ucache_ready      (deliver_ucache_ready),
     .ucache_l1i_evict_ready    (ucache_l1i_evict_ready),
-    .ucache_safety_error_valid (|error_lines_q),
+    .safety_ucache_maint       (safety_ucache_maint),
+    .ucache_safety_report      (ucache_safety_report),
     .line_valid_a              (line_valid_a_q),
     .line_valid_b              (line_valid_b_q),
     .hit_lines                 (hit_lines_u2),
@@ -28,6 +29,11 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .blocked_straddle          (blocked_straddle),
     .check_set                 (check_set_u2),
     .error_lines_u2            ({error_second_set_u2, error_first_set_u2}),
-    .error_lines_q             (error_lines_q),
-    .detected_error_count      (detected_error_count)
+    .tag_error_lines_u2        ({tag_error_second_set_u2, tag_error_first_set_u2}),
+    .line_error_lines_u2       ({line_error_second_set_u2, line_error_first_set_u2}),
+    .detected_error_count      (detected_error_count),
+    .tag_read_u0               (tag_read_u0),
+    .data_read_u1              (data_read_u1),
+    .fill_tag_read             (fill_tag_read),
+    .lookup_read_busy          (lookup_read_busy)
 );

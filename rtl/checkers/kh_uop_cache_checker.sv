@@ -23,7 +23,10 @@ module kh_uop_cache_checker
     input logic                                   deliver_ucache_ready,
 
     input logic ucache_l1i_evict_ready,
-    input logic ucache_safety_error_valid,
+
+    // Maintenance ports, tags first
+    input kh_safety_pkg::array_maint_t  [kh_safety_pkg::UOP_CACHE_ARRAYS-1:0] safety_ucache_maint,
+    input kh_safety_pkg::array_report_t [kh_safety_pkg::UOP_CACHE_ARRAYS-1:0] ucache_safety_report,
 
     // Internal state
     input logic      [              LINES-1:0] line_valid_a,
@@ -37,8 +40,15 @@ module kh_uop_cache_checker
     input logic      [     UOP_CACHE_SETS-1:0] blocked_straddle,
     input logic      [UOP_CACHE_SET_WIDTH-1:0] check_set,
     input logic      [   2*UOP_CACHE_WAYS-1:0] error_lines_u2,
-    input logic      [   2*UOP_CACHE_WAYS-1:0] error_lines_q,
-    input logic      [ PERF_COUNTER_WIDTH-1:0] detected_error_count
+    input logic      [   2*UOP_CACHE_WAYS-1:0] tag_error_lines_u2,
+    input logic      [   2*UOP_CACHE_WAYS-1:0] line_error_lines_u2,
+    input logic      [ PERF_COUNTER_WIDTH-1:0] detected_error_count,
+
+    // Array use
+    input logic                  tag_read_u0,
+    input logic [DATA_BANKS-1:0] data_read_u1,
+    input logic                  fill_tag_read,
+    input logic                  lookup_read_busy
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -54,6 +64,14 @@ module kh_uop_cache_checker
   logic lookup_taken;
   logic result_taken;
   logic hit_taken;
+  logic error_reported;
+  logic [2*WAYS-1:0] reported_lines;
+  logic offline;
+
+  assign error_reported = ucache_safety_report[0].error.valid || ucache_safety_report[1].error.valid;
+  assign reported_lines = (2 * WAYS)'(ucache_safety_report[0].error.detected |
+                                      ucache_safety_report[1].error.detected);
+  assign offline = safety_ucache_maint[0].offline.valid || safety_ucache_maint[1].offline.valid;
 
   assign lookup_taken = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !ftq_squash.valid;
   assign result_taken = ucache_fetch_result_valid && fetch_ucache_result_ready && !ftq_squash.valid;
@@ -63,7 +81,8 @@ module kh_uop_cache_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
     !ucache_fetch_result_valid && (ucache_deliver_valid == '0) && !ucache_fetch_lookup_ready &&
-    !ucache_l1i_evict_ready && !ucache_safety_error_valid);
+    !ucache_l1i_evict_ready && !error_reported && !ucache_safety_report[0].response_valid &&
+    !ucache_safety_report[1].response_valid);
 
   a_handshakes_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -72,7 +91,13 @@ module kh_uop_cache_checker
         ucache_deliver_valid,
         ucache_fetch_lookup_ready,
         ucache_l1i_evict_ready,
-        ucache_safety_error_valid
+        error_reported,
+        ucache_safety_report[0].request_ready,
+        ucache_safety_report[1].request_ready,
+        ucache_safety_report[0].response_valid,
+        ucache_safety_report[1].response_valid,
+        ucache_safety_report[0].offline_ready,
+        ucache_safety_report[1].offline_ready
       }
   ));
 
@@ -228,25 +253,108 @@ module kh_uop_cache_checker
   a_one_line_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
 
-  // Detected errors
+  // Detected errors: tag errors on port 0, line errors on port 1, each line once, entry set first
   a_error_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (error_lines_u2 != '0) |=> ucache_safety_error_valid && (error_lines_q == $past(
+    (error_lines_u2 != '0) |=> error_reported && (reported_lines == $past(
       error_lines_u2
+  )) && ucache_safety_report[0].error.index == kh_safety_pkg::ERROR_INDEX_WIDTH'($past(
+      check_set
+  )) && ucache_safety_report[1].error.index == kh_safety_pkg::ERROR_INDEX_WIDTH'($past(
+      check_set
   )));
+
+  a_error_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_safety_report[0].error.detected == kh_safety_pkg::ERROR_UNITS'($past(
+      tag_error_lines_u2
+  )) && ucache_safety_report[1].error.detected == kh_safety_pkg::ERROR_UNITS'($past(
+      line_error_lines_u2
+  )) && ucache_safety_report[0].error.valid == ($past(
+      tag_error_lines_u2
+  ) != '0) && ucache_safety_report[1].error.valid == ($past(
+      line_error_lines_u2
+  ) != '0) && (tag_error_lines_u2 & line_error_lines_u2) == '0 &&
+      (tag_error_lines_u2 | line_error_lines_u2) == error_lines_u2 && ucache_safety_report[
+      0].error.corrected == '0 && ucache_safety_report[1].error.corrected == '0);
 
   a_error_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ucache_safety_error_valid |=> detected_error_count == $past(
+    error_reported |=> detected_error_count == $past(
       detected_error_count
   ) + PERF_COUNTER_WIDTH'($countones(
-      $past(error_lines_q)
+      $past(reported_lines)
   )));
 
   a_count_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) !ucache_safety_error_valid |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !error_reported |=> $stable(
       detected_error_count
   ));
+
+  // Maintenance: writes and reads only, taken only while the cache uses no array
+  for (genvar array = 0; array < kh_safety_pkg::UOP_CACHE_ARRAYS; array++) begin : g_maint
+    logic take_read;
+    assign take_read = safety_ucache_maint[array].request_valid &&
+        ucache_safety_report[array].request_ready &&
+        safety_ucache_maint[array].request.op == kh_safety_pkg::MAINT_READ;
+
+    a_ready_ops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_safety_report[array].request_ready |->
+        safety_ucache_maint[array].request.op inside {kh_safety_pkg::MAINT_READ,
+                                                      kh_safety_pkg::MAINT_WRITE} &&
+        safety_ucache_maint[array].offline.valid && !lookup_read_busy);
+
+    a_read_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take_read |-> ##2 ucache_safety_report[array].response_valid &&
+        ucache_safety_report[array].response.op == kh_safety_pkg::MAINT_READ &&
+        ucache_safety_report[array].response.row == $past(
+        safety_ucache_maint[array].request.row, 2
+    ) && ucache_safety_report[array].response.bank == $past(
+        safety_ucache_maint[array].request.bank, 2
+    ));
+
+    a_response_from_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_safety_report[array].response_valid |-> $past(
+        take_read, 2
+    ));
+
+    a_offline_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ucache_safety_report[array].offline_ready |->
+        safety_ucache_maint[array].offline.valid && !lookup_read_busy);
+  end
+
+  // Offline arrays: no lookup or fill uses an array, and the lines of the rows under test are clear
+  a_offline_no_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offline |-> !tag_read_u0 && data_read_u1 == '0 && !fill_tag_read && !fill_write);
+
+  logic [LINES-1:0] slice_lines;
+
+  always_comb begin
+    slice_lines = '0;
+    for (int unsigned line = 0; line < LINES; line++) begin
+      // Line index is {set, way}: set bit 0 is line bit 3, set bit 4 line bit 7, way bit 0 line bit 0
+      if (safety_ucache_maint[0].offline.valid &&
+          line[UOP_CACHE_WAY_WIDTH] == safety_ucache_maint[0].offline.bank[0]) begin
+        slice_lines[line] = 1'b1;
+      end
+      if (safety_ucache_maint[1].offline.valid &&
+          line[0] == safety_ucache_maint[1].offline.bank[0] &&
+          line[LINE_INDEX_WIDTH-1] == safety_ucache_maint[1].offline.slice[0]) begin
+        slice_lines[line] = 1'b1;
+      end
+    end
+  end
+
+  a_slice_lines_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slice_lines != '0 |=> ((line_valid_a | line_valid_b) & $past(
+      slice_lines
+  )) == '0);
 
   for (genvar way = 0; way < 2 * WAYS; way++) begin : g_error_line
     logic [UOP_CACHE_SET_WIDTH-1:0] set;

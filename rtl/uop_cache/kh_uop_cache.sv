@@ -66,9 +66,14 @@ module kh_uop_cache
   logic                                            tag_hold_u1;
   logic       [DATA_BANKS-1:0]                     data_hold_u2;
   logic       [ SET_WIDTH-1:0]                     check_set_u2;
+  logic       [      WAYS-1:0]                     tag_error_first_set_u2;
+  logic       [      WAYS-1:0]                     tag_error_second_set_u2;
+  logic       [      WAYS-1:0]                     line_error_first_set_u2;
+  logic       [      WAYS-1:0]                     line_error_second_set_u2;
   logic       [      WAYS-1:0]                     error_first_set_u2;
   logic       [      WAYS-1:0]                     error_second_set_u2;
   logic       [     LINES-1:0]                     hit_lines_u2;
+  logic                                            lookup_read_busy;
 
   // Fill
   logic                                            fill_tag_read;
@@ -102,41 +107,59 @@ module kh_uop_cache
   assign notice_valid = l1i_ucache_evict_valid && evict_ready_q;
   assign notice_pair = l1i_ucache_evict_paddr[PAIR_LSB+:SET_WIDTH-1];
 
+  // Arrays under test
+  // While either array is offline the cache reads neither, lookups miss and fills wait.
+  logic                        offline;
+  logic [UOP_CACHE_ARRAYS-1:0] array_offline;
+
+  for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_offline
+    assign array_offline[array] = safety_ucache_maint[array].offline.valid;
+  end
+
+  assign offline = |array_offline;
+
   kh_uop_cache_lookup u_lookup (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .squash_valid       (ftq_squash.valid),
-      .enable             (regs_ucache_enable),
-      .fill_request       (fill_port_request),
-      .lookup_valid       (fetch_ucache_lookup_valid),
-      .lookup             (fetch_ucache_lookup),
-      .lookup_ready       (ucache_fetch_lookup_ready),
-      .result_valid       (ucache_fetch_result_valid),
-      .result             (ucache_fetch_result),
-      .result_ready       (fetch_ucache_result_ready),
-      .result_accept      (fetch_ucache_result_accept),
-      .deliver_valid      (ucache_deliver_valid),
-      .deliver_uop        (ucache_deliver_uop),
-      .deliver_ready      (deliver_ucache_ready),
-      .tag_read_u0        (tag_read_u0),
-      .tag_read_set_u0    (tag_read_set_u0),
-      .tag_read_word      (tag_read_word),
-      .line_valid_a       (line_valid_a_q),
-      .line_valid_b       (line_valid_b_q),
-      .data_read_u1       (data_read_u1),
-      .data_read_row_u1   (data_read_row_u1),
-      .data_read_word     (data_read_word),
-      .tag_hold_u1        (tag_hold_u1),
-      .data_hold_u2       (data_hold_u2),
-      .check_set_u2       (check_set_u2),
-      .error_first_set_u2 (error_first_set_u2),
-      .error_second_set_u2(error_second_set_u2),
-      .hit_lines_u2       (hit_lines_u2)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .squash_valid            (ftq_squash.valid),
+      .enable                  (regs_ucache_enable),
+      .offline                 (offline),
+      .fill_request            (fill_port_request && !offline),
+      .lookup_valid            (fetch_ucache_lookup_valid),
+      .lookup                  (fetch_ucache_lookup),
+      .lookup_ready            (ucache_fetch_lookup_ready),
+      .result_valid            (ucache_fetch_result_valid),
+      .result                  (ucache_fetch_result),
+      .result_ready            (fetch_ucache_result_ready),
+      .result_accept           (fetch_ucache_result_accept),
+      .deliver_valid           (ucache_deliver_valid),
+      .deliver_uop             (ucache_deliver_uop),
+      .deliver_ready           (deliver_ucache_ready),
+      .tag_read_u0             (tag_read_u0),
+      .tag_read_set_u0         (tag_read_set_u0),
+      .tag_read_word           (tag_read_word),
+      .line_valid_a            (line_valid_a_q),
+      .line_valid_b            (line_valid_b_q),
+      .data_read_u1            (data_read_u1),
+      .data_read_row_u1        (data_read_row_u1),
+      .data_read_word          (data_read_word),
+      .tag_hold_u1             (tag_hold_u1),
+      .data_hold_u2            (data_hold_u2),
+      .read_busy               (lookup_read_busy),
+      .check_set_u2            (check_set_u2),
+      .tag_error_first_set_u2  (tag_error_first_set_u2),
+      .tag_error_second_set_u2 (tag_error_second_set_u2),
+      .line_error_first_set_u2 (line_error_first_set_u2),
+      .line_error_second_set_u2(line_error_second_set_u2),
+      .hit_lines_u2            (hit_lines_u2)
   );
 
-  // Lookups own the ports; a fill takes what is left or asks for them
-  assign tag_port_free  = !tag_read_u0 && !tag_hold_u1;
-  assign data_bank_free = ~data_read_u1 & ~data_hold_u2;
+  assign error_first_set_u2 = tag_error_first_set_u2 | line_error_first_set_u2;
+  assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
+
+  // Lookups own the ports; a fill takes what is left or asks for them, and waits while offline
+  assign tag_port_free = !tag_read_u0 && !tag_hold_u1 && !offline;
+  assign data_bank_free = ~data_read_u1 & ~data_hold_u2 & {DATA_BANKS{!offline}};
 
   // Pass the fill lanes unmasked, because the fill already pushes nothing and drops its open line
   // in a squash cycle. A mask here would put the late squash in front of the line cutting.
@@ -169,11 +192,54 @@ module kh_uop_cache
       .blocked_straddle(blocked_straddle)
   );
 
+  // Maintenance requests: only writes and reads, taken while the cache uses no array
+  // The fill's tag read of the last cycle is still being compared, so it counts as in use.
+  logic                        fill_compare_q;
+  logic                        arrays_quiet;
+  logic [UOP_CACHE_ARRAYS-1:0] maint_ready;
+  logic [UOP_CACHE_ARRAYS-1:0] maint_write;
+  logic [UOP_CACHE_ARRAYS-1:0] maint_read;
+  logic [UOP_CACHE_ARRAYS-1:0] maint_bank;
+  logic                        maint_background_tag;
+  logic                        maint_background_line;
+  logic [   TAG_ROW_WIDTH-1:0] maint_tag_row;
+  logic [  DATA_ROW_WIDTH-1:0] maint_data_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_compare_q <= 1'b0;
+    end else begin
+      fill_compare_q <= fill_tag_read;
+    end
+  end
+
+  assign arrays_quiet = offline && !lookup_read_busy && !fill_compare_q;
+
+  for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_maint_take
+    maint_op_e op;
+
+    assign op = safety_ucache_maint[array].request.op;
+    assign maint_ready[array] = arrays_quiet && array_offline[array] &&
+        (op == MAINT_WRITE || op == MAINT_READ);
+    assign maint_write[array] = safety_ucache_maint[array].request_valid && maint_ready[array] &&
+        op == MAINT_WRITE;
+    assign maint_read[array] = safety_ucache_maint[array].request_valid && maint_ready[array] &&
+        op == MAINT_READ;
+    assign maint_bank[array] = safety_ucache_maint[array].request.bank[0];
+  end
+
+  assign maint_background_tag  = safety_ucache_maint[0].request.background;
+  assign maint_background_line = safety_ucache_maint[1].request.background;
+  assign maint_tag_row         = safety_ucache_maint[0].request.row[TAG_ROW_WIDTH-1:0];
+  assign maint_data_row        = safety_ucache_maint[1].request.row[DATA_ROW_WIDTH-1:0];
+
   // Tag arrays: one per bank and way, banked on set bit 0
+  // A maintenance row is one row of all eight way arrays of a bank.
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_tag_bank
     logic                     lookup_read;
     logic [TAG_ROW_WIDTH-1:0] lookup_row;
     logic                     fill_read;
+    logic                     maint_use;
 
     // The lookup reads its entry set and the set after it, which for an odd entry set is in the
     // next row of bank 0
@@ -181,51 +247,171 @@ module kh_uop_cache
     assign lookup_row = (tag_read_set_u0[0] == bank[0]) ? tag_read_set_u0[SET_WIDTH-1:1]
         : tag_read_set_u0[SET_WIDTH-1:1] + TAG_ROW_WIDTH'(tag_read_set_u0[0]);
     assign fill_read = fill_tag_read && (fill_tag_read_set[0] == bank[0]);
+    assign maint_use = (maint_write[0] || maint_read[0]) && (maint_bank[0] == bank[0]);
 
     for (genvar way = 0; way < WAYS; way++) begin : g_tag_way
-      logic write;
+      logic                     write;
+      logic [TAG_ROW_WIDTH-1:0] address;
+
       assign write = fill_write && (fill_write_set[0] == bank[0]) &&
           (fill_write_way == WAY_WIDTH'(way));
+
+      always_comb begin
+        if (maint_use) begin
+          address = maint_tag_row;
+        end else if (lookup_read) begin
+          address = lookup_row;
+        end else if (write) begin
+          address = fill_write_set[SET_WIDTH-1:1];
+        end else begin
+          address = fill_tag_read_set[SET_WIDTH-1:1];
+        end
+      end
 
       kh_ram_1rw #(
           .DEPTH(TAG_ROWS),
           .WIDTH(TAG_WORD_WIDTH)
       ) u_tag_ram (
-          .clk(clk),
-          .enable(lookup_read || fill_read || write),
-          .write_enable(write),
-          .address     (lookup_read ? lookup_row
-                                    : (write ? fill_write_set[SET_WIDTH-1:1]
-                                             : fill_tag_read_set[SET_WIDTH-1:1])),
-          .write_data(fill_tag_word),
-          .read_data(tag_read_word[bank][way])
+          .clk         (clk),
+          .enable      (maint_use || lookup_read || fill_read || write),
+          .write_enable(maint_use ? maint_write[0] : write),
+          .address     (address),
+          .write_data  (maint_use ? {TAG_WORD_WIDTH{maint_background_tag}} : fill_tag_word),
+          .read_data   (tag_read_word[bank][way])
       );
     end
   end
 
   // Data arrays: bank = way bit 0, row = {set, way bits 2:1}
   for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_data_bank
-    logic write;
+    logic                      write;
+    logic                      maint_use;
+    logic [DATA_ROW_WIDTH-1:0] address;
+
     assign write = fill_write && (fill_write_way[0] == bank[0]);
+    assign maint_use = (maint_write[1] || maint_read[1]) && (maint_bank[1] == bank[0]);
+
+    always_comb begin
+      if (maint_use) begin
+        address = maint_data_row;
+      end else if (data_read_u1[bank]) begin
+        address = data_read_row_u1[bank];
+      end else begin
+        address = {fill_write_set, fill_write_way[WAY_WIDTH-1:1]};
+      end
+    end
 
     kh_ram_1rw #(
         .DEPTH(DATA_ROWS),
         .WIDTH(LINE_WORD_WIDTH)
     ) u_data_ram (
-        .clk(clk),
-        .enable(data_read_u1[bank] || write),
-        .write_enable(write && !data_read_u1[bank]),
-        .address     (data_read_u1[bank] ? data_read_row_u1[bank]
-                                         : {fill_write_set, fill_write_way[WAY_WIDTH-1:1]}),
-        .write_data(fill_line_word),
-        .read_data(data_read_word[bank])
+        .clk         (clk),
+        .enable      (maint_use || data_read_u1[bank] || write),
+        .write_enable(maint_use ? maint_write[1] : write && !data_read_u1[bank]),
+        .address     (address),
+        .write_data  (maint_use ? {LINE_WORD_WIDTH{maint_background_line}} : fill_line_word),
+        .read_data   (data_read_word[bank])
     );
+  end
+
+  // Maintenance reads: the row comes out of the arrays in the next cycle, where it is compared with
+  // its background, and the response follows from flops
+  logic            [UOP_CACHE_ARRAYS-1:0]                       maint_read_valid_q;
+  logic            [UOP_CACHE_ARRAYS-1:0]                       maint_read_background_q;
+  logic            [UOP_CACHE_ARRAYS-1:0][MAINT_BANK_WIDTH-1:0] maint_read_bank_q;
+  logic            [UOP_CACHE_ARRAYS-1:0][ MAINT_ROW_WIDTH-1:0] maint_read_row_q;
+  logic            [UOP_CACHE_ARRAYS-1:0]                       maint_mismatch;
+  logic            [UOP_CACHE_ARRAYS-1:0][    MAINT_GROUPS-1:0] maint_groups;
+  logic            [UOP_CACHE_ARRAYS-1:0][ MAINT_BIT_WIDTH-1:0] maint_bit;
+  logic            [UOP_CACHE_ARRAYS-1:0]                       maint_response_valid_q;
+  maint_response_t [UOP_CACHE_ARRAYS-1:0]                       maint_response_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_read_valid_q <= '0;
+    end else begin
+      maint_read_valid_q <= maint_read;
+    end
+  end
+
+  for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_maint_read
+    always_ff @(posedge clk) begin
+      if (maint_read[array]) begin
+        maint_read_background_q[array] <= safety_ucache_maint[array].request.background;
+        maint_read_bank_q[array]       <= safety_ucache_maint[array].request.bank;
+        maint_read_row_q[array]        <= safety_ucache_maint[array].request.row;
+      end
+    end
+  end
+
+  kh_uop_cache_compare #(
+      .WIDTH (WAYS * TAG_WORD_WIDTH),
+      .GROUPS(WAYS)
+  ) u_tag_compare (
+      .row       (tag_read_word[maint_read_bank_q[0][0]]),
+      .background(maint_read_background_q[0]),
+      .mismatch  (maint_mismatch[0]),
+      .groups    (maint_groups[0]),
+      .bit_index (maint_bit[0])
+  );
+
+  kh_uop_cache_compare #(
+      .WIDTH (LINE_WORD_WIDTH),
+      .GROUPS(1)
+  ) u_line_compare (
+      .row       (data_read_word[maint_read_bank_q[1][0]]),
+      .background(maint_read_background_q[1]),
+      .mismatch  (maint_mismatch[1]),
+      .groups    (maint_groups[1]),
+      .bit_index (maint_bit[1])
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_response_valid_q <= '0;
+    end else begin
+      maint_response_valid_q <= maint_read_valid_q;
+    end
+  end
+
+  for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_maint_response
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        maint_response_q[array] <= '0;
+      end else if (maint_read_valid_q[array]) begin
+        maint_response_q[array].op              <= MAINT_READ;
+        maint_response_q[array].bank            <= maint_read_bank_q[array];
+        maint_response_q[array].row             <= maint_read_row_q[array];
+        maint_response_q[array].mismatch        <= maint_mismatch[array];
+        maint_response_q[array].mismatch_groups <= maint_groups[array];
+        maint_response_q[array].mismatch_bit    <= maint_bit[array];
+      end
+    end
   end
 
   // Lines cleared this cycle
   logic [LINES-1:0] notice_clear;
   logic [LINES-1:0] error_clear;
+  logic [LINES-1:0] offline_clear;
   logic [LINES-1:0] fill_mask;
+
+  // Lines of the rows under test: a tag bank holds every way of the sets with set bit 0 equal to
+  // the bank, and a 64-row data slice the ways with way bit 0 equal to the bank of the sets with
+  // set bit 4 equal to the slice
+  always_comb begin
+    offline_clear = '0;
+    for (int unsigned set = 0; set < SETS; set++) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (array_offline[0] && set[0] == safety_ucache_maint[0].offline.bank[0]) begin
+          offline_clear[set*WAYS+way] = 1'b1;
+        end
+        if (array_offline[1] && way[0] == safety_ucache_maint[1].offline.bank[0] &&
+            set[SET_WIDTH-1] == safety_ucache_maint[1].offline.slice[0]) begin
+          offline_clear[set*WAYS+way] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     logic [SET_WIDTH-1:0] previous_set;
@@ -254,8 +440,10 @@ module kh_uop_cache
       line_valid_a_q <= '0;
       line_valid_b_q <= '0;
     end else begin
-      line_valid_a_q <= (line_valid_a_q | fill_mask) & ~notice_clear & ~error_clear;
-      line_valid_b_q <= (line_valid_b_q | fill_mask) & ~notice_clear & ~error_clear;
+      line_valid_a_q <= (line_valid_a_q | fill_mask) & ~notice_clear & ~error_clear &
+          ~offline_clear;
+      line_valid_b_q <= (line_valid_b_q | fill_mask) & ~notice_clear & ~error_clear &
+          ~offline_clear;
     end
   end
 
@@ -282,17 +470,27 @@ module kh_uop_cache
     end
   end
 
-  // Detected errors: count every line, one cycle after the check
+  // Detected errors: report tag and line errors apart and count every line, one cycle after the
+  // check. A line with a tag error is reported with the tags only, so each line counts once.
+  logic [       ERROR_WIDTH-1:0] tag_error_lines_q;
+  logic [       ERROR_WIDTH-1:0] line_error_lines_q;
   logic [       ERROR_WIDTH-1:0] error_lines_q;
+  logic [         SET_WIDTH-1:0] error_set_q;
   logic [PERF_COUNTER_WIDTH-1:0] detected_error_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_lines_q <= '0;
+      tag_error_lines_q  <= '0;
+      line_error_lines_q <= '0;
+      error_set_q        <= '0;
     end else begin
-      error_lines_q <= {error_second_set_u2, error_first_set_u2};
+      tag_error_lines_q  <= {tag_error_second_set_u2, tag_error_first_set_u2};
+      line_error_lines_q <= {line_error_second_set_u2, line_error_first_set_u2};
+      error_set_q        <= check_set_u2;
     end
   end
+
+  assign error_lines_q = tag_error_lines_q | line_error_lines_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,6 +500,24 @@ module kh_uop_cache
     end
   end
 
+  // Reports to the controller, tags first
+  logic [UOP_CACHE_ARRAYS-1:0][ERROR_WIDTH-1:0] report_lines;
+
+  assign report_lines[0] = tag_error_lines_q;
+  assign report_lines[1] = line_error_lines_q;
+
+  for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_report
+    always_comb begin
+      ucache_safety_report[array]                = '0;
+      ucache_safety_report[array].request_ready  = maint_ready[array];
+      ucache_safety_report[array].response_valid = maint_response_valid_q[array];
+      ucache_safety_report[array].response       = maint_response_q[array];
+      ucache_safety_report[array].offline_ready  = array_offline[array] && arrays_quiet;
+      ucache_safety_report[array].error.valid    = |report_lines[array];
+      ucache_safety_report[array].error.index    = ERROR_INDEX_WIDTH'(error_set_q);
+      ucache_safety_report[array].error.detected = ERROR_UNITS'(report_lines[array]);
+    end
+  end
 
   // Only the squash strobe, the notice's set pair and the blocking state of the fill are used here;
   // the blocking state is read by the checker.
@@ -310,11 +526,20 @@ module kh_uop_cache
                            l1i_ucache_evict_paddr[PA_WIDTH-1:PAIR_LSB+SET_WIDTH-1],
                            l1i_ucache_evict_paddr[PAIR_LSB-1:0], blocked_set, blocked_straddle};
 
-  // Maintenance port idle
+  // Runs of the cache arrays are never forced, and banks and slices need only their low bits
   logic unused_maint;
 
-  assign unused_maint = ^{safety_ucache_maint};
-
-  assign ucache_safety_report = '0;
+  assign unused_maint = ^{safety_ucache_maint[0].request.forced,
+                          safety_ucache_maint[0].request.all_banks,
+                          safety_ucache_maint[0].request.bank[MAINT_BANK_WIDTH-1:1],
+                          safety_ucache_maint[0].request.row[MAINT_ROW_WIDTH-1:TAG_ROW_WIDTH],
+                          safety_ucache_maint[0].offline.bank[MAINT_BANK_WIDTH-1:1],
+                          safety_ucache_maint[0].offline.slice,
+                          safety_ucache_maint[1].request.forced,
+                          safety_ucache_maint[1].request.all_banks,
+                          safety_ucache_maint[1].request.bank[MAINT_BANK_WIDTH-1:1],
+                          safety_ucache_maint[1].request.row[MAINT_ROW_WIDTH-1:DATA_ROW_WIDTH],
+                          safety_ucache_maint[1].offline.bank[MAINT_BANK_WIDTH-1:1],
+                          safety_ucache_maint[1].offline.slice[MAINT_SLICE_WIDTH-1:1]};
 
 endmodule

@@ -7,9 +7,10 @@ module kh_uop_cache_lookup
     input logic clk,
     input logic rst_n,
 
-    // Squash, enable and the fill's port request
+    // Squash, enable, offline arrays and the fill's port request
     input logic squash_valid,
     input logic enable,
+    input logic offline,
     input logic fill_request,
 
     // Lookup from the router
@@ -42,14 +43,17 @@ module kh_uop_cache_lookup
     output logic       [DATA_BANKS-1:0][DATA_ROW_WIDTH-1:0] data_read_row_u1,
     input  line_word_t [DATA_BANKS-1:0]                     data_read_word,
 
-    // Port use for the fill
+    // Port use for the fill and for maintenance
     output logic                  tag_hold_u1,
     output logic [DATA_BANKS-1:0] data_hold_u2,
+    output logic                  read_busy,
 
-    // Checked lines
+    // Checked lines: tag errors, and line errors of lines without a tag error
     output logic [UOP_CACHE_SET_WIDTH-1:0] check_set_u2,
-    output logic [     UOP_CACHE_WAYS-1:0] error_first_set_u2,
-    output logic [     UOP_CACHE_WAYS-1:0] error_second_set_u2,
+    output logic [     UOP_CACHE_WAYS-1:0] tag_error_first_set_u2,
+    output logic [     UOP_CACHE_WAYS-1:0] tag_error_second_set_u2,
+    output logic [     UOP_CACHE_WAYS-1:0] line_error_first_set_u2,
+    output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
     output logic [              LINES-1:0] hit_lines_u2
 );
 
@@ -86,9 +90,11 @@ module kh_uop_cache_lookup
 
   logic     running_q;
   logic     u1_valid_q;
+  logic     u1_read_q;
   request_t u1_request_q;
   logic     u1_advance;
   logic     u2_valid_q;
+  logic     u2_read_q;
   request_t u2_request_q;
   match_t   u2_match_q;
   logic     u2_advance;
@@ -104,9 +110,10 @@ module kh_uop_cache_lookup
   end
 
   // U0: take the lookup and read both tag banks; stop taking while the fill asks for the ports
+  // While an array is offline the lookup is taken without a read and answers as a miss.
   assign lookup_ready = running_q && (!u1_valid_q || u1_advance) && !fill_request;
   assign lookup_take_u0 = lookup_valid && lookup_ready && !squash_valid;
-  assign tag_read_u0 = lookup_take_u0;
+  assign tag_read_u0 = lookup_take_u0 && !offline;
   assign tag_read_set_u0 = lookup.pc[SET_INDEX_LSB+:SET_WIDTH];
 
   // Block end in halfwords from the start window base
@@ -137,6 +144,14 @@ module kh_uop_cache_lookup
       u1_valid_q <= 1'b1;
     end else if (u1_advance) begin
       u1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_read_q <= 1'b0;
+    end else if (lookup_take_u0) begin
+      u1_read_q <= tag_read_u0;
     end
   end
 
@@ -173,6 +188,11 @@ module kh_uop_cache_lookup
   logic                                            straddle_valid_q;
   logic       [        WINDOW_WIDTH-1:0]           straddle_window_q;
   logic                                            straddle_end_u1;
+  logic                                            tags_usable_u1;
+
+  // A lookup that read no tags, or meets an offline array in U1, sees every way as absent, so it
+  // misses, reads no line and reports nothing
+  assign tags_usable_u1 = u1_read_q && !offline;
 
   assign window_u1 = u1_request_q.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
   assign first_set_u1 = window_u1[SET_WIDTH-1:0];
@@ -190,10 +210,10 @@ module kh_uop_cache_lookup
 
     assign first_entry_u1[way] = tag_entry_t'(tag_read_word[first_set_u1[0]][way][TAG_DATA_WIDTH-1:0]);
     assign second_entry_u1[way] = tag_entry_t'(tag_read_word[second_set_u1[0]][way][TAG_DATA_WIDTH-1:0]);
-    assign first_present_u1[way] = line_valid_a[first_set_u1*WAYS+way] |
-        line_valid_b[first_set_u1*WAYS+way];
-    assign second_present_u1[way] = line_valid_a[second_set_u1*WAYS+way] |
-        line_valid_b[second_set_u1*WAYS+way];
+    assign first_present_u1[way] = tags_usable_u1 &&
+        (line_valid_a[first_set_u1*WAYS+way] || line_valid_b[first_set_u1*WAYS+way]);
+    assign second_present_u1[way] = tags_usable_u1 &&
+        (line_valid_a[second_set_u1*WAYS+way] || line_valid_b[second_set_u1*WAYS+way]);
 
     // Codes are checked beside the compare and used in U2
     assign first_tag_error_u1[way] = tag_error(tag_read_word[first_set_u1[0]][way]);
@@ -363,6 +383,17 @@ module kh_uop_cache_lookup
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u2_read_q <= 1'b0;
+    end else if (u1_advance) begin
+      u2_read_q <= u1_read_q;
+    end
+  end
+
+  // Lookups that read an array and are still in U1 or U2
+  assign read_busy = (u1_valid_q && u1_read_q) || (u2_valid_q && u2_read_q);
+
   always_ff @(posedge clk) begin
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
@@ -468,26 +499,35 @@ module kh_uop_cache_lookup
     end
   end
 
-  // Every line present at U1 that shows an error now is reported
+  // Every line present at U1 that shows an error now is reported, as a tag error when its tag code
+  // or its valid flops disagree and otherwise as a line error
   always_comb begin
     check_set_u2 = first_set_u2;
     for (int unsigned way = 0; way < WAYS; way++) begin
       logic first_data_error;
       logic second_data_error;
+      logic first_checked;
+      logic second_checked;
+      logic first_tag_error;
+      logic second_tag_error;
 
       first_data_error = (u2_match_q.first_hit && u2_match_q.first_way == way[WAY_WIDTH-1:0] &&
                           first_data_error_u2) ||
           (first_line_u2[way] && u2_match_q.second_read && u2_match_q.second_way == way[WAY_WIDTH-1:0] &&
            second_data_error_u2);
       second_data_error = second_line_u2[way] && second_data_error_u2;
-      error_first_set_u2[way] = u2_valid_q && u2_match_q.first_set_present[way] &&
-          (first_valid_a_u2[way] || first_valid_b_u2[way]) &&
-          ((first_valid_a_u2[way] != first_valid_b_u2[way]) ||
-           u2_match_q.first_set_tag_error[way] || first_data_error);
-      error_second_set_u2[way] = u2_valid_q && u2_match_q.second_set_present[way] &&
-          (second_valid_a_u2[way] || second_valid_b_u2[way]) &&
-          ((second_valid_a_u2[way] != second_valid_b_u2[way]) ||
-           u2_match_q.second_set_tag_error[way] || second_data_error);
+      first_checked = u2_valid_q && u2_match_q.first_set_present[way] &&
+          (first_valid_a_u2[way] || first_valid_b_u2[way]);
+      second_checked = u2_valid_q && u2_match_q.second_set_present[way] &&
+          (second_valid_a_u2[way] || second_valid_b_u2[way]);
+      first_tag_error = (first_valid_a_u2[way] != first_valid_b_u2[way]) ||
+          u2_match_q.first_set_tag_error[way];
+      second_tag_error = (second_valid_a_u2[way] != second_valid_b_u2[way]) ||
+          u2_match_q.second_set_tag_error[way];
+      tag_error_first_set_u2[way] = first_checked && first_tag_error;
+      tag_error_second_set_u2[way] = second_checked && second_tag_error;
+      line_error_first_set_u2[way] = first_checked && !first_tag_error && first_data_error;
+      line_error_second_set_u2[way] = second_checked && !second_tag_error && second_data_error;
     end
   end
 
