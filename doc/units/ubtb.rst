@@ -66,7 +66,7 @@ of an entry wins over a write from P3 or a clear in the same cycle.
 
 While ``offline.valid`` is high the whole array belongs to BIST. Every lookup misses, so no entry
 is cleared, reported or touched in the tree, and every write from P3 (a store or a clear) is dropped.
-Scrubs and invalidates are dropped too, but their responses still come. ``offline_ready`` is high
+Scrubs and invalidates write nothing, and a scrub still gives its response. ``offline_ready`` is high
 from the cycle after ``offline.valid`` rises for as long as it stays high.
 
 Error report

@@ -253,6 +253,11 @@ cancels queued and open fill lines of all three sets, and until the next squash 
 the two sets and fills of straddling lines into the set before them. A lookup whose U2 check is in
 the notice cycle or earlier keeps its hit. A lookup checked in a later cycle misses.
 
+The queue head that is written in the notice cycle itself is written anyway, so that the notice
+input does not reach the array enables. The notice then clears the written line as it clears the
+others: in the pair, and in the set before it when the line straddles. A line of the set before the
+pair that does not straddle stays valid, because none of its bytes lie in the evicted line.
+
 Maintenance and rows under test
 -------------------------------
 

@@ -32,6 +32,9 @@ module kh_uop_cache_checker
     input logic      [              LINES-1:0] line_valid_a,
     input logic      [              LINES-1:0] line_valid_b,
     input logic      [              LINES-1:0] hit_lines,
+    input logic      [              LINES-1:0] line_straddle,
+    input logic                                notice_valid,
+    input logic      [UOP_CACHE_SET_WIDTH-2:0] notice_pair,
     input logic                                fill_write,
     input logic      [UOP_CACHE_SET_WIDTH-1:0] fill_write_set,
     input logic      [UOP_CACHE_WAY_WIDTH-1:0] fill_write_way,
@@ -214,6 +217,23 @@ module kh_uop_cache_checker
   a_hit_both_flops :
   assert property (@(posedge clk) disable iff (!rst_n)
     (hit_lines & ~(line_valid_a & line_valid_b)) == '0);
+
+  // A notice leaves no valid line in its pair and no valid straddling line in the set before it,
+  // also when the fill wrote one of them in the notice cycle
+  logic [UOP_CACHE_SET_WIDTH-1:0] notice_first_set;
+  logic [UOP_CACHE_SET_WIDTH-1:0] notice_previous_set;
+
+  assign notice_first_set    = {notice_pair, 1'b0};
+  assign notice_previous_set = notice_first_set - 1'b1;
+
+  a_notice_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    notice_valid |=>
+      ((line_valid_a | line_valid_b) >> ($past(
+      notice_first_set
+  ) * WAYS)) % (1 << (2 * WAYS)) == 0 && (((line_valid_a | line_valid_b) & line_straddle) >> ($past(
+      notice_previous_set
+  ) * WAYS)) % (1 << WAYS) == 0);
 
   a_flush_clears :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -256,8 +256,10 @@ module kh_uop_cache
       assign write = fill_write && (fill_write_set[0] == bank[0]) &&
           (fill_write_way == WAY_WIDTH'(way));
 
+      // Lookups and fills leave the arrays alone while offline, so the offline level alone steers
+      // the address and data to maintenance and the request's decode reaches only the enables
       always_comb begin
-        if (maint_use) begin
+        if (offline) begin
           address = maint_tag_row;
         end else if (lookup_read) begin
           address = lookup_row;
@@ -274,9 +276,9 @@ module kh_uop_cache
       ) u_tag_ram (
           .clk         (clk),
           .enable      (maint_use || lookup_read || fill_read || write),
-          .write_enable(maint_use ? maint_write[0] : write),
+          .write_enable(maint_write[0] || write),
           .address     (address),
-          .write_data  (maint_use ? {TAG_WORD_WIDTH{maint_background_tag}} : fill_tag_word),
+          .write_data  (offline ? {TAG_WORD_WIDTH{maint_background_tag}} : fill_tag_word),
           .read_data   (tag_read_word[bank][way])
       );
     end
@@ -292,7 +294,7 @@ module kh_uop_cache
     assign maint_use = (maint_write[1] || maint_read[1]) && (maint_bank[1] == bank[0]);
 
     always_comb begin
-      if (maint_use) begin
+      if (offline) begin
         address = maint_data_row;
       end else if (data_read_u1[bank]) begin
         address = data_read_row_u1[bank];
@@ -307,9 +309,9 @@ module kh_uop_cache
     ) u_data_ram (
         .clk         (clk),
         .enable      (maint_use || data_read_u1[bank] || write),
-        .write_enable(maint_use ? maint_write[1] : write && !data_read_u1[bank]),
+        .write_enable(maint_write[1] || (write && !data_read_u1[bank])),
         .address     (address),
-        .write_data  (maint_use ? {LINE_WORD_WIDTH{maint_background_line}} : fill_line_word),
+        .write_data  (offline ? {LINE_WORD_WIDTH{maint_background_line}} : fill_line_word),
         .read_data   (data_read_word[bank])
     );
   end
@@ -335,8 +337,12 @@ module kh_uop_cache
   end
 
   for (genvar array = 0; array < UOP_CACHE_ARRAYS; array++) begin : g_maint_read
-    always_ff @(posedge clk) begin
-      if (maint_read[array]) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        maint_read_background_q[array] <= 1'b0;
+        maint_read_bank_q[array]       <= '0;
+        maint_read_row_q[array]        <= '0;
+      end else if (maint_read[array]) begin
         maint_read_background_q[array] <= safety_ucache_maint[array].request.background;
         maint_read_bank_q[array]       <= safety_ucache_maint[array].request.bank;
         maint_read_row_q[array]        <= safety_ucache_maint[array].request.row;
@@ -425,6 +431,9 @@ module kh_uop_cache
     if (notice_valid) begin
       notice_clear[{notice_pair, 1'b0}*WAYS+:2*WAYS] = '1;
       notice_clear[previous_set*WAYS+:WAYS] = line_straddle_q[previous_set*WAYS+:WAYS];
+      if (fill_write && fill_write_straddle && fill_write_set == previous_set) begin
+        notice_clear[{previous_set, fill_write_way}] = 1'b1;
+      end
     end
     error_clear[check_set_u2*WAYS+:WAYS] = error_first_set_u2;
     error_clear[second_set*WAYS+:WAYS] = error_second_set_u2;

@@ -371,15 +371,20 @@ module kh_uop_cache_fill
   assign way = (engine_q == ENGINE_COMPARE) ? choice_way : chosen_way_q;
 
   // Drop a head that can no longer be written
-  assign head_drop = queue_valid_q[0] &&
-      (!enable || (head.epoch != epoch_q) || closed_set[head_set] ||
-       ((head.end_halfword > WINDOW_END) && closed_straddle[head_set]));
+  // A notice of this cycle drops the head from the queue but does not stop its write, so that the
+  // eviction input stays off the array enables. The notice clears the written line's valid flops.
+  logic head_stale;
 
-  assign write_valid = queue_valid_q[0] && !head_drop && !flush_valid &&
+  assign head_stale = queue_valid_q[0] &&
+      (!enable || (head.epoch != epoch_q) || blocked_set[head_set] ||
+       ((head.end_halfword > WINDOW_END) && blocked_straddle[head_set]));
+  assign head_drop = head_stale || (queue_valid_q[0] && notice_set[head_set]);
+
+  assign write_valid = queue_valid_q[0] && !head_stale && !flush_valid &&
       (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]];
   assign pop = write_valid || head_drop;
 
-  assign tag_read = queue_valid_q[0] && !head_drop && (engine_q == ENGINE_IDLE) && tag_port_free;
+  assign tag_read = queue_valid_q[0] && !head_stale && (engine_q == ENGINE_IDLE) && tag_port_free;
   assign tag_read_set = head_set;
 
   // Ask the lookups for the ports once the head has waited too long.
