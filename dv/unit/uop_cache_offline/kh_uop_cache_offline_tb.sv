@@ -107,6 +107,9 @@ module tb;
     return way % 2 == bank && row / 64 == slice;
   endfunction
 
+  // Lines with a flipped bit: bit 0 in the tag, bit 1 in the line
+  logic      [1:0]                                        corrupt         [SETS][WAYS];
+
   // Array writes seen at the RAM ports
   logic      [1:0][          WAYS-1:0]                    tag_write_seen;
   logic      [1:0]                                        data_write_seen;
@@ -318,6 +321,7 @@ module tb;
             entry = tag_entry_t'(tag_write_word[bank][way][TAG_DATA_WIDTH-1:0]);
             model_line[set][way].valid = 1'b1;
             model_line[set][way].dirty = 1'b0;
+            corrupt[set][way] = '0;
             model_line[set][way].entry_pc = {entry.high, 5'(set), entry.offset, 1'b0};
           end
         end
@@ -347,6 +351,71 @@ module tb;
     end
     return expected;
   endfunction
+
+  int unsigned tag_errors_seen;
+  int unsigned line_errors_seen;
+
+  // Flip one bit of a valid line's tag or data between slices
+  task automatic corrupt_line();
+    int unsigned set;
+    int unsigned way;
+    set = $urandom_range(SETS - 1);
+    way = $urandom_range(WAYS - 1);
+    if (!(u_dut.line_valid_a_q[set*WAYS+way] && u_dut.line_valid_b_q[set*WAYS+way])) return;
+    if ($urandom_range(1) == 0) begin
+      flip_array = 0;
+      flip_bank = set % 2;
+      flip_way = way;
+      flip_row = set / 2;
+      flip_column = $urandom_range(TAG_WORD_WIDTH - 1);
+      corrupt[set][way][0] = 1'b1;
+    end else begin
+      flip_array = 1;
+      flip_bank = way % 2;
+      flip_way = 0;
+      flip_row = 4 * set + way / 2;
+      flip_column = $urandom_range(LINE_WORD_WIDTH - 1);
+      corrupt[set][way][1] = 1'b1;
+    end
+    ->flip_event;
+  endtask
+
+  // Every reported line must be one the testbench corrupted, on the port of its kind
+  task automatic check_error_reports();
+    for (int unsigned array = 0; array < UOP_CACHE_ARRAYS; array++) begin
+      array_error_t error;
+      error = report[array].error;
+      if (error.valid !== (error.detected != '0) || error.corrected !== '0 ||
+          error.detected[ERROR_UNITS-1:2*WAYS] !== '0) begin
+        fail($sformatf("array %0d malformed error report %h", array, error));
+        continue;
+      end
+      for (int unsigned unit = 0; unit < 2 * WAYS; unit++) begin
+        if (error.detected[unit]) begin
+          int unsigned set;
+          int unsigned way;
+          set = (error.index + unit / WAYS) % SETS;
+          way = unit % WAYS;
+          if (array == 0 && !corrupt[set][way][0]) begin
+            fail($sformatf(
+                 "tag error reported for set %0d way %0d, which has no flipped tag bit", set, way));
+          end
+          if (array == 1 && (!corrupt[set][way][1] || corrupt[set][way][0])) begin
+            fail($sformatf(
+                 "line error reported for set %0d way %0d, expected %s",
+                 set,
+                 way,
+                 corrupt[set][way][0] ? "a tag error" : "none"
+                 ));
+          end
+          if (array == 0) tag_errors_seen++;
+          if (array == 1) line_errors_seen++;
+          corrupt[set][way] = '0;
+          model_line[set][way].valid = 1'b0;
+        end
+      end
+    end
+  endtask
 
   // One clock: drive at the falling edge, check the outputs of this cycle, clock, update the model
   task automatic step();
@@ -398,6 +467,7 @@ module tb;
     maint_write_taken = maint_taken && maint_request.op == MAINT_WRITE;
     if (result_taken) check_result();
     check_delivery();
+    check_error_reports();
     if (lookup_taken) begin
       flight.push_back('{pc: lookup.pc, offline: offline, way: line_clean(lookup.pc)});
       if (!offline) read_lookups++;
@@ -593,8 +663,13 @@ module tb;
     deliver_ready = 1'b0;
     fill_valid = '0;
     fill_uop = '0;
+    tag_errors_seen = 0;
+    line_errors_seen = 0;
     for (int unsigned set = 0; set < SETS; set++) begin
-      for (int unsigned way = 0; way < WAYS; way++) model_line[set][way] = '{1'b0, 1'b0, '0};
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        model_line[set][way] = '{1'b0, 1'b0, '0};
+        corrupt[set][way] = '0;
+      end
     end
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -602,7 +677,10 @@ module tb;
     rst_n = 1'b1;
 
     for (int unsigned run = 0; run < SLICE_RUNS; run++) begin
-      repeat (BETWEEN_CYCLES) step();
+      for (int unsigned count = 0; count < BETWEEN_CYCLES; count++) begin
+        if (count % 20 == 10) corrupt_line();
+        step();
+      end
       run_slice();
       $display("cycle %0d: %0d slices done, %0d hits, %0d errors", cycle, slices_done, hits_seen,
                errors);
@@ -615,8 +693,11 @@ module tb;
              offline_fill_uops, lines_cleared);
     $display("reads %0d and %0d, mismatches %0d and %0d, refused requests %0d", reads_seen[0],
              reads_seen[1], mismatches_seen[0], mismatches_seen[1], refused_seen);
+    $display("tag errors reported %0d, line errors reported %0d", tag_errors_seen,
+             line_errors_seen);
     if (hits_after_slice == 0 || offline_lookups == 0 || offline_fill_uops == 0 ||
-        lines_cleared == 0 || mismatches_seen[0] == 0 || mismatches_seen[1] == 0) begin
+        lines_cleared == 0 || mismatches_seen[0] == 0 || mismatches_seen[1] == 0 ||
+        tag_errors_seen == 0 || line_errors_seen == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) begin
