@@ -339,7 +339,9 @@ uops follow only an accepted hit and none follow a miss or ``accept`` low, that 
 pipeline, that every line used by a hit had both valid flops set, that a flush leaves every valid
 flop clear, that no fill is written into a blocked set, that a fill never leaves two valid lines
 with one tag in a set, that a line with a detected error is invalid in the next cycle, and that the
-error count grows by the number of lines in error and otherwise holds.
+error count grows by the number of lines in error and otherwise holds. The rule of one line a tag
+leaves out a line whose tag word failed its code check when the fill compared the set (see Known
+limits).
 
 For the maintenance ports it asserts that the error reports name exactly the lines found in error,
 split into tag and line errors with the entry set as ``index``, that a request is ready only for a
@@ -354,7 +356,8 @@ Unit test
 ``make test-uop_cache_offline`` runs the cache with its checker bound (``dv/unit/uop_cache_offline``)
 and acts as router, decode and safety controller. Decode fills whole windows of 4-byte instructions,
 each with an encoding computed from its PC that no background can give. The router looks up window
-bases and second lines and takes results and uops at random. Every 300 cycles one of the six slices
+bases and second lines and takes results and uops at random, and about one cycle in 200 squashes
+and one online cycle in 500 flushes the cache. Every 300 cycles one of the six slices
 (two of the tags, four of the lines) goes offline and is written, read with one flipped bit, written
 and read with the other background, and written to zero, with a refused invalidate and scrub first.
 
@@ -384,3 +387,7 @@ Known limits
   so the lines that the slice cleared, and others, are refilled only after it.
 - A result that the router does not take keeps ``offline_ready`` low, so a slice cannot start
   while the router stalls the cache.
+- The fill does not check the tag codes of the set it compares. A line whose tag has a flipped bit
+  is not recognised as holding the entry PC, so the fill can write a second copy of it into
+  another way. The copy with the flipped tag misses and is reported and cleared by the next lookup
+  of its set.

@@ -29,23 +29,25 @@ module kh_uop_cache_checker
     input kh_safety_pkg::array_report_t [kh_safety_pkg::UOP_CACHE_ARRAYS-1:0] ucache_safety_report,
 
     // Internal state
-    input logic      [              LINES-1:0] line_valid_a,
-    input logic      [              LINES-1:0] line_valid_b,
-    input logic      [              LINES-1:0] hit_lines,
-    input logic      [              LINES-1:0] line_straddle,
-    input logic                                notice_valid,
-    input logic      [UOP_CACHE_SET_WIDTH-2:0] notice_pair,
-    input logic                                fill_write,
-    input logic      [UOP_CACHE_SET_WIDTH-1:0] fill_write_set,
-    input logic      [UOP_CACHE_WAY_WIDTH-1:0] fill_write_way,
-    input tag_word_t                           fill_tag_word,
-    input logic      [     UOP_CACHE_SETS-1:0] blocked_set,
-    input logic      [     UOP_CACHE_SETS-1:0] blocked_straddle,
-    input logic      [UOP_CACHE_SET_WIDTH-1:0] check_set,
-    input logic      [   2*UOP_CACHE_WAYS-1:0] error_lines_u2,
-    input logic      [   2*UOP_CACHE_WAYS-1:0] tag_error_lines_u2,
-    input logic      [   2*UOP_CACHE_WAYS-1:0] line_error_lines_u2,
-    input logic      [ PERF_COUNTER_WIDTH-1:0] detected_error_count,
+    input logic      [              LINES-1:0]                     line_valid_a,
+    input logic      [              LINES-1:0]                     line_valid_b,
+    input logic      [              LINES-1:0]                     hit_lines,
+    input logic      [              LINES-1:0]                     line_straddle,
+    input logic                                                    notice_valid,
+    input logic      [UOP_CACHE_SET_WIDTH-2:0]                     notice_pair,
+    input logic                                                    fill_write,
+    input logic                                                    fill_compare,
+    input tag_word_t [          TAG_BANKS-1:0][UOP_CACHE_WAYS-1:0] tag_read_word,
+    input logic      [UOP_CACHE_SET_WIDTH-1:0]                     fill_write_set,
+    input logic      [UOP_CACHE_WAY_WIDTH-1:0]                     fill_write_way,
+    input tag_word_t                                               fill_tag_word,
+    input logic      [     UOP_CACHE_SETS-1:0]                     blocked_set,
+    input logic      [     UOP_CACHE_SETS-1:0]                     blocked_straddle,
+    input logic      [UOP_CACHE_SET_WIDTH-1:0]                     check_set,
+    input logic      [   2*UOP_CACHE_WAYS-1:0]                     error_lines_u2,
+    input logic      [   2*UOP_CACHE_WAYS-1:0]                     tag_error_lines_u2,
+    input logic      [   2*UOP_CACHE_WAYS-1:0]                     line_error_lines_u2,
+    input logic      [ PERF_COUNTER_WIDTH-1:0]                     detected_error_count,
 
     // Array use
     input logic                  tag_read_u0,
@@ -257,12 +259,29 @@ module kh_uop_cache_checker
     end
   end
 
+  // A line whose tag had a flipped bit when the fill compared its set is not recognised by the fill,
+  // which may then write a second copy. The next lookup of the set reports and clears that line, so
+  // it is left out of the rule.
+  logic [WAYS-1:0] compared_corrupt_q;
+  logic [WAYS-1:0] compared_corrupt;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      compared_corrupt[way] = fill_compare ? tag_error(tag_read_word[fill_write_set[0]][way]) :
+          compared_corrupt_q[way];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_compare) compared_corrupt_q <= compared_corrupt;
+  end
+
   logic duplicate_tag;
 
   always_comb begin
     duplicate_tag = 1'b0;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (UOP_CACHE_WAY_WIDTH'(way) != fill_write_way &&
+      if (UOP_CACHE_WAY_WIDTH'(way) != fill_write_way && !compared_corrupt[way] &&
           line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
           shadow_tag_q[fill_write_set*WAYS+way] == {fill_entry.high, fill_entry.offset}) begin
         duplicate_tag = 1'b1;

@@ -18,6 +18,8 @@ module tb;
 
   logic                                         clk;
   logic                                         rst_n;
+  squash_t                                      squash;
+  logic                                         flush;
 
   array_maint_t      [    UOP_CACHE_ARRAYS-1:0] maint;
   array_report_t     [    UOP_CACHE_ARRAYS-1:0] report;
@@ -41,8 +43,8 @@ module tb;
       .rst_n                     (rst_n),
       .safety_ucache_maint       (maint),
       .ucache_safety_report      (report),
-      .ftq_squash                ('0),
-      .be_ucache_flush_valid     (1'b0),
+      .ftq_squash                (squash),
+      .be_ucache_flush_valid     (flush),
       .regs_ucache_enable        (1'b1),
       .fetch_ucache_lookup_valid (lookup_valid),
       .fetch_ucache_lookup       (lookup),
@@ -196,6 +198,8 @@ module tb;
   int unsigned                         mismatches_seen   [2];
   int unsigned                         reads_seen        [2];
   int unsigned                         refused_seen;
+  int unsigned                         squashes_seen;
+  int unsigned                         flushes_seen;
   int unsigned                         slices_done;
   logic           [SETS-1:0][WAYS-1:0] valid_before;
 
@@ -429,6 +433,9 @@ module tb;
     cycle++;
     drive_lookup();
     drive_fill();
+    squash = '0;
+    squash.valid = $urandom_range(199) == 0;
+    flush = !offline && $urandom_range(499) == 0;
     maint = '0;
     for (int unsigned array = 0; array < UOP_CACHE_ARRAYS; array++) begin
       maint[array].offline.valid = offline && slice_array == array;
@@ -461,8 +468,8 @@ module tb;
            ));
     end
 
-    lookup_taken = lookup_valid && lookup_ready;
-    result_taken = result_valid && result_ready;
+    lookup_taken = lookup_valid && lookup_ready && !squash.valid;
+    result_taken = result_valid && result_ready && !squash.valid;
     maint_taken = maint_valid && report[slice_array].request_ready;
     maint_write_taken = maint_taken && maint_request.op == MAINT_WRITE;
     if (result_taken) check_result();
@@ -518,6 +525,20 @@ module tb;
     @(posedge clk);
     #1;
     if (lookup_taken) lookup_valid = 1'b0;
+
+    // A squash empties the pipeline and the router drops its lookup; a flush clears every line
+    if (squash.valid) begin
+      flight.delete();
+      read_lookups = 0;
+      lookup_valid = 1'b0;
+      squashes_seen++;
+    end
+    if (flush) begin
+      for (int unsigned set = 0; set < SETS; set++) begin
+        for (int unsigned way = 0; way < WAYS; way++) model_line[set][way].valid = 1'b0;
+      end
+      flushes_seen++;
+    end
     if (maint_taken) maint_valid = 1'b0;
     offline_q = offline;
     if (cycle > CYCLE_LIMIT) begin
@@ -643,6 +664,10 @@ module tb;
     mismatches_seen = '{0, 0};
     reads_seen = '{0, 0};
     refused_seen = 0;
+    squashes_seen = 0;
+    flushes_seen = 0;
+    squash = '0;
+    flush = 1'b0;
     slices_done = 0;
     read_lookups = 0;
     offline = 1'b0;
@@ -693,11 +718,12 @@ module tb;
              offline_fill_uops, lines_cleared);
     $display("reads %0d and %0d, mismatches %0d and %0d, refused requests %0d", reads_seen[0],
              reads_seen[1], mismatches_seen[0], mismatches_seen[1], refused_seen);
-    $display("tag errors reported %0d, line errors reported %0d", tag_errors_seen,
-             line_errors_seen);
+    $display("tag errors reported %0d, line errors reported %0d, squashes %0d, flushes %0d",
+             tag_errors_seen, line_errors_seen, squashes_seen, flushes_seen);
     if (hits_after_slice == 0 || offline_lookups == 0 || offline_fill_uops == 0 ||
         lines_cleared == 0 || mismatches_seen[0] == 0 || mismatches_seen[1] == 0 ||
-        tag_errors_seen == 0 || line_errors_seen == 0) begin
+        tag_errors_seen == 0 || line_errors_seen == 0 || squashes_seen == 0 ||
+        flushes_seen == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) begin
