@@ -121,8 +121,9 @@ module kh_flop_maint_checker
   // An injected single-bit flip leaves odd parity, so only rows with even parity are held to this
   for (genvar row = 0; row < ENTRIES; row++) begin : g_row
     offline_row_held :
-    assert property (maint.offline.valid && !write[row] && !clear[row] |=>
-                     entry[row] == $past(entry[row]) || ^entry[row]);
+    assert property (maint.offline.valid && !write[row] && !clear[row] |=> entry[row] == $past(
+        entry[row]
+    ) || ^entry[row]);
   end
 
   // Cover the operations
