@@ -321,17 +321,19 @@ module kh_uop_cache_fill
     end
   end
 
+  // Load the free slot with the line closed this cycle, pushed or not. The valid bits decide, so
+  // the late push decision stays off the wide enables.
   always_ff @(posedge clk) begin
     unique case ({
       queue_keep[1], queue_keep[0]
     })
       2'b11:   ;
-      2'b01:   if (push) queue_line_q[1] <= push_line_f0;
+      2'b01:   queue_line_q[1] <= push_line_f0;
       2'b10: begin
         queue_line_q[0] <= queue_line_q[1];
-        if (push) queue_line_q[1] <= push_line_f0;
+        queue_line_q[1] <= push_line_f0;
       end
-      default: if (push) queue_line_q[0] <= push_line_f0;
+      default: queue_line_q[0] <= push_line_f0;
     endcase
   end
 
