@@ -370,11 +370,11 @@ delivered uop carries its PC's encoding, that no fill writes while offline, that
 is low while a lookup taken online is in flight and high from the second offline cycle once none is,
 and that every read answers 2 cycles later with the mismatch, bit and groups that the model predicts.
 
-Between slices, one bit of the tag or the line of a random valid line is flipped every 20 cycles.
-Every line named in an error report must be one with a flipped bit, a flipped tag on the tag port
-and a flipped line (with a clean tag) on the line port, at the set and way that ``index`` and the
-unit give. The test fails if no tag error or no line error was reported. It does not check that
-every flipped line is reported, because a fill can overwrite it first.
+Between slices, every 20 cycles a random line is picked and, when it is valid, one bit of its tag
+or its line is flipped. Every line named in an error report must be one with a flipped bit, a
+flipped tag on the tag port and a flipped line (with a clean tag) on the line port, at the set and
+way that ``index`` and the unit give. The test fails if no tag error or no line error was reported.
+It does not check that every flipped line is reported, because a fill can overwrite it first.
 
 Known limits
 ------------
