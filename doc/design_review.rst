@@ -233,8 +233,10 @@ but no RTL.
      - A micro-op cache fill sets its valid flops after a slice of its rows went offline, so after the
        slice the line hits on rows that BIST left at zero.
      - High
-     - PENDING
-     - PENDING
+     - None needed in the cache as built: a fill writes its tag, its line and its valid flops in one
+       cycle, waits while either array is offline, and the clear of the slice's lines holds in every
+       cycle of the slice.
+     - ``unit_uop_cache_offline`` (fills held, slice lines cleared, no hit on rows that BIST wrote)
    * - S6
      - A BTB cancel of a block with a target fault was thought to leave P0 stopped, so the trap uop
        never came.
