@@ -205,10 +205,8 @@ Every request port uses valid and ready. Once the block asserts a request valid,
 the payload stable until ready is sampled high. The iTLB and L1I responses have no ready: the block
 never holds more requests outstanding than it has room for, so it always takes a response.
 
-The APB port and the safety-manager port are served by units that are not built yet. Until then the
-APB port answers every access with ``PREADY`` high and ``PSLVERR`` high and reads zero,
-``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` and ``ifu_sm_safe_state`` are low, and the
-safe-state pin is synchronized but has no effect. The README lists these as known issues.
+The APB port is specified under Registers and the safety-manager port under Safety manager and
+safe state, both below.
 
 iTLB
 ----
@@ -668,6 +666,12 @@ Meeting requests
      - Reset wins; every transfer in flight is discarded on both sides
    * - A request on any port in the first cycle after reset
      - Accepted as in any other cycle
+   * - Back-end redirect and a safe-state entry or exit
+     - The back-end redirect wins, and fetch restarts at its target in the new mode
+   * - Safe-state entry while delivery is halted behind a trap uop
+     - The mode changes at once and the back end's redirect after the trap restarts fetch
+   * - A software write and a hardware update of one register
+     - As ``doc/registers.rst`` states for that register
 
 Back-end expectations
 ---------------------
@@ -685,13 +689,92 @@ Two 32-bit counters, reset to zero and wrapping, count the uops that enter the d
 each path: the top-level nets ``deliver_regs_decode_count`` (decode path) and
 ``deliver_regs_cache_count`` (micro-op cache). A uop counted there is delivered unless a back-end
 redirect discards it from the delivery queue. The share of uops from the micro-op cache is
-``deliver_regs_cache_count`` over the sum of both. The register block will make them readable over
-APB. The cache's count of detected errors is the net ``u_uop_cache.detected_error_count``.
+``deliver_regs_cache_count`` over the sum of both. Software reads them over APB as ``DECODE_UOPS``
+and ``CACHE_UOPS``. The cache's count of detected errors is the net
+``u_uop_cache.detected_error_count``.
 
-Safety manager
---------------
+Registers
+---------
 
-The safety-manager port carries fault events as ``fault_event_t`` (source array and severity) with
-valid and ready, a pending level and a safe-state level. The safe-state request pin is asynchronous
-and enters through a synchronizer. The units that drive these signals are not built yet; their values
-until then are given under Ports.
+The APB port reaches the register block. Its access rules, its error responses, the register map and
+the outcome of a software write that meets a hardware update of the same register in one cycle are
+given in ``doc/registers.rst``, which is part of this specification. ``PREADY`` is low while ``rst_n``
+is low, and an access in the first cycle after reset is answered normally. The C header
+``include/kh_ifu_regs.h`` gives every field's offset, mask, shift and reset value for software.
+
+Safety manager and safe state
+-----------------------------
+
+Every fault has a source (``fault_source_e``) and a severity (``fault_severity_e``). Sources 0 to 10
+are the arrays in the order of ``array_id_e``: uBTB, BTB, bimodal table, tagged tables 1 to 4, indirect
+target cache, return stack, micro-op cache tags and lines. Source 11 is an error-count limit, 12 the
+retirement limit, 13 the register request, 14 the pin and 15 a late BIST run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Severity
+     - Recorded for
+   * - Corrected (0)
+     - A BTB way with one flipped bit, corrected in place
+   * - Detected (1)
+     - A unit discarded after a parity, detection-code or double-bit error, a transient BIST
+       miscompare, or a late BIST run
+   * - Retired (2)
+     - A BTB way retired by hardware
+   * - Fatal (3)
+     - An entry into safe state, with the source of its cause
+
+Each pair of source and severity has a sticky bit in ``ERROR_STATUS_0`` and ``ERROR_STATUS_1``.
+Setting a bit that was clear queues one event for that pair when the severity is enabled in
+``CONTROL.EVENT_ENABLE``. A pair already queued is not queued again, and an unsent event whose bit
+software clears is dropped. The block presents the queued event of highest severity, and among those
+the lowest source, on ``ifu_sm_fault`` with ``ifu_sm_fault_valid``, and holds it unchanged until
+``sm_ifu_fault_ready`` is high. An event is presented two cycles after its bit is set at the
+earliest, and an event that software clears in the cycle it is chosen is still presented. ``ifu_sm_fault_pending`` is high while any sticky bit of a severity
+enabled in ``CONTROL.PENDING_ENABLE`` is set, and ``ifu_sm_safe_state`` is high in safe state. All
+three come from flops.
+
+Errors in the predictor arrays and the micro-op cache never change the uop stream, only its timing.
+For the first 1,025 cycles after reset the block clears its predictor arrays and fetches without
+prediction.
+The block scrubs and counts them, retires worn BTB ways and tests every array with BIST as
+``doc/units/safety.rst`` describes, and software sees the counts, the retired ways and the BIST
+results in the registers.
+
+The block enters safe state for any of these causes. When several come in one cycle, the recorded
+source (``SAFE_STATUS.SOURCE``) is the first in this list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Cause
+     - Source recorded
+   * - BIST hard fault other than one confined to a single active BTB way
+     - The array
+   * - A hardware retirement beyond ``RETIRE_LIMIT``
+     - Retirement limit (12)
+   * - ``ERROR_COUNT.CORRECTED`` or ``DETECTED`` reaches its nonzero limit
+     - Error limit (11)
+   * - ``sm_ifu_safe_request_async`` high after the two-stage synchronizer
+     - Pin (14)
+   * - ``SAFE_CONTROL.REQUEST`` written with 1
+     - Register request (13)
+
+At entry the block keeps the uops already in its delivery queue, discards everything behind it and
+restarts fetch at the PC that follows the last uop that entered the delivery queue, or at the last
+redirect's target when no uop has entered since. A restart at a target that carried a target fault
+delivers that target's trap uop and fetches nothing there. The back end therefore sees the same
+instruction stream, with no uop lost or duplicated. In safe state no predictor and no micro-op cache line is used,
+fetch runs on one window at a time, and at most one window of the current path is requested from the
+iTLB and the L1I at a time. The first iTLB request of safe-state fetch is made at most 64 cycles after
+the request (the end of the register write's access phase, or the pin's rising edge), whatever the
+FTQ and the fetch buffer hold. While delivery is halted behind a trap uop, the mode changes without a
+restart, because the back end's redirect after the trap restarts fetch, and that wait is not part of
+the 64 cycles.
+
+The block leaves safe state once a full BIST pass that started after the entry has ended clean,
+software has written ``SAFE_CONTROL.REENABLE`` with 1 since the entry, and the pin is low. The exit
+restarts fetch at the resume PC in the same way and empties the micro-op cache.
