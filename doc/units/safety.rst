@@ -624,14 +624,16 @@ FTQ of uncommitted entries and a fetch buffer held by squashed requests cannot d
      - 2
    * - Cause registered in ``kh_safety``
      - 1
-   * - Restart command, squash, P0 loaded
+   * - Restart command and squash, restart registered by the prediction pipeline
+     - 1
+   * - P0 loaded with the resume PC
      - 1
    * - P0 to P3, block written into the reserved FTQ entry
      - 4
    * - Entry routed, window given the reserved slot, iTLB request valid
      - 3
    * - Total, against the requirement of 64
-     - 11
+     - 12 (14 for the pin)
 
 The time that delivery spends halted behind a trap uop waiting for the back end's redirect is not
 part of the budget, because no fetch is allowed then. A test measures the budget with the FTQ full of
