@@ -4,6 +4,7 @@ rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
+rtl/bpu/kh_flop_maint.sv
 rtl/bpu/kh_ubtb.sv
 rtl/bpu/kh_btb.sv
 rtl/bpu/kh_maint_bank.sv
@@ -26,6 +27,7 @@ rtl/decode/kh_decode.sv
 rtl/deliver/kh_deliver_merge.sv
 rtl/deliver/kh_deliver.sv
 rtl/uop_cache/kh_uop_cache_pkg.sv
+rtl/uop_cache/kh_uop_cache_compare.sv
 rtl/uop_cache/kh_uop_cache_lookup.sv
 rtl/uop_cache/kh_uop_cache_fill.sv
 rtl/uop_cache/kh_uop_cache.sv
