@@ -478,7 +478,7 @@ corrupted entry's tag in ``bpu_ubtb_lookup_pc_p0[20:1]`` in a cycle without a P3
 report was due must be counted. The other arrays' reads depend on the reuse buffer, the port priority
 and the offline rows, so their upsets are only measured.
 
-The degraded-throughput test writes ``RETIRE`` with 0101 (ways 0 and 2) one cycle after reset and
+The degraded-throughput test writes ``RETIRE`` with 0101 (ways 0 and 2) right after reset and
 reads it back, and from then on upsets one random unit every 10,000 cycles, taking the arrays in turn
 from a start that differs per kernel (0 for the convolution, 3 for FIR, 6 for quicksort and 9 for
 Kalman), so that the four kernels together reach all eleven arrays. Its healthy twin (``ecc_healthy``)
