@@ -970,7 +970,6 @@ module kh_ecc_tests
     wait_cycles(2000);
     for (int round = 0; round < UPSET_ROUNDS && running(); round++)
       for (int array = 0; array < ARRAYS && running(); array++) upset_episode(array);
-    extend_passes = 0;
     if (!running()) return;
     wait_cycles(2 * SETTLE_CYCLES);
     read_counts(last);
@@ -990,6 +989,7 @@ module kh_ecc_tests
     end
     require(!safe_seen, "the unit stayed out of safe state");
     steps_done++;
+    extend_passes = 0;
   endtask
 
   // Two ways retired through RETIRE and one random upset every 10,000 cycles
@@ -1062,6 +1062,7 @@ module kh_ecc_tests
       default: ;
     endcase
     extend_loop = 0;
+    extend_passes = 0;
     if (running() && name != "ecc_retire_repeat") begin
       require(!safe_seen, "the unit stayed out of safe state");
       require(sm_safe_state === 1'b0, "ifu_sm_safe_state is low");
