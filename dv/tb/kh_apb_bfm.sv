@@ -24,6 +24,7 @@ module kh_apb_bfm
   localparam int unsigned MAX_WAIT = 16;
 
   bit busy;
+  int unsigned reset_aborts;
 
   initial begin
     psel = 1'b0;
@@ -45,19 +46,26 @@ module kh_apb_bfm
     pprot <= 3'($urandom);
   endtask
 
-  // One access; with now set, the setup phase starts in the current cycle
+  // One access; with now set, the setup phase starts in the current cycle. The answer is checked
+  // against the register table: PSLVERR as the error rules give it, zero read data on an error and
+  // zero in the bits that no field names.
   task automatic access(input bit write, input logic [APB_ADDR_WIDTH-1:0] address,
                         input logic [APB_DATA_WIDTH-1:0] data, input bit now,
-                        output logic [APB_DATA_WIDTH-1:0] read_data, output logic error);
+                        output logic [APB_DATA_WIDTH-1:0] read_data, output logic error,
+                        input logic [APB_DATA_WIDTH/8-1:0] strobe = 4'b1111);
     int waits = 0;
+    bit expected_error;
+    if (!now) while (busy) @(posedge clk);
     busy = 1;
+    read_data = 'x;
+    error = 'x;
     if (!now) @(posedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
     paddr <= address;
     pwdata <= data;
-    pstrb <= write ? 4'($urandom) : 4'b0;
+    pstrb <= write ? strobe : 4'b0;
     pprot <= 3'($urandom);
     @(posedge clk);
     penable <= 1'b1;
@@ -78,11 +86,21 @@ module kh_apb_bfm
     idle();
     if (rst_n && waits < MAX_WAIT) begin
       apb_accesses++;
-      if (error !== 1'b1)
-        fail($sformatf("APB %s at %h answered with PSLVERR %b, the unbuilt register file must answer 1",
-                       write ? "write" : "read", address, error));
-      if (!write && read_data !== '0)
-        fail($sformatf("APB read at %h returned %h, expected zero", address, read_data));
+      expected_error = kh_reg_map_pkg::expect_error(write, address, write ? strobe : 4'b0);
+      if (waits != 0)
+        fail($sformatf("APB %s at %h took %0d wait states, the register block adds none",
+                       write ? "write" : "read", address, waits));
+      if (error !== expected_error)
+        fail($sformatf("APB %s at %h (%s) strobe %b answered with PSLVERR %b, expected %b",
+                       write ? "write" : "read", address, kh_reg_map_pkg::name_of(address), strobe, error,
+                       expected_error));
+      if (!write && expected_error && read_data !== '0)
+        fail($sformatf("APB read at %h answered with an error and data %h, expected zero", address, read_data));
+      if (!write && !expected_error && (read_data & ~kh_reg_map_pkg::mask(address)) !== '0)
+        fail($sformatf("APB read of %s returned %h, whose bits %h are named by no field",
+                       kh_reg_map_pkg::name_of(address), read_data, read_data & ~kh_reg_map_pkg::mask(address)));
+    end else if (!rst_n) begin
+      reset_aborts++;
     end
     busy = 0;
   endtask
@@ -97,7 +115,22 @@ module kh_apb_bfm
                        input bit now = 0);
     logic [APB_DATA_WIDTH-1:0] unused;
     logic error;
-    access(1, address, data, now, unused, error);
+    access(1, address, data, now, unused, error, $urandom_range(1, 0) ? 4'b1111 : 4'($urandom));
+  endtask
+
+  // Read that returns its data
+  task automatic read_data(input logic [APB_ADDR_WIDTH-1:0] address, output logic [APB_DATA_WIDTH-1:0] data,
+                           input bit now = 0);
+    logic error;
+    access(0, address, '0, now, data, error);
+  endtask
+
+  // Write with every byte strobe, or the strobe given
+  task automatic write_strobe(input logic [APB_ADDR_WIDTH-1:0] address, input logic [APB_DATA_WIDTH-1:0] data,
+                              input logic [APB_DATA_WIDTH/8-1:0] strobe = 4'b1111, input bit now = 0);
+    logic [APB_DATA_WIDTH-1:0] unused;
+    logic error;
+    access(1, address, data, now, unused, error, strobe);
   endtask
 
   // Background traffic

@@ -1,5 +1,6 @@
 dv/model/kh_ref_pkg.sv
 dv/tb/kh_tb_pkg.sv
+dv/tb/kh_reg_map_pkg.sv
 dv/tb/kh_prog_pkg.sv
 dv/tb/kh_l1i_bfm.sv
 dv/tb/kh_itlb_bfm.sv
@@ -13,4 +14,6 @@ dv/tb/kh_ram_registry.sv
 dv/tb/kh_predict_tests.sv
 dv/tb/kh_quality_tests.sv
 dv/tb/kh_bimodal_tests.sv
+dv/tb/kh_safety_tests.sv
+dv/tb/kh_reg_tests.sv
 dv/tb/tb.sv

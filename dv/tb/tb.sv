@@ -254,6 +254,25 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_safety_tests safety_tests (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .itlb_req_valid(ifu_itlb_req_valid),
+      .itlb_req_ready(itlb_ifu_req_ready),
+      .itlb_req_vaddr(ifu_itlb_req_vaddr),
+      .l1i_req_valid (ifu_l1i_req_valid),
+      .l1i_req_ready (l1i_ifu_req_ready),
+      .l1i_resp_valid(l1i_ifu_resp_valid),
+      .redirect_valid(be_ifu_redirect_valid),
+      .redirect      (be_ifu_redirect),
+      .safe_state    (ifu_sm_safe_state)
+  );
+
+  kh_reg_tests reg_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -460,7 +479,8 @@ module tb;
       end
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
-            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name))
+            && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
+            && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -499,7 +519,8 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
-      default: random_program(make_mix(30, 12, 1, 50), 0);
+      default:
+        if (!safety_tests.build(test_name) && !reg_tests.build(test_name)) random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
              code.size(), trace.size(), trace.size() > 0 ? trace[0] : '0);
@@ -508,6 +529,7 @@ module tb;
   // End-of-test requirements that keep a test from passing vacuously
   function automatic void final_checks();
     require(committed_uops > 0, "some uops committed");
+    safety.final_checks();
     case (test_name)
       "isa": begin
         for (int op = OP_ALU; op <= OP_FP_OP; op++) begin
@@ -551,6 +573,8 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        safety_tests.final_checks(test_name);
+        reg_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -588,6 +612,8 @@ module tb;
     predict_tests.report();
     quality_tests.report();
     bimodal_tests.report();
+    safety_tests.report();
+    reg_tests.report();
   endfunction
 
   initial begin
@@ -619,8 +645,10 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        safety_tests.run_events(test_name);
+        reg_tests.run_events(test_name);
       join_none
-      while (!backend.done && error_count < max_errors) begin
+      while ((!backend.done || safety_tests.busy || reg_tests.busy) && error_count < max_errors) begin
         @(posedge clk);
         if (committed_uops >= next_progress) begin
           $display("progress: %0d uops committed at cycle %0d, trace position %0d of %0d",
