@@ -49,6 +49,7 @@ help:
 	@echo "make throughput     the four kernels at a fixed commit latency and a sweep, report in build/throughput"
 	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
+	@echo "make bist-pass      a full BIST pass at the reset interval under kernel load (long, not in CI)"
 	@echo "make clean          remove what these targets built"
 
 # Every file that a shipped list names must exist
@@ -209,6 +210,34 @@ synth:
 	@tree=$$(cd $(SYNTH_TREE) && git rev-parse --short HEAD); \
 	if [ -n "$$(cd $(SYNTH_TREE) && git status --porcelain -- rtl)" ]; then tree="$$tree with local changes in rtl/"; fi; \
 	$(call synth_summary,$(SYNTH_DIR),$(SYNTH_UNITS),$$tree)
+
+# Full BIST pass at the reset interval under kernel load, kept out of CI for its length: the pass
+# length against 4,194,304 cycles, then a run without BIST to the same committed uop, for the
+# throughput loss against 2 %
+BIST_PASS_DIR    := $(BUILD)/bist_pass
+BIST_PASS_KERNEL ?= fir
+
+.PHONY: bist-pass
+
+bist-pass: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh bist_pass_reset $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_reset +kernel=$(BIST_PASS_KERNEL))
+	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_reset.result || { echo "bist-pass: the run with BIST failed"; exit 1; }
+	@set -- $$(sed -n 's/^BIST pass at the reset interval: \([0-9]*\) uops committed in \([0-9]*\) cycles.*/\1 \2/p' \
+	  $(BIST_PASS_DIR)/bist_pass_reset.log); \
+	test $$# -eq 2 || { echo "bist-pass: no committed count in the log"; exit 1; }; \
+	echo "$$1 $$2" > $(BIST_PASS_DIR)/with_bist.txt
+	@scripts/run_test.sh bist_pass_baseline $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_baseline +kernel=$(BIST_PASS_KERNEL) \
+	  +pass_position=$$(cut -d' ' -f1 $(BIST_PASS_DIR)/with_bist.txt))
+	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_baseline.result || { echo "bist-pass: the baseline run failed"; exit 1; }
+	@set -- $$(cat $(BIST_PASS_DIR)/with_bist.txt) \
+	  $$(sed -n 's/^BIST baseline: [0-9]* uops committed in \([0-9]*\) cycles.*/\1/p' $(BIST_PASS_DIR)/bist_pass_baseline.log); \
+	test $$# -eq 3 || { echo "bist-pass: no cycle count in the baseline log"; exit 1; }; \
+	grep '^BIST pass:' $(BIST_PASS_DIR)/bist_pass_reset.log; \
+	awk -v uops=$$1 -v with_bist=$$2 -v baseline=$$3 'BEGIN { loss = (with_bist - baseline) / baseline; \
+	  printf "BIST loss at the reset interval: %d uops in %d cycles with BIST, %d without, loss %.3f %% against 2 %%\n", \
+	  uops, with_bist, baseline, 100 * loss; exit (loss > 0.02) }'
 
 clean:
 	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants

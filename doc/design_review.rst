@@ -41,8 +41,7 @@ First review
      - High
      - A resume PC register is loaded by every redirect and advanced by every uop entering the
        delivery queue. Safe entry and exit restart there.
-     - Resume PC in ``redirect_offsets`` and ``random_*``; safe-state entry: not yet covered, the test
-       comes with the safety controller
+     - Resume PC in ``redirect_offsets`` and ``random_*``; safe-state entry in ``safe_r3_redirect``
    * - R4
      - A call is followed by a one-block leaf function. The return-stack read in P0 misses the push
        made in P2, so every short return mispredicts.
@@ -75,21 +74,21 @@ First review
      - High
      - Retired ways are written but masked from the compare. A hard fault confined to one active BTB way
        retires that way.
-     - Not yet covered, the test comes with BIST
+     - ``bist_r8_btb_way``; ``safe_bist_fault`` (stuck bit in another array)
    * - R9
      - An upset in a slice under test, or a scrub racing a slice start, makes a miscompare and enters
        safe state.
      - High
      - Writes to offline rows are dropped, a slice starts only with no scrub pending to its rows, and
        only a repeated miscompare at the same row and bit is a hard fault.
-     - Not yet covered, the test comes with BIST
+     - ``bist_r9_upset``
    * - R10
      - A full FTQ of uncommitted entries, stalled commit and every fetch slot held by squashed requests
        stop safe entry from fetching.
      - Medium
      - One FTQ entry and one fetch-buffer slot are reserved for the first safe-state block, and the
        bound ends at the first safe-state iTLB request.
-     - Reservation in place in the FTQ and the fetch buffer; the test comes with the safety controller
+     - ``safe_r10_full``
    * - R11
      - A 7-uop loop of 22 bytes needs two lines a cycle and runs at 3.5 uops a cycle.
      - High
@@ -116,7 +115,7 @@ First review
        signal.
      - Medium
      - Counts recomputed. SLICE_INTERVAL is a register, so no divide is needed.
-     - Not yet covered, the full-pass run comes with BIST
+     - ``bist_full_pass`` (compressed interval); ``make bist-pass`` (reset interval, outside CI)
    * - R15
      - The P1 override and P2 come to about 3.2 and 3.4 ns against 2.5.
      - Medium
@@ -177,4 +176,4 @@ Second reading
      - High
      - Slices are counted from the arrays as built, 92 with the micro-op cache, and SLICE_INTERVAL's
        reset value of 40,960 gives a pass of 3,768,320 cycles.
-     - Not yet covered, the full-pass run comes with BIST
+     - ``bist_full_pass`` (compressed interval); ``make bist-pass`` (reset interval, outside CI)

@@ -35,8 +35,10 @@ later fetch.
      - L1I and iTLB models
    * - ``dv/tb/kh_backend_bfm.sv``
      - Back-end model and scoreboard
-   * - ``dv/tb/kh_apb_bfm.sv``, ``kh_sm_stub.sv``
-     - APB master and safety-manager stub
+   * - ``dv/tb/kh_apb_bfm.sv``, ``kh_reg_map_pkg.sv``
+     - APB master, and the register map read from ``rtl/regs/kh_regs.csv``
+   * - ``dv/tb/kh_sm_stub.sv``
+     - Safety-manager model
    * - ``dv/tb/kh_port_monitor.sv``
      - Port protocol monitor
    * - ``dv/tb/kh_uop_cache_probe.sv``
@@ -45,6 +47,8 @@ later fetch.
      - Programs, mid-run events and end checks of the micro-op cache tests
    * - ``dv/tb/kh_predict_tests.sv``
      - Programs, planted BTB entries, measurements and end checks of the prediction tests
+   * - ``dv/tb/kh_safety_tests.sv``, ``kh_reg_tests.sv``
+     - Safe-state, BIST and fault-event tests, and the register tests
    * - ``dv/tb/kh_ram_registry.sv``
      - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_tb.f``
@@ -155,11 +159,24 @@ only one counter rises while the other rose last.
 APB master and safety manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The APB master runs APB4 reads and writes with tasks and in the background. It expects the answer the
-interface specification gives for the registers that are not built yet: ``PREADY`` high within 16 wait
-states, ``PSLVERR`` high and read data zero. The safety-manager stub drives a random
-``sm_ifu_fault_ready``, toggles ``sm_ifu_safe_request_async`` between clock edges, and fails whenever
-``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` or ``ifu_sm_safe_state`` is not low.
+The APB master runs APB4 reads and writes with tasks and in the background. The register map comes
+from ``rtl/regs/kh_regs.csv``, which ``kh_reg_map_pkg`` parses at the start of the run (``+regs_csv``
+names another file), and a line that it cannot parse fails the test. Every answer is checked against
+the map: no wait state, ``PSLVERR`` exactly as the error rules of the register specification give it,
+zero read data on an error and zero in every bit that no field names. Background writes use a full
+strobe half of the time and a random one otherwise.
+
+The safety-manager model drives ``sm_ifu_fault_ready`` high in a set share of cycles (50 % unless a
+test or ``+sm_ready_percent`` changes it) and can hold it low. It toggles
+``sm_ifu_safe_request_async`` between clock edges at the knob's rate, or holds the level a test
+gives it. It checks that an event holds valid and payload until ready, that the levels and a valid
+payload are never unknown, and that every event pairs its source and severity as the fault table
+allows (corrected and retired only from the BTB, detected from an array or a late run, fatal from
+any source but a late run). It records every event taken and every rise and fall of
+``ifu_sm_safe_state``. At the end of a test it requires a fatal event if the unit entered safe state
+while fatal events were enabled. The order of events is checked where a test knows what is queued
+(``sm_order``): events raised while ready is held low must drain in falling rank, highest severity
+first and then lowest source.
 
 Port protocol monitor
 ~~~~~~~~~~~~~~~~~~~~~
@@ -635,38 +652,123 @@ Test list
 field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tells the runner to start
 ``kh_ifu`` from a random two-state register state seeded from the test's seed.
 
-Tests planned with the safety controller
-----------------------------------------
+Safety controller and register tests
+------------------------------------
 
-These cases come from the design review (``doc/design_review.rst``) and wait for the safety
-controller, whose rules are in ``doc/units/safety.rst``. Each will run at the top level with every uop
-checked by the reference model.
+These tests run the safety controller and the register block at the top level through the ports,
+with every uop checked by the scoreboard. They write ``SLICE_INTERVAL`` as 1,024 cycles after reset
+so that a BIST pass takes about 94,000 cycles, except where the table says otherwise. Triggers and
+slice starts are placed by cycle: the APB master can start an access in the current cycle, the
+back-end model's state tells in which cycle its next mispredict redirect comes, and
+``STATUS.BIST_RUNNING`` is read in back-to-back accesses to find the cycle a slice goes offline
+within one cycle, slots being ``SLICE_INTERVAL`` apart.
+
+A port observer in ``kh_safety_tests`` follows every safe-state entry. It takes the first iTLB
+request that is not held over from before the entry as the first safe-state request and records its
+latency from the trigger. From then until the exit it fails a request made while the previous
+window has no L1I answer and no back-end redirect has come since, a request that is neither the next
+window nor the target window of a direct jump in the previous window, and any uop from the micro-op
+cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
+entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
+operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may
+be valid.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 24 20 56
 
-   * - Case
-     - Planned test
+   * - Feature
+     - Test
+     - What it checks
+   * - Register reset values
+     - ``reg_reset``
+     - Every register read from the first cycle after reset, with fetch held so the uop counters stay
+       at zero, against the table's reset values
+   * - Register access types
+     - ``reg_access``
+     - Every RW field with all-ones, zero, alternating and random data; a refused write to ``ID``;
+       ``UNCORRECTABLE_0.WAY0_VALID`` set by double-bit errors in BTB way 0 and cleared by a write of
+       1 only; ``REENABLE`` latched by W1S and cleared by the entry; ``REQUEST`` reads 0 and enters
+       safe state with source ``REQUEST``; the request's fatal status bit cleared by a write of 1 only
+   * - Error responses
+     - ``reg_errors``
+     - Reads of all 1,024 word addresses and writes of every unmapped one, three misaligned offsets
+       of every register, the 15 partial strobes of every writable register (its value unchanged),
+       writes to every read-only register, ``DECODE_UOPS`` counting through a refused write, and a
+       write of ``BIST_FAULT``'s RO fields taken without error or change
+   * - Reset in mid-traffic
+     - ``reg_reset_mid``
+     - Reset asserted in the setup phase, the access phase and after an access, three times, each
+       followed by every reset value read from the first cycle after reset
+   * - Writes meeting hardware updates
+     - ``reg_races``
+     - A ``REQUEST`` write whose access phase is 3 cycles before to 3 cycles after the synchronized
+       pin rise: one entry, source ``PIN`` up to the same cycle and ``REQUEST`` after it. A W1C of
+       the pin's sticky bit placed 2 cycles before to 2 cycles after a pin pulse sets it in safe
+       state (the update cycle is first measured by reads in both phases): the bit stays set, with
+       one more event, up to the same cycle, and is clear with no event after it. ``ERROR_COUNT``
+       and ``WAY_COUNT`` written to all ones under corrected errors stay saturated
+   * - Fault events
+     - ``sm_order``
+     - Parity upsets in every bimodal row and single-bit upsets in every BTB way, a request and a pin
+       pulse, all with ready held low; the drain after release in rank order with one event of each
+       fatal source; ``STATUS.EVENT_QUEUED`` and the pending level while held; pending low once
+       every sticky bit is cleared; an unsent event dropped when its bit is cleared
+   * - Entry by register
+     - ``safe_request``
+     - A ``REENABLE`` before the entry does not count. Two passes in safe state with no exit,
+       ``CLEAN_PASS`` set, then the exit within 10 cycles of ``REENABLE``, and cache hits again after
+       it
+   * - Entry by pin
+     - ``safe_pin``
+     - Source ``PIN`` and ``STATUS.PIN``; no exit after ``REENABLE`` and two clean passes while the
+       pin is high, then the exit within 10 cycles of its fall
+   * - Entry by BIST hard fault
+     - ``safe_bist_fault``
+     - Bimodal bank 0, row 5, bit 1 stuck at zero: safe state with the bimodal table as source,
+       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over two passes with
+       ``CLEAN_PASS`` and the permission clear; released, ``BIST_FAULT.VALID`` cleared by W1C and
+       the exit after a clean pass
+   * - Entry by error limit
+     - ``safe_error_limit``
+     - ``DETECTED_LIMIT`` of 4 and one bit flipped in every bimodal row: safe state with source
+       ``ERROR_LIMIT`` and ``DETECTED`` at 4 or more
    * - R3
-     - Safe-state request in each of the 20 cycles after a back-end redirect, including during
-       return-stack repair: no lost, duplicated or old-path uop, restart at the resume PC
-   * - R8
-     - Stuck-at fault in one BTB way: the way retires, later BIST passes are clean and safe state is
-       not entered; a stuck-at fault in another array: safe state is entered and held
-   * - R9
-     - Upset injected into a slice under test, and a scrub racing a slice start: no safe-state entry
+     - ``safe_r3_redirect``
+     - A request in each of the cycles 1 to 20 after a mispredict redirect, the even ones after a
+       mispredicted return, whose redirect repairs the return stack; each trial starts from reset
    * - R10
-     - Safe-state request with a full FTQ, commit stalled and the L1I holding every fetch slot with a
-       long latency: the first safe-state iTLB request within 64 cycles
-   * - R14, D5
-     - A full BIST pass at SLICE_INTERVAL's reset value, outside CI, measuring the cycles against
-       4,194,304 and the throughput loss against 2%
-   * - D3
-     - A hot loop served from the micro-op cache while a BIST slice tests the rows of its lines: the
-       lines miss from the slice's start, fills wait for its end, and no zeroed uop reaches rename
-   * - Corner
-     - A redirect in the cycle a BIST slice starts, and safe-state entry during return-stack repair
+     - ``safe_r10_full``
+     - Commit stalled for 400 cycles and the L1I answering in up to 600 cycles before the request
+   * - R8
+     - ``bist_r8_btb_way``, ``safe_bist_fault``
+     - BTB bank 0, row 7, way 2 stuck at zero: way 2 retired by BIST with one retired event and
+       ``BIST_FAULT`` naming the bit, then two passes with no entry, no new transient and the mask
+       unchanged. ``safe_bist_fault`` covers the stuck bit in another array
+   * - R9
+     - ``bist_r9_upset``
+     - A bit flipped in every row of slice 16 while it runs: a rerun, one transient and the bimodal
+       detected status. Bits flipped in every row of slice 17 shortly before it starts, so that
+       scrubs race its start: no entry and no hard fault
+   * - Slice start and redirect
+     - ``bist_slice_redirect``
+     - A directed flush at each offset from 3 cycles before to 3 after a slice's offline rise, twice:
+       no wrong uop, no late run, no transient, no hard fault, no entry
+   * - R14
+     - ``bist_full_pass``; ``make bist-pass``
+     - One full pass: every slice from 0 to 91 in order, within 102 slots, no late run and no
+       transient. ``make bist-pass`` runs the pass at the reset interval under the FIR kernel
+       replayed (``BIST_PASS_KERNEL`` names another), compares its length with 4,194,304 cycles,
+       and then runs the same trace without BIST to the same committed uop for the loss against 2 %
+   * - BIST throughput loss
+     - ``bist_loss_*``
+     - Each kernel to 90 % of its trace without BIST and, after a reset, with a slot every 1,024
+       cycles. The extra cycles per slot over 40,960 bound the loss at the reset interval from above
+       and must be within 2 %
+
+Every latency is printed as it is measured, and the end of a test prints the longest against the
+requirement of 64 cycles. The BIST hard fault and the error limit have no trigger visible at the
+ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
 
 What the testbench does not check
 ---------------------------------
@@ -709,5 +811,17 @@ What the testbench does not check
   ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
   and stalls, so their figures are not the unit's throughput.
-- Safety-manager events, the safe-state entry and the APB registers are checked only for the values
-  the specification gives until those units exist.
+- Not every rule of a write meeting a hardware update is tested. ``REQUEST`` against the pin and
+  the sticky bits are, and the saturation of the counters is. The rules of ``RETIRE``, of
+  ``BIST_FAULT`` and ``UNCORRECTABLE_*``, of ``REENABLE`` against a hard fault or the exit, and the sum
+  of a counter write and its increment in one cycle are not, because the ports do not show the cycle
+  of those hardware updates.
+- The ``REQUEST`` against pin race assumes the two synchronizer cycles of the entry budget. The
+  sticky-bit race measures its own update cycle first.
+- The order of fault events is checked only in ``sm_order``, where nothing new is raised during the
+  drain. Elsewhere the model checks the handshake and the source and severity pairs.
+- The safe-state fetch checks accept any jump target of the previous window after a request, so a
+  window fetched early from a wrong jump in the same window would pass.
+- The throughput loss in CI is a bound derived from the compressed interval, assuming a slot costs no
+  more at the reset interval. Only ``make bist-pass`` measures the loss at the reset interval, and it
+  is not in CI.

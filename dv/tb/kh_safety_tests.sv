@@ -135,7 +135,7 @@ module kh_safety_tests
     case (name)
       "bist_loss": tb.kernel_program();
       "bist_pass_reset", "bist_pass_baseline": begin
-        least = 5_000_000;
+        least = 6_000_000;
         void'($value$plusargs("pass_instructions=%d", least));
         replay_kernel(least);
       end
@@ -824,6 +824,8 @@ module kh_safety_tests
       timed_run(0, 0, position, cycles);
       $display("BIST baseline: %0d uops committed in %0d cycles since the end of reset", position, cycle);
     end
+    // End the run here rather than at the end of the replayed trace
+    tb.backend.done = 1;
   endtask
 
   // Event order: events raised while ready is held low drain in rank order, and an unsent event
