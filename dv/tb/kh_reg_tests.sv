@@ -328,7 +328,7 @@ module kh_reg_tests
     int unsigned expected_source;
     tb.safety.set_pin(0);
     tb.apply_reset(3);
-    wait_cycles(60);
+    wait_cycles(1200);
     @(posedge clk);
     fork
       begin
@@ -367,7 +367,7 @@ module kh_reg_tests
       logic [31:0] value;
       tb.safety.set_pin(0);
       tb.apply_reset(3);
-      wait_cycles(60);
+      wait_cycles(1200);
       wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
       wait_cycles(40);
       @(posedge clk);
@@ -399,7 +399,7 @@ module kh_reg_tests
     bit expected;
     tb.safety.set_pin(0);
     tb.apply_reset(3);
-    wait_cycles(60);
+    wait_cycles(1200);
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
     wait_cycles(40);
     tb.safety.ready_percent = 100;

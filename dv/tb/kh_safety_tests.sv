@@ -53,6 +53,7 @@ module kh_safety_tests
   longint unsigned safe_rise_cycle;
   longint unsigned safe_fall_cycle;
   longint unsigned request_access_cycle;
+  longint unsigned apb_access_cycle;
   longint unsigned pin_rise_cycle;
   longint unsigned last_redirect_cycle;
   backend_redirect_t last_redirect;
@@ -183,6 +184,7 @@ module kh_safety_tests
       if (!pin && last_pin) pin_low_since = cycle - 1;
       last_pin = pin;
 
+      if (tb.apb_ifu_psel && tb.apb_ifu_penable) apb_access_cycle = cycle - 1;
       if (tb.apb_ifu_psel && tb.apb_ifu_penable && tb.apb_ifu_pwrite && tb.apb_ifu_paddr == SAFE_CONTROL_OFFSET
           && tb.apb_ifu_pstrb == 4'b1111) begin
         if (tb.apb_ifu_pwdata[0]) request_access_cycle = cycle - 1;
@@ -341,6 +343,7 @@ module kh_safety_tests
 
   task automatic enter_by_request(string trigger);
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    #0.1;
     measure_entry(trigger, request_access_cycle);
   endtask
 
@@ -416,6 +419,8 @@ module kh_safety_tests
     wait_init();
     wait_cycles(3000);
     tb.safety.set_pin(1);
+    @(posedge clk);
+    #0.1;
     measure_entry("pin", pin_rise_cycle);
     field("SAFE_STATUS", "SOURCE", value);
     expect_value("SAFE_STATUS.SOURCE after the pin", value, SOURCE_PIN);
@@ -545,9 +550,10 @@ module kh_safety_tests
           end
           if (!found) continue;
         end
-        predicted = cycle;
+        predicted = cycle + 1;
         repeat (k) @(posedge clk);
         tb.apb.write_strobe(offset_of("SAFE_CONTROL"), field_bits("SAFE_CONTROL", "REQUEST"), 4'b1111, 1);
+        #0.1;
         if (last_redirect_cycle != predicted || request_access_cycle != predicted + k) begin
           $display("progress: R3 trial %0d: redirect expected in cycle %0d, seen in %0d; request in %0d; retried",
                    k, predicted, last_redirect_cycle, request_access_cycle);
@@ -589,6 +595,8 @@ module kh_safety_tests
     bit seen;
     longint unsigned from;
     wait_init();
+    // Keep the corrected-error count from retiring the way before BIST finds the bit
+    wr("WAY_LIMIT", 0);
     from = tb.safety.cycle;
     tb.dut.u_bpu.u_btb.g_bank[0].u_ram.stick_bit(7, kh_bpu_pkg::BTB_CODE_WIDTH * 2 + 20, 1'b0);
     $display("progress: BTB bank 0 row 7 way 2 bit 20 stuck at 0");
@@ -637,6 +645,7 @@ module kh_safety_tests
     logic [31:0] transients;
     int slice;
     bit rerun_seen = 0;
+    longint unsigned rerun_cycle;
     bit seen;
     kh_ram_registry_pkg::ram_handle banks[2];
     banks[0] = kh_ram_registry_pkg::lookup(BIMODAL_BANK0);
@@ -663,7 +672,10 @@ module kh_safety_tests
     $display("progress: bit 2 flipped in every row of slice 16 while it runs");
     for (int poll = 0; poll < 400 && !rerun_seen; poll++) begin
       rd("BIST_SLICE", value);
-      if (get(value, "BIST_SLICE", "SLICE") == 16 && get(value, "BIST_SLICE", "RERUN")) rerun_seen = 1;
+      if (get(value, "BIST_SLICE", "SLICE") == 16 && get(value, "BIST_SLICE", "RERUN")) begin
+        rerun_seen = 1;
+        rerun_cycle = apb_access_cycle;
+      end
       wait_cycles(8);
     end
     checks++;
@@ -672,13 +684,13 @@ module kh_safety_tests
     field("ERROR_STATUS_0", "BIMODAL", value);
     expect_value("ERROR_STATUS_0.BIMODAL after a transient", value, 4'b0010);
 
-    // Upsets in slice 17's rows just before it starts, so that lookups queue scrubs that race the start
-    do running_slice(slice); while (slice != 16 && slice != 17 && error_count == 0);
-    wait_cycles(FAST_INTERVAL - 900);
-    for (int row = 0; row < 64; row++) begin
-      kh_ram_registry_pkg::word_t bits = banks[1].peek(row);
+    // Upsets in slice 17's rows (bank 0, rows 64 to 127) 40 cycles before its slot, one slot after the
+    // rerun of slice 16, so that lookups queue scrubs that race its start
+    while (cycle < rerun_cycle + FAST_INTERVAL - 40) @(posedge clk);
+    for (int row = 64; row < 128; row++) begin
+      kh_ram_registry_pkg::word_t bits = banks[0].peek(row);
       bits[0] ^= 1'b1;
-      banks[1].poke(row, bits);
+      banks[0].poke(row, bits);
     end
     $display("progress: bit 0 flipped in every row of slice 17 before its start");
     wait_cycles(4 * FAST_INTERVAL);
@@ -696,6 +708,7 @@ module kh_safety_tests
     longint unsigned rise;
     int offsets[$] = '{-3, -2, -1, 0, 1, 2, 3};
     int last_slice = -1;
+    longint unsigned previous_rise = 0;
     wait_init();
     wait_cycles(2000);
     for (int trial = 0; trial < 2 * offsets.size() && error_count == 0; trial++) begin
@@ -716,8 +729,13 @@ module kh_safety_tests
         fail("BIST_RUNNING did not rise within three slots");
         return;
       end
-      // The read that saw the rise had its access cycle two cycles ago
-      rise = cycle - 2;
+      // A read returns the value held at the start of its access cycle
+      #0.1;
+      rise = apb_access_cycle;
+      if (previous_rise != 0)
+        $display("progress: BIST_RUNNING rose in cycle %0d (+/- 1), %0d cycles after the rise measured before",
+                 rise, rise - previous_rise);
+      previous_rise = rise;
       running_slice(slice);
       target = rise + FAST_INTERVAL + offsets[trial % offsets.size()];
       while (cycle + 1 < target) @(negedge clk);
@@ -929,6 +947,8 @@ module kh_safety_tests
       "sm_order": order_test();
       default: ;
     endcase
+    // The checks are done, so the rest of the trace need not run
+    tb.backend.done = 1;
     finished = 1;
     busy = 0;
   endtask
