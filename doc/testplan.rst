@@ -708,6 +708,12 @@ be valid.
        state (the update cycle is first measured by reads in both phases): the bit stays set, with
        one more event, up to the same cycle, and is clear with no event after it. ``ERROR_COUNT``
        and ``WAY_COUNT`` written to all ones under corrected errors stay saturated
+   * - Re-enable meeting the exit
+     - ``reg_reenable_exit``
+     - In safe state by the pin after a clean pass and with ``REENABLE`` latched, the pin's fall
+       decides the exit, whose cycle is first measured on ``ifu_sm_safe_state``. A ``REENABLE``
+       write one cycle before, in and after the exit's cycle leaves the permission clear, clear and
+       set
    * - Fault events
      - ``sm_order``
      - Parity upsets in every bimodal row and single-bit upsets in every BTB way, a request and a pin
@@ -813,11 +819,12 @@ What the testbench does not check
   and stalls, so their figures are not the unit's throughput.
 - Not every rule of a write meeting a hardware update is tested. ``REQUEST`` against the pin and
   the sticky bits are, and the saturation of the counters is. The rules of ``RETIRE``, of
-  ``BIST_FAULT`` and ``UNCORRECTABLE_*``, of ``REENABLE`` against a hard fault or the exit, and the sum
+  ``BIST_FAULT`` and ``UNCORRECTABLE_*``, of ``REENABLE`` against a hard fault, and the sum
   of a counter write and its increment in one cycle are not, because the ports do not show the cycle
   of those hardware updates.
 - The ``REQUEST`` against pin race assumes the two synchronizer cycles of the entry budget. The
-  sticky-bit race measures its own update cycle first.
+  sticky-bit race measures its own update cycle first, and the exit race takes the exit's cycle
+  from ``ifu_sm_safe_state``, which comes from a flop of the safe-state level.
 - The order of fault events is checked only in ``sm_order``, where nothing new is raised during the
   drain. Elsewhere the model checks the handshake and the source and severity pairs.
 - The safe-state fetch checks accept any jump target of the previous window after a request, so a

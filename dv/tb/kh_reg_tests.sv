@@ -25,7 +25,7 @@ module kh_reg_tests
   int unsigned itlb_ready_saved;
 
   function automatic bit is_test(string name);
-    return name inside {"reg_reset", "reg_access", "reg_errors", "reg_reset_mid", "reg_races"};
+    return name inside {"reg_reset", "reg_access", "reg_errors", "reg_reset_mid", "reg_races", "reg_reenable_exit"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -464,6 +464,89 @@ module kh_reg_tests
     wr("WAY_LIMIT", 32'h40);
   endtask
 
+  // Safe state by the pin, a clean pass and REENABLE latched, so that the pin's fall decides the exit
+  task automatic hold_by_pin(output bit ready);
+    bit seen;
+    tb.safety.set_pin(0);
+    tb.apply_reset(3);
+    wait_cycles(1200);
+    wr("SLICE_INTERVAL", 1024);
+    tb.safety.set_pin(1);
+    wait_field("SAFE_STATUS", "SAFE_STATE", 1, 200, seen);
+    ready = seen;
+    if (!seen) begin
+      fail("no safe state with the pin high");
+      return;
+    end
+    wait_field("SAFE_STATUS", "CLEAN_PASS", 1, 200_000, seen);
+    if (!seen) begin
+      fail("no clean pass in safe state within 200,000 cycles");
+      ready = 0;
+      return;
+    end
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+    wait_cycles(20);
+  endtask
+
+  // Cycles from the edge after the pin falls to the first cycle that ifu_sm_safe_state is low
+  task automatic calibrate_exit(output int latency);
+    bit ready;
+    latency = -1;
+    hold_by_pin(ready);
+    if (!ready) return;
+    @(posedge clk);
+    #0.6;
+    tb.safety.safe_request_async = 1'b0;
+    for (int edges = 1; edges < 50; edges++) begin
+      @(posedge clk);
+      #0.1;
+      if (tb.ifu_sm_safe_state === 1'b0) begin
+        latency = edges;
+        break;
+      end
+    end
+    $display("progress: safe state low from cycle %0d after the pin's fall", latency);
+  endtask
+
+  // REENABLE written with its access phase at an offset from the exit's cycle: up to the exit's
+  // own cycle the exit clears the permission, after it the write latches a new one
+  task automatic reenable_exit_race(int latency, int offset);
+    bit ready;
+    logic [31:0] value;
+    hold_by_pin(ready);
+    if (!ready) return;
+    @(posedge clk);
+    fork
+      begin
+        #0.6;
+        tb.safety.safe_request_async = 1'b0;
+      end
+      begin
+        int wait_edges = latency - 2 + offset;
+        if (wait_edges < 0) fail("exit race offset before the pin's fall");
+        repeat (wait_edges) @(posedge clk);
+        tb.apb.write_strobe(offset_of("SAFE_CONTROL"), field_bits("SAFE_CONTROL", "REENABLE"), 4'b1111, 1);
+      end
+    join
+    wait_cycles(20);
+    rd("SAFE_STATUS", value);
+    expect_value($sformatf("SAFE_STATE after the exit race at offset %0d", offset), get(value, "SAFE_STATUS", "SAFE_STATE"), 0);
+    expect_value($sformatf("REENABLE after a write at offset %0d from the exit", offset),
+                 get(value, "SAFE_STATUS", "REENABLE"), offset > 0);
+    race_trials++;
+  endtask
+
+  task automatic reenable_exit_test();
+    int latency;
+    calibrate_exit(latency);
+    if (latency < 2) begin
+      fail("the exit after the pin's fall was not measured");
+      return;
+    end
+    for (int offset = -1; offset <= 1; offset++) reenable_exit_race(latency, offset);
+    tb.safety.release_pin();
+  endtask
+
   task automatic races_test();
     int latency;
     for (int offset = -3; offset <= 3; offset++) request_pin_race(offset);
@@ -485,6 +568,7 @@ module kh_reg_tests
       "reg_errors": errors_test();
       "reg_reset_mid": reset_mid_test();
       "reg_races": races_test();
+      "reg_reenable_exit": reenable_exit_test();
       default: ;
     endcase
     finished = 1;
@@ -497,6 +581,7 @@ module kh_reg_tests
     require(checks > 0, "register values were compared");
     if (name == "reg_reset_mid") require(mid_resets_done == 3, "three resets in mid-traffic");
     if (name == "reg_races") require(race_trials == 12, "twelve race trials");
+    if (name == "reg_reenable_exit") require(race_trials == 3, "three exit race trials");
   endfunction
 
   function automatic void report();
