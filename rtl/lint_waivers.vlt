@@ -3,6 +3,7 @@
 // Package constants serve every unit, the checkers and the testbench, so a build that leaves some
 // of them unused is normal.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/uop_cache/kh_uop_cache_pkg.sv"
 
 // The macro models take the PDK's macro names, several to a file.
 lint_off -rule DECLFILENAME -file "*dv/ram/kh_fakeram_shells.sv"
@@ -16,3 +17,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*.sv"
 
 // Checkers sample the asynchronous reset at the clock to check the outputs held during reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/kh_ifu.sv" -match "*'rst_n'*"
+// The warning names the unit's own file when the unit is linted alone.
+lint_off -rule SYNCASYNCNET -file "*rtl/regs/kh_regs.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/safety/kh_bist.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/safety/kh_safety.sv" -match "*'rst_n'*"
