@@ -55,11 +55,14 @@ module kh_apb_bfm
                         input logic [APB_DATA_WIDTH/8-1:0] strobe = 4'b1111);
     int waits = 0;
     bit expected_error;
+    bit cut = 0;
+    int unsigned resets_before;
     if (!now) while (busy) @(posedge clk);
     busy = 1;
     read_data = 'x;
     error = 'x;
     if (!now) @(posedge clk);
+    resets_before = reset_count;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -71,7 +74,11 @@ module kh_apb_bfm
     penable <= 1'b1;
     forever begin
       @(posedge clk);
-      if (!rst_n) break;
+      // A reset at any time in the access ends it, as it resets the master
+      if (!rst_n || reset_count != resets_before) begin
+        cut = 1;
+        break;
+      end
       if (pready) begin
         read_data = prdata;
         error = pslverr;
@@ -84,7 +91,7 @@ module kh_apb_bfm
       end
     end
     idle();
-    if (rst_n && waits < MAX_WAIT) begin
+    if (!cut && waits < MAX_WAIT) begin
       apb_accesses++;
       expected_error = kh_reg_map_pkg::expect_error(write, address, write ? strobe : 4'b0);
       if (waits != 0)
@@ -99,7 +106,7 @@ module kh_apb_bfm
       if (!write && !expected_error && (read_data & ~kh_reg_map_pkg::mask(address)) !== '0)
         fail($sformatf("APB read of %s returned %h, whose bits %h are named by no field",
                        kh_reg_map_pkg::name_of(address), read_data, read_data & ~kh_reg_map_pkg::mask(address)));
-    end else if (!rst_n) begin
+    end else if (cut) begin
       reset_aborts++;
     end
     busy = 0;

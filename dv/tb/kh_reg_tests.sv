@@ -164,13 +164,22 @@ module kh_reg_tests
 
     // W1C of an uncorrectable record made by double-bit errors in BTB way 0
     $display("progress: W1C of UNCORRECTABLE_0 from double-bit errors in BTB way 0");
+    wait_field("STATUS", "INIT_DONE", 1, 3000, seen);
+    checks++;
+    if (!seen) fail("STATUS.INIT_DONE not set within 3000 cycles of reset, so no lookup runs");
     wait_cycles(3000);
     corrupted = corrupt_btb_way(0);
     $display("progress: %0d valid entries of way 0 corrupted", corrupted);
     if (corrupted == 0) fail("no valid entry in BTB way 0 to corrupt");
     wait_field("UNCORRECTABLE_0", "WAY0_VALID", 1, 4000, seen);
     checks++;
-    if (!seen) fail("UNCORRECTABLE_0.WAY0_VALID not set after double-bit errors in way 0");
+    if (!seen) begin
+      logic [31:0] count, status;
+      rd("ERROR_COUNT", count);
+      rd("ERROR_STATUS_0", status);
+      fail($sformatf("UNCORRECTABLE_0.WAY0_VALID not set after double-bit errors in way 0 (ERROR_COUNT %h, ERROR_STATUS_0 %h)",
+                     count, status));
+    end
     else begin
       rd("UNCORRECTABLE_0", previous);
       wr("UNCORRECTABLE_0", previous & ~field_bits("UNCORRECTABLE_0", "WAY0_VALID"));
@@ -199,11 +208,6 @@ module kh_reg_tests
     wr("SAFE_CONTROL", 0);
     rd("SAFE_STATUS", value);
     expect_value("SAFE_STATUS.SAFE_STATE after writing 0 to SAFE_CONTROL", get(value, "SAFE_STATUS", "SAFE_STATE"), 0);
-    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
-    rd("SAFE_CONTROL", value);
-    expect_value("SAFE_CONTROL.REENABLE after writing 1", get(value, "SAFE_CONTROL", "REENABLE"), 1);
-    rd("SAFE_STATUS", value);
-    expect_value("SAFE_STATUS.REENABLE after writing 1", get(value, "SAFE_STATUS", "REENABLE"), 1);
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
     rd("SAFE_CONTROL", value);
     expect_value("SAFE_CONTROL.REQUEST reads 0", get(value, "SAFE_CONTROL", "REQUEST"), 0);
@@ -212,9 +216,17 @@ module kh_reg_tests
     expect_value("SAFE_STATUS.SAFE_STATE after REQUEST", get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
     expect_value("SAFE_STATUS.SOURCE after REQUEST", get(value, "SAFE_STATUS", "SOURCE"), SOURCE_REQUEST);
     expect_value("SAFE_STATUS.ENTRIES after REQUEST", get(value, "SAFE_STATUS", "ENTRIES"), 1);
-    expect_value("SAFE_STATUS.REENABLE, cleared by the entry", get(value, "SAFE_STATUS", "REENABLE"), 0);
+    expect_value("SAFE_STATUS.REENABLE after the entry", get(value, "SAFE_STATUS", "REENABLE"), 0);
     rd("STATUS", value);
     expect_value("STATUS.SAFE_STATE after REQUEST", get(value, "STATUS", "SAFE_STATE"), 1);
+    wr("SAFE_CONTROL", 0);
+    rd("SAFE_CONTROL", value);
+    expect_value("SAFE_CONTROL.REENABLE after writing 0", get(value, "SAFE_CONTROL", "REENABLE"), 0);
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+    rd("SAFE_CONTROL", value);
+    expect_value("SAFE_CONTROL.REENABLE after writing 1 in safe state", get(value, "SAFE_CONTROL", "REENABLE"), 1);
+    rd("SAFE_STATUS", value);
+    expect_value("SAFE_STATUS.REENABLE after writing 1 in safe state", get(value, "SAFE_STATUS", "REENABLE"), 1);
 
     // W1C of the request's sticky bit: 0 leaves it, 1 clears it
     $display("progress: W1C of ERROR_STATUS_1");

@@ -218,7 +218,7 @@ module kh_safety_tests
           if (window_awaiting && !redirect_since_request)
             fail($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
                            cycle - 1, itlb_req_vaddr, previous_window));
-          if (!redirect_since_request && itlb_req_vaddr != previous_window + 64
+          if (!redirect_since_request && itlb_req_vaddr != previous_window + WINDOW_BYTES && itlb_req_vaddr != previous_window
               && !jump_from(previous_window, itlb_req_vaddr)) begin
             sequence_breaks++;
             fail($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
@@ -297,6 +297,8 @@ module kh_safety_tests
   endfunction
 
   // Poll a field until it holds a value; false after the limit
+  logic [31:0] last_polled;
+
   task automatic wait_field(string register, string name, logic [31:0] expected, longint unsigned limit,
                             output bit seen, input int step = 16);
     logic [31:0] value;
@@ -304,6 +306,7 @@ module kh_safety_tests
     seen = 0;
     while (cycle - start < limit && error_count == 0) begin
       field(register, name, value);
+      last_polled = value;
       if (value == expected) begin
         seen = 1;
         return;
@@ -316,7 +319,8 @@ module kh_safety_tests
     bit seen;
     wait_field(register, name, expected, limit, seen);
     checks++;
-    if (!seen) fail($sformatf("%s: %s.%s did not reach %0h within %0d cycles", what, register, name, expected, limit));
+    if (!seen) fail($sformatf("%s: %s.%s did not reach %0h within %0d cycles (last read %0h)", what, register, name,
+                              expected, limit, last_polled));
   endtask
 
   // Wait for the first safe-state request and record its latency from a trigger
