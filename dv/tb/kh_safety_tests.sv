@@ -208,8 +208,8 @@ module kh_safety_tests
         build_jump_map();
       end
 
-      // Safe-state requests
-      if (in_safe_fetch && itlb_req_valid && !itlb_held) begin
+      // Safe-state requests; a request in the restart cycle itself still belongs to the old path
+      if (in_safe_fetch && itlb_req_valid && !itlb_held && cycle - 1 > safe_rise_cycle) begin
         if (!first_request_seen) begin
           first_request_seen = 1;
           first_request_cycle = cycle - 1;
@@ -227,7 +227,7 @@ module kh_safety_tests
         end
         safe_requests++;
       end
-      if (in_safe_fetch && itlb_req_valid && itlb_req_ready) begin
+      if (in_safe_fetch && first_request_seen && itlb_req_valid && itlb_req_ready) begin
         previous_window = itlb_req_vaddr;
         window_awaiting = 1;
         redirect_since_request = 0;
