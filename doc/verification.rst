@@ -144,6 +144,10 @@ Other unit testbenches
        bits against W1C writes, retirement, every safe-state cause with its source priority and the
        exit. ``kh_bist`` and ``kh_regs`` are stand-in models in ``dv/unit/safety``, so the test covers
        ``kh_safety`` alone
+   * - ``tage_maint``
+     - The maintained bank port of the direction tables and the ITC against a cycle model written
+       from ``doc/units/safety.rst``, on three shapes of random traffic, and the maintenance wiring
+       of ``kh_tage`` and ``kh_itc`` in directed cases (``doc/units/tage.rst``, section Unit test)
 
 Kernel traces
 ~~~~~~~~~~~~~

@@ -218,6 +218,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_cycle_probe cycle_probe (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_cache_tests cache_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -269,6 +274,11 @@ module tb;
   );
 
   kh_reg_tests reg_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  kh_latency_tests latency_tests (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -480,7 +490,8 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
-            && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name))
+            && !latency_tests.set_knobs(test_name) && !safety_tests.set_knobs(test_name)
+            && !reg_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -520,6 +531,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "redirect_latency": latency_tests.build(test_name);
       default:
         if (!safety_tests.build(test_name) && !reg_tests.build(test_name)) random_program(make_mix(30, 12, 1, 50), 0);
     endcase
@@ -574,6 +586,7 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        latency_tests.final_checks(test_name);
         safety_tests.final_checks(test_name);
         reg_tests.final_checks(test_name);
       end
@@ -646,6 +659,7 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        latency_tests.run_events(test_name);
         safety_tests.run_events(test_name);
         reg_tests.run_events(test_name);
       join_none
