@@ -741,7 +741,8 @@ module kh_safety_tests
                  rise, rise - previous_rise);
       previous_rise = rise;
       running_slice(slice);
-      target = rise + FAST_INTERVAL + offsets[trial % offsets.size()];
+      target = longint'(rise) + FAST_INTERVAL + longint'(offsets[trial % offsets.size()]);
+      $display("progress: slice %0d offline from cycle %0d, redirect planned in cycle %0d", slice, rise, target);
       while (cycle + 1 < target) @(negedge clk);
       directed_flush_cache = 1'b0;
       directed_flush_pending = 1;
