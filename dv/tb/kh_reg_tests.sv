@@ -339,6 +339,8 @@ module kh_reg_tests
     logic [31:0] value;
     int unsigned expected_source;
     tb.safety.set_pin(0);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
     tb.apply_reset(3);
     wait_cycles(1200);
     @(posedge clk);
@@ -378,6 +380,8 @@ module kh_reg_tests
     for (int phase = 0; phase < 2; phase++) begin
       logic [31:0] value;
       tb.safety.set_pin(0);
+      // Assert reset away from a clock edge, as the outputs must fall with it
+      #0.7;
       tb.apply_reset(3);
       wait_cycles(1200);
       wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
@@ -410,6 +414,8 @@ module kh_reg_tests
     int unsigned events_after;
     bit expected;
     tb.safety.set_pin(0);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
     tb.apply_reset(3);
     wait_cycles(1200);
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
@@ -480,6 +486,8 @@ module kh_reg_tests
   task automatic hold_by_pin(output bit ready);
     bit seen;
     tb.safety.set_pin(0);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
     tb.apply_reset(3);
     wait_cycles(1200);
     wr("SLICE_INTERVAL", 1024);
@@ -566,6 +574,8 @@ module kh_reg_tests
     if (latency < 1) fail("the pin pulse never showed its sticky bit");
     else for (int offset = -2; offset <= 2; offset++) status_clear_race(latency, offset);
     tb.safety.set_pin(0);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
     tb.apply_reset(3);
     wait_cycles(2000);
     counter_saturation();

@@ -538,6 +538,8 @@ module kh_safety_tests
       while (!done_trial && error_count == 0 && attempts < 50) begin
         longint unsigned predicted;
         attempts++;
+        // Assert reset away from a clock edge, as the outputs must fall with it
+        #0.7;
         tb.apply_reset(3);
         wait_init();
         wait_cycles(500);
@@ -820,6 +822,8 @@ module kh_safety_tests
     int position = trace.size() * 9 / 10;
     real per_slot;
     timed_run(0, 0, position, baseline);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
     tb.apply_reset(3);
     timed_run(1, FAST_INTERVAL, position, with_bist);
     per_slot = (real'(with_bist) - real'(baseline)) / (real'(with_bist) / FAST_INTERVAL);
