@@ -723,7 +723,9 @@ window again, the next window nor the target window of a direct jump in the prev
 cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
 entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
 operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may
-be valid.
+be valid. For diagnosis, ``+safe_fetch_notes`` prints the request faults as notes instead of
+failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
+list never sets it.
 
 .. list-table::
    :header-rows: 1

@@ -72,6 +72,7 @@ module kh_safety_tests
   logic [PERF_COUNTER_WIDTH-1:0] cache_count_at_entry;
   int unsigned safe_requests;
   int unsigned sequence_breaks;
+  int unsigned fetch_faults;
   int unsigned exits_checked;
   int unsigned exit_pending_flush_check;
 
@@ -216,12 +217,12 @@ module kh_safety_tests
           first_request_vaddr = itlb_req_vaddr;
         end else if (safe_state) begin
           if (window_awaiting && !redirect_since_request)
-            fail($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
+            fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
                            cycle - 1, itlb_req_vaddr, previous_window));
           if (!redirect_since_request && itlb_req_vaddr != previous_window + WINDOW_BYTES && itlb_req_vaddr != previous_window
               && !jump_from(previous_window, itlb_req_vaddr)) begin
             sequence_breaks++;
-            fail($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
+            fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
                            cycle - 1, itlb_req_vaddr, previous_window));
           end
         end
@@ -263,6 +264,14 @@ module kh_safety_tests
       last_safe = safe_state;
     end
   end
+
+  // Diagnosis only: +safe_fetch_notes prints the safe-state fetch faults instead of failing on them,
+  // so that the other checks of a test can be seen on a design without safe-state fetch
+  function automatic void fetch_fault(string message);
+    fetch_faults++;
+    if ($test$plusargs("safe_fetch_notes")) $display("note: %s", message);
+    else fail(message);
+  endfunction
 
   function automatic void check_cache_empty(string when);
     int lines = 0;
@@ -988,8 +997,8 @@ module kh_safety_tests
     if (latencies.size() > 0)
       $display("safe-state entry: %0d entries measured, longest %0d cycles to the first iTLB request, against the requirement of %0d (budget %0d)",
                latencies.size(), worst, ENTRY_LIMIT, ENTRY_BUDGET);
-    $display("safe state: %0d safe-state iTLB requests, %0d exits checked, %0d values compared", safe_requests,
-             exits_checked, checks);
+    $display("safe state: %0d safe-state iTLB requests, %0d fetch faults, %0d exits checked, %0d values compared",
+             safe_requests, fetch_faults, exits_checked, checks);
     if (active_test == "safe_r3_redirect") $display("R3: %0d trials, %0d after a mispredicted return", trials_done, ras_trials);
     if (active_test == "bist_slice_redirect") begin
       $display("slice-start redirects: %0d placed", slice_redirects);
