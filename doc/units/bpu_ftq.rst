@@ -46,9 +46,9 @@ commit pointer and trains the predictors from the committed entries.
 
 The pointers always satisfy train <= commit <= route <= enqueue, counted from the train pointer.
 Entries from commit to route have been routed and wait for commit, and entries from route to enqueue
-wait for the router. ``ftq_bpu_ready`` is high while fewer than 15 entries are occupied. The
-sixteenth entry is reserved for the first block of safe-state fetch, which is added with the safety
-controller.
+wait for the router. Outside safe state ``ftq_bpu_ready`` is high while fewer than 15 entries are
+occupied. The sixteenth entry is reserved for safe-state fetch (section Safe state), so a queue full
+of uncommitted entries cannot delay the first safe-state block.
 
 Every entry is kept in flops, about 1,050 bits of them, because a redirect reads the checkpoint in
 the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
@@ -84,6 +84,10 @@ the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
    * - Trainable
      - 1
      - The entry was committed and has not been trained. Reset clears it
+   * - Training allowed
+     - 1
+     - ``bpu_ftq_trainable_p3`` as P3 wrote it, cleared when a restart truncates the entry. A commit
+       marks the entry trainable only while this bit is set
 
 Positions count halfwords from the window base of ``start_pc`` (0 to 31), as in block formation. X's
 position is ``{X.pc[5] ^ start_pc[5], X.pc[4:1]}``.
@@ -111,8 +115,9 @@ Redirects
 ---------
 
 ``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
-so every unit sees a redirect in the cycle it arrives. A back-end redirect wins over a decoder
-redirect in the same cycle, and the decoder redirect is then dropped.
+so every unit sees a redirect in the cycle it arrives. When several arrive in one cycle, the back-end
+redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The losers
+are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
 
 .. list-table::
    :header-rows: 1
@@ -136,10 +141,52 @@ redirect in the same cycle, and the decoder redirect is then dropped.
        source is a transfer that the decoder took (``target`` differs from its fall-through), the
        redirect is not a retry and ``target`` is not at halfword 15
      - ``restore`` = 1, history and return stack of X's entry as below
+   * - Safe-state restart
+     - Enqueue and route move to the kept entry + 1, or to the commit pointer when no entry is kept
+       (section Safe-state restart)
+     - ``target`` = ``deliver_ftq_resume.pc``, ``retry`` = 0, ``sequential`` = 1, target fault as
+       below
+     - ``restore`` = 0
 
 ``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
 restart PC. A mispredict and a decoder redirect must name a routed entry. Entries that a flush frees
 without a commit are never trained.
+
+Safe-state restart
+~~~~~~~~~~~~~~~~~~
+
+The safety controller raises ``safety_ftq_restart_valid`` for one cycle when the unit enters or
+leaves safe state. The FTQ treats it like a decoder redirect with the rank given above. It keeps every
+entry up to and including the entry of the youngest kept uop and discards the rest. That entry is
+found as follows:
+
+- ``deliver_ftq_resume.entry`` when ``entry_valid`` is set, which is the entry of the last uop that
+  entered the delivery queue since the last back-end redirect,
+- otherwise the entry that the last mispredict kept. The FTQ records it at every mispredict, and a
+  flush clears the record.
+
+When neither exists, or the entry lies outside the routed range because it has been committed, no
+uncommitted entry is kept. A committed entry cannot be mistaken for a younger one with the same index,
+because no entry after it holds a delivered uop and so none can have been committed. The kept entry is
+truncated. Its undelivered tail is fetched again in a new entry from the resume PC, and its training
+allowed bit is cleared, so it is never trained. A commit in the restart cycle is accepted only up to
+the kept entry. The controller never restarts while ``deliver_ftq_resume.halted`` is set.
+
+The restart carries no target fault, with one exception. The FTQ keeps the ``target_fault`` of the last
+back-end redirect, and while ``deliver_ftq_resume.entry_valid`` is low the restart carries that fault.
+No uop has then entered the delivery queue since that redirect, so the resume PC is still its target.
+Without the fault the unit would fetch from an address that the back end reported as faulting,
+because the trap uop of the fault block has not yet been delivered and delivery is not halted.
+
+Safe state
+~~~~~~~~~~
+
+While ``safety_ftq_safe_state`` is high, ``ftq_bpu_ready`` is high only when fewer than 16 entries are
+occupied, no entry waits for the router and ``fetch_ftq_idle`` is high. At most one block is then in
+flight between P3 and the aligner. The router raises ``fetch_ftq_idle`` from a register one cycle
+after it has taken the last window of a block, so the next block is written in that cycle at the
+earliest. All 16 entries may be used, and the queue can hold 16 entries when it leaves safe state.
+Prediction then waits until commits bring the count below 15.
 
 Repair
 ~~~~~~
@@ -236,7 +283,8 @@ Training
 
 Training runs in two stages, and the BTB row in three. In the first, when the train pointer differs
 from the commit pointer, the entry at the train pointer is read into the training registers if it is
-trainable, and the train pointer moves on by one in either case. In the second, ``kh_ftq_train``
+trainable, and the train pointer moves on by one in either case. An entry whose block P3 wrote without
+``bpu_ftq_trainable_p3`` is never marked trainable. In the second, ``kh_ftq_train``
 forms every array's row from the registered entry and hands each row that differs from the row
 stored at prediction to that array's queue. For the BTB, the second stage only finds the transfer's
 PC and registers it with the ways of its window, and the third matches the way, corrects the row and
@@ -255,8 +303,9 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
      - For a valid transfer record: the row of the transfer's window (set A or set B of the stored
        ways), with the way that holds the transfer's tag and offset corrected (kind, length, and the
        target when taken), or cleared when the transfer's kind is ``CFI_NONE``. A taken transfer
-       without a way takes the first invalid way, else the way named by a 2-bit round-robin counter,
-       which advances on each such write
+       without a way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
+       else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
+       counter then moves to the way after the one taken
    * - Bimodal
      - The stored counters, moved for each final slot whose provider was the bimodal table or whose
        alternate was the bimodal table and was used
@@ -273,7 +322,40 @@ is lost to a reused entry, and none is counted.
 
 Each array has its own queue of four writes: BTB, bimodal, each tagged table and ITC. The head of a
 queue is presented on the array's channel until ``ready``. A write that finds its queue full is
-dropped and counted, because the contents are hints. A row enters its queue one cycle after
+dropped and counted, because the contents are hints.
+
+Forwarding and merging
+~~~~~~~~~~~~~~~~~~~~~~
+
+An entry's rows were read at prediction, about 20 cycles before its training at a commit latency
+of 6. When a block recurs within that time, both instances read the same old row, and without
+correction the younger write would undo the older one. Training therefore forms each bimodal, tagged
+and ITC row on the youngest copy of that row it can find, because the youngest write already holds
+every older outcome.
+
+- In stage 1 the rows and tags of the entry at the train pointer are hashed from its start PC and
+  history checkpoint, and each row is looked up in its queue: the push register first, then the
+  slots from the tail, then the recent-write file. The copy found is registered into stage 2.
+- Stage 1 also compares each row with the row of the entry now in stage 2. On a match, and when that
+  entry writes, stage 2 trains on its write, which the queue's push register holds by then.
+- Stage 2 finds the provider and the alternate of each slot again from the tags and counters of the
+  rows it trains on, as the lookup does, so a slot that was allocated or replaced after prediction is
+  judged as it now stands. The directions stored at prediction are not read.
+- A write is skipped when it equals the row it was formed on, and an ITC write when that row's entry
+  already gives the target.
+
+A write whose row equals a queued slot other than the head replaces that slot's data. The head is
+never merged into, because the array may take it in that cycle and a waiting write must stay
+unchanged, so a write to the head's row takes a new slot. A loop of one block therefore keeps at most
+two slots of a row while lookups hold its bank.
+
+Every row written to the array enters the recent-write file of eight rows, replacing a live copy of
+the same row. A copy stays live until the train pointer equals the enqueue pointer of its write
+cycle plus 3, because at most the blocks in P1 to P3 have read the row without being written into the
+FTQ. When all eight copies are live, a write replaces one in turn and counts an eviction, which can
+lose the outcomes of that copy. BTB writes are neither merged nor forwarded, so two trainings in a
+cold loop that allocate the same way of one set keep only the younger entry until the next
+mispredict. A row enters its queue one cycle after
 training forms it, and the head is always the first slot, so no index select lies in front of the
 array. The BTB queue counts the cycles its head has
 waited and sets ``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the
@@ -295,6 +377,8 @@ write takes its bank in that cycle.
      - ITC writes dropped on a full queue
    * - ``btb_force_count``
      - BTB writes taken with ``force_write`` set
+   * - ``bimodal_evict_count``, ``tage_evict_count[0]`` to ``[3]``, ``itc_evict_count``
+     - Live recent writes replaced in a full file
 
 Timing
 ~~~~~~
@@ -303,8 +387,10 @@ No adder lies between the redirect inputs and the entries. The cut record takes 
 bits and one bit of the stored start PC, and the transfer record stores X's PC and length as they
 arrive. The repair reads the checkpoint through a 16-to-1 select by the redirect's index and shifts
 it by at most two bits. The BPU registers the restart and the repair before P0 and the return stack
-use them. Training reads the entry in one cycle and forms the rows in the next, and each queue
-registers the row before storing it. The BTB row is formed over two cycles instead of one, so the
+use them. Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
+next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
+update and the tag compares of the provider search. Each queue registers the row before storing
+it. The BTB row is formed over two cycles instead of one, so the
 search for the way at the block's end and the tag match with the row update are not in series. In
 one cycle they were the unit's worst path at the slow corner (``make synth``). The BTB write is decided by comparing only the fields of the
 way that a correction changes, because clearing a found way and allocating always change the row.
@@ -339,7 +425,7 @@ Checkers
        write keeps its set and data until it is taken
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
-       at most 15 entries occupied, ready is high exactly below 15, and no block is written when full.
+       at most 16 entries occupied, and no block is written when full.
        The route port follows the pointers and holds until taken. The squash and restart outputs
        equal the winning redirect with the flags above. Commit and redirect indices lie in the routed
        range. Every write, pop, commit, flush and truncation moves the pointers as described, a written
@@ -352,7 +438,17 @@ Checkers
        commit pointer by at most 16 and steps one entry a cycle while behind it, an uncommitted entry
        is never trainable, and no write overwrites an entry that waits for training. Every training
        channel holds its write until ``ready``, and ``force_write`` is set exactly after 16 cycles
-       of waiting
+       of waiting. A BTB training write leaves every retired way as it was read unless it corrects
+       the way that holds the transfer. For safe state: the restart outranks a decoder redirect and
+       loses to a back-end redirect, carries the resume PC with ``sequential`` = 1, the target fault
+       of the last back-end redirect while nothing has been delivered since (else none), and no
+       restore, push or pop, never comes while delivery is halted, and leaves enqueue and route at the kept entry + 1 (from an
+       independent record of the mispredict's entry) or at the commit pointer, with the kept entry
+       no longer trainable. Outside safe state ready is high exactly below 15 entries. In safe state
+       ready is high exactly when fewer than 16 are occupied, nothing waits for the router and
+       ``fetch_ftq_idle`` is high, and only then is a block written. The sixteenth entry is written
+       only in safe state. An entry without the training allowed bit is never trainable, and the bit
+       is stored as P3 gave it and changes otherwise only when a restart keeps its entry
 
 The history repair has its own unit test, ``dv/unit/history_repair`` (``make test-history_repair``).
 It writes a block through the FTQ's ports and redirects at X for every combination of no, one or two
@@ -362,12 +458,30 @@ positions, histories and PCs, for mispredicts, decoder redirects and flushes. A 
 the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
 the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
 
+``make run-test TEST=train_short_loop`` runs two conditional branches with outcome patterns of period
+4 and 3 and an indirect jump with a target pattern of period 3, about six blocks a round, for 300
+rounds. Periodic BIST is switched off and the loop's transfers are planted in the BTB once the init
+sweep has cleared the arrays, so every outcome is in a slot from the first round. After a straight
+tail lets training drain, the test reads every bimodal, tagged and ITC row that the loop trains by
+backdoor and compares it with a model in the testbench that applies every committed outcome in order
+by the training rules of the prediction document. It also requires that no write was dropped and no
+live recent write evicted.
+
+The safe-state restart has its own unit test, ``dv/unit/ftq_restart`` (``make test-ftq_restart``). It
+drives the FTQ's ports for 40,000 cycles in phases of 400 with random knobs: write, pop, commit and
+redirect rates, safe state on or off, commits stalled in some phases, and random retired ways. A
+reference queue in the testbench follows the pointers, the mispredict record, the last back-end target
+fault and the training allowed bits. Each cycle it compares ready and the squash and restart outputs,
+and after each edge the three pointers. It also checks that exactly the committed entries with the
+allowed bit are trained. The test fails unless it has seen each kind of kept entry, a restart with a
+target fault, a restart together with a decoder redirect and with a back-end redirect, a write into
+the sixteenth entry, and committed entries both trained and skipped.
+
 Proposed changes
 ----------------
 
 This section is a proposal for review. No RTL implements it yet. It brings the redirect-to-rename
-latency for a micro-op cache hit from 13 cycles to 7, and keeps training from losing committed
-outcomes in short loops. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
+latency for a micro-op cache hit from 13 cycles to 7. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
 cycles that go are those in which a stage only passes data along. The parts in the other units are
 described in their own documents, in the sections with the same title.
 
@@ -569,50 +683,3 @@ Hazards of the shorter refill
      - A restart with a target fault launches no early lookup, because its block goes to decode. A
        retry or a sequential restart is looked up as any other, and the router applies its rules
        to the early result as to any result
-
-Training in loops shorter than the training latency
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every training write carries a whole row formed from the row read at prediction. When a block
-recurs before the write of its previous instance reaches the array, both instances read the same
-old row, and the younger write overwrites the older one. The prediction read of an entry and its
-training are about 20 cycles apart at a commit latency of 6 (P1 to P3, routing, the lookup and
-delivery of the timeline above, the commit latency, two training stages, the queue register and the
-array's ready), so a loop shorter than that loses outcomes. The proposal forwards rows that are newer than an entry's
-prediction read into its training and merges writes to one row in the queues.
-
-Forwarding. Each array's queue (``kh_ftq_queue``) keeps, beside its four slots, a file of the last
-8 rows it pushed, written or not, each with its row index and the FTQ pointer of the entry that
-pushed it. The FTQ stores, with each entry, the train pointer as it was two cycles before P3 wrote
-the entry (``train_mark``), which is no younger than the train pointer at the entry's prediction
-read. In training stage 1, the row index is computed from ``start_pc`` and the history checkpoint,
-as stage 2 does today, and compared with the file entries pushed by entries at or after
-``train_mark``, and with the queue's push register. In stage 2 the row is formed on the youngest
-matching row instead of the stored one. A row forwarded that the array already held when the entry
-was predicted changes nothing, so ``train_mark`` may be older than needed but not younger. The
-push register takes part so that a loop of one block, whose entries train in consecutive cycles,
-forwards without a gap. Stage 2 gains a 2-to-1 select in front of the row update, and the compares
-run in stage 1.
-
-Merging. A push whose row index equals that of a queued slot replaces that slot's data in place
-instead of taking a new slot. Its row already contains the older write through forwarding, so the
-array receives one write with both outcomes, and a short loop no longer fills the queue and drops
-writes. The BTB queue, whose rows are corrections of one way each, merges only when the set and the
-way match.
-
-.. list-table:: Forwarding file per array
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Array
-     - Bits of one file entry
-   * - Bimodal
-     - 11 (row) + 6 (row data) + 5 (FTQ pointer) + 1 (valid)
-   * - Tagged table 1 to 4
-     - 9 + 32 + 5 + 1
-   * - ITC
-     - 8 + 49 + 5 + 1
-
-An entry trained more than 8 pushes after its mark loses the rows older than the file, as today. A
-new counter per array (``*_stale_count`` in ``u_ftq``) counts the trainings whose mark lies before
-the oldest file entry, so the throughput report can tell whether 8 is enough.

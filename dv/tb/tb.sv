@@ -278,6 +278,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_train_tests train_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_latency_tests latency_tests (
       .clk  (clk),
       .rst_n(rst_n)
@@ -490,8 +495,8 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
-            && !latency_tests.set_knobs(test_name) && !safety_tests.set_knobs(test_name)
-            && !reg_tests.set_knobs(test_name))
+            && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name)
+            && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -531,6 +536,7 @@ module tb;
         predict_tests.build(test_name);
       "predict_quality": quality_tests.build(test_name);
       "predict_bimodal": bimodal_tests.build(test_name);
+      "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
       default:
         if (!safety_tests.build(test_name) && !reg_tests.build(test_name)) random_program(make_mix(30, 12, 1, 50), 0);
@@ -587,6 +593,7 @@ module tb;
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
         latency_tests.final_checks(test_name);
+        train_tests.final_checks(test_name);
         safety_tests.final_checks(test_name);
         reg_tests.final_checks(test_name);
       end
@@ -660,6 +667,7 @@ module tb;
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
         latency_tests.run_events(test_name);
+        train_tests.run_events(test_name);
         safety_tests.run_events(test_name);
         reg_tests.run_events(test_name);
       join_none

@@ -66,6 +66,7 @@ module kh_ftq
 
   // One entry stays free for the first safe-state block
   localparam logic [POINTER_WIDTH-1:0] PREDICTION_LIMIT = POINTER_WIDTH'(FTQ_DEPTH - 1);
+  localparam logic [POINTER_WIDTH-1:0] SAFE_LIMIT = POINTER_WIDTH'(FTQ_DEPTH);
 
   // A 32-bit instruction that starts here straddles into the next window
   localparam logic [HALFWORD_INDEX_WIDTH-1:0] LAST_HALFWORD = '1;
@@ -113,13 +114,14 @@ module kh_ftq
   logic            [  POINTER_WIDTH-1:0] occupied_count;
   logic            [  POINTER_WIDTH-1:0] routed_count;
 
-  ftq_block_t                            entry_block     [FTQ_DEPTH];
-  ghist_t                                entry_ghist     [FTQ_DEPTH];
-  ras_checkpoint_t                       entry_ras       [FTQ_DEPTH];
-  train_meta_t                           entry_meta      [FTQ_DEPTH];
-  cut_t                                  entry_cut       [FTQ_DEPTH];
-  event_t                                entry_event     [FTQ_DEPTH];
+  ftq_block_t                            entry_block         [FTQ_DEPTH];
+  ghist_t                                entry_ghist         [FTQ_DEPTH];
+  ras_checkpoint_t                       entry_ras           [FTQ_DEPTH];
+  train_meta_t                           entry_meta          [FTQ_DEPTH];
+  cut_t                                  entry_cut           [FTQ_DEPTH];
+  event_t                                entry_event         [FTQ_DEPTH];
   logic            [      FTQ_DEPTH-1:0] entry_trainable;
+  logic            [      FTQ_DEPTH-1:0] entry_train_allowed;
 
   assign enqueue_index  = enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
   assign route_index    = route_ptr[FTQ_INDEX_WIDTH-1:0];
@@ -142,15 +144,47 @@ module kh_ftq
       deliver_ftq_redirect_source.cfi != CFI_NONE && source_transfer_taken &&
       deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != LAST_HALFWORD;
 
-  // Broadcast the squash and restart, back end first
+  // Take a restart only while delivery is not halted behind a trap uop. The controller samples the
+  // halt a cycle earlier, so a trap uop that enters the delivery queue in between cancels it here.
+  logic restart_valid;
+
+  assign restart_valid = safety_ftq_restart_valid && !deliver_ftq_resume.halted;
+
+  // Rank the redirects: back end, safe-state restart, decoder
   logic squash_valid;
+  logic restart_win;
+  logic decoder_win;
 
-  assign squash_valid = be_ftq_redirect_valid || deliver_ftq_redirect_valid;
+  assign restart_win = restart_valid && !be_ftq_redirect_valid;
+  assign decoder_win = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
+      !restart_valid;
+  assign squash_valid = be_ftq_redirect_valid || restart_valid ||
+      deliver_ftq_redirect_valid;
 
-  assign ftq_squash.valid = squash_valid;
-  assign ftq_squash.from_backend = be_ftq_redirect_valid;
-  assign ftq_squash.target       = be_ftq_redirect_valid ? be_ftq_redirect.target
-                                                         : deliver_ftq_redirect.target;
+  // Keep the target fault of the last back-end redirect. A restart before any uop has entered the
+  // delivery queue since then continues at that target, so it must carry the fault, or the unit
+  // would fetch from an address that faulted.
+  target_fault_e backend_fault_q;
+  target_fault_e restart_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backend_fault_q <= TARGET_FAULT_NONE;
+    end else if (be_ftq_redirect_valid) begin
+      backend_fault_q <= be_ftq_redirect.target_fault;
+    end
+  end
+
+  assign restart_fault = deliver_ftq_resume.entry_valid ? TARGET_FAULT_NONE : backend_fault_q;
+
+  // Broadcast the squash and restart
+  always_comb begin
+    ftq_squash.valid = squash_valid;
+    ftq_squash.from_backend = be_ftq_redirect_valid;
+    if (be_ftq_redirect_valid) ftq_squash.target = be_ftq_redirect.target;
+    else if (restart_valid) ftq_squash.target = deliver_ftq_resume.pc;
+    else ftq_squash.target = deliver_ftq_redirect.target;
+  end
 
   always_comb begin
     ftq_bpu_restart_valid = squash_valid;
@@ -159,6 +193,10 @@ module kh_ftq
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b0;
       ftq_bpu_restart.target_fault = be_ftq_redirect.target_fault;
+    end else if (restart_valid) begin
+      ftq_bpu_restart.retry        = 1'b0;
+      ftq_bpu_restart.sequential   = 1'b1;
+      ftq_bpu_restart.target_fault = restart_fault;
     end else begin
       ftq_bpu_restart.retry        = deliver_ftq_redirect.retry;
       ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
@@ -177,19 +215,70 @@ module kh_ftq
 
   assign flush = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_FLUSH;
   assign truncate_backend = be_ftq_redirect_valid && be_ftq_redirect.kind == REDIRECT_MISPREDICT;
-  assign truncate = truncate_backend || (!be_ftq_redirect_valid && deliver_ftq_redirect_valid);
+  assign truncate = truncate_backend || decoder_win;
   assign truncate_index = be_ftq_redirect_valid ? be_ftq_redirect.ftq_index
                                                 : deliver_ftq_redirect.ftq_index;
   assign truncate_pc = be_ftq_redirect_valid ? be_ftq_redirect.pc : deliver_ftq_redirect.pc;
   assign truncate_offset = truncate_index - commit_index;
   assign truncate_ptr = commit_ptr + POINTER_WIDTH'(truncate_offset) + 1'b1;
 
+  // Record the entry that the last mispredict kept; a flush keeps none
+  logic                       mispredict_kept_valid_q;
+  logic [FTQ_INDEX_WIDTH-1:0] mispredict_kept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mispredict_kept_valid_q <= 1'b0;
+      mispredict_kept_q       <= '0;
+    end else if (flush) begin
+      mispredict_kept_valid_q <= 1'b0;
+    end else if (truncate_backend) begin
+      mispredict_kept_valid_q <= 1'b1;
+      mispredict_kept_q       <= be_ftq_redirect.ftq_index;
+    end
+  end
+
+  // Keep the entry of the youngest kept uop when it is still uncommitted. A committed entry
+  // cannot alias a younger one here, because no entry after it has a delivered uop and so none
+  // can be committed.
+  logic                       restart_known;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_index;
+  logic [FTQ_INDEX_WIDTH-1:0] restart_offset;
+  logic                       restart_keep;
+  logic [  POINTER_WIDTH-1:0] restart_ptr;
+
+  assign restart_known = deliver_ftq_resume.entry_valid || mispredict_kept_valid_q;
+  assign restart_index = deliver_ftq_resume.entry_valid ? deliver_ftq_resume.entry
+                                                        : mispredict_kept_q;
+  assign restart_offset = restart_index - commit_index;
+  assign restart_keep = restart_known && POINTER_WIDTH'(restart_offset) < routed_count;
+  assign restart_ptr = restart_keep ? commit_ptr + POINTER_WIDTH'(restart_offset) + 1'b1
+                                    : commit_ptr;
+
   // Drop both handshakes in a squash cycle
   logic write_fire;
   logic pop_fire;
 
-  assign ftq_bpu_ready = occupied_count < PREDICTION_LIMIT;
-  assign write_fire    = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
+  // Take one block at a time in safe state. Only the first block after a restart may take the
+  // sixteenth entry, so a later restart finds it free again once that block commits.
+  logic first_after_restart_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_after_restart_q <= 1'b0;
+    end else if (squash_valid) begin
+      first_after_restart_q <= 1'b1;
+    end else if (bpu_ftq_write_valid_p3 && ftq_bpu_ready) begin
+      first_after_restart_q <= 1'b0;
+    end
+  end
+
+  assign ftq_bpu_ready = safety_ftq_safe_state ?
+      ((occupied_count < PREDICTION_LIMIT ||
+        (first_after_restart_q && occupied_count < SAFE_LIMIT)) &&
+       route_ptr == enqueue_ptr && fetch_ftq_idle) :
+      occupied_count < PREDICTION_LIMIT;
+  assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
   assign ftq_fetch_valid = route_ptr != enqueue_ptr;
   assign ftq_fetch_index = route_index;
@@ -202,7 +291,8 @@ module kh_ftq
 
   assign commit_offset = be_ftq_commit_index - commit_index;
   assign commit_accept = be_ftq_commit_valid && POINTER_WIDTH'(commit_offset) < routed_count &&
-      (!truncate || commit_offset <= truncate_offset);
+      (!truncate || commit_offset <= truncate_offset) &&
+      (!restart_win || (restart_keep && commit_offset <= restart_offset));
 
   // Walk the train pointer over committed entries, one a cycle
   logic train_active;
@@ -229,6 +319,9 @@ module kh_ftq
     end else if (truncate) begin
       enqueue_ptr_next = truncate_ptr;
       route_ptr_next   = truncate_ptr;
+    end else if (restart_win) begin
+      enqueue_ptr_next = restart_ptr;
+      route_ptr_next   = restart_ptr;
     end
   end
 
@@ -246,6 +339,31 @@ module kh_ftq
     end
   end
 
+  // Drop training for a block formed without the predictors and for the entry that a restart
+  // truncates, whose tail is fetched again in a new entry
+  logic [FTQ_DEPTH-1:0] restart_untrain;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+      restart_untrain[entry] = restart_win && restart_keep &&
+          restart_index == FTQ_INDEX_WIDTH'(entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_train_allowed <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry)) begin
+          entry_train_allowed[entry] <= bpu_ftq_trainable_p3;
+        end else if (restart_untrain[entry]) begin
+          entry_train_allowed[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Mark committed entries for training; a flush frees the others untrained
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,7 +373,7 @@ module kh_ftq
         logic [FTQ_INDEX_WIDTH-1:0] entry_offset;
         entry_offset = FTQ_INDEX_WIDTH'(entry) - commit_index;
         if (commit_accept && entry_offset <= commit_offset) begin
-          entry_trainable[entry] <= 1'b1;
+          entry_trainable[entry] <= entry_train_allowed[entry] && !restart_untrain[entry];
         end else if ((train_take && train_index == FTQ_INDEX_WIDTH'(entry)) ||
                      (write_fire && enqueue_index == FTQ_INDEX_WIDTH'(entry))) begin
           entry_trainable[entry] <= 1'b0;
@@ -319,9 +437,9 @@ module kh_ftq
   assign source_taken = deliver_ftq_redirect.target != instruction_end(
       source.pc, source.compressed
   );
-  assign source_valid = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
-      deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
-      POINTER_WIDTH'(source_offset) < routed_count && source_offset <= truncate_offset;
+  assign source_valid = decoder_win && deliver_ftq_redirect_source_valid &&
+      !deliver_ftq_redirect.retry && POINTER_WIDTH'(source_offset) < routed_count &&
+      source_offset <= truncate_offset;
   assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
       (source.cfi == CFI_BRANCH && source_taken);
   assign source_accept = source_valid && source_kind &&
@@ -407,7 +525,6 @@ module kh_ftq
   // Read the committed entry into the training stage
   logic        train_valid;
   ftq_block_t  train_block;
-  ghist_t      train_ghist;
   train_meta_t train_meta;
   cut_t        train_cut;
   event_t      train_event;
@@ -423,87 +540,109 @@ module kh_ftq
   always_ff @(posedge clk) begin
     if (train_take) begin
       train_block <= entry_block[train_index];
-      train_ghist <= entry_ghist[train_index];
       train_meta  <= entry_meta[train_index];
       train_cut   <= entry_cut[train_index];
       train_event <= entry_event[train_index];
     end
   end
 
-  // Form the training rows
-  logic            [BTB_WAY_WIDTH-1:0] btb_victim;
-  logic                                train_btb_stage_valid;
-  logic                                train_btb_write;
-  btb_update_t                         train_btb_update;
-  logic                                train_btb_allocate;
-  logic                                train_bimodal_write;
-  bimodal_update_t                     train_bimodal_update;
-  logic            [  TAGE_TABLES-1:0] train_tage_write;
-  tage_update_t    [  TAGE_TABLES-1:0] train_tage_update;
-  logic                                train_itc_write;
-  itc_update_t                         train_itc_update;
+  // Form the training rows and queue them
+  logic        [     BTB_WAY_WIDTH-1:0] btb_victim;
+  logic                                 train_btb_stage_valid;
+  logic                                 train_btb_write;
+  btb_update_t                          train_btb_update;
+  logic                                 train_btb_allocate;
 
-  kh_ftq_train u_train (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .train_valid           (train_valid),
-      .train_start_pc        (train_block.start_pc),
-      .train_ghist           (train_ghist),
-      .train_branch_valid    (train_block.branch_valid),
-      .train_branch_offset   (train_block.branch_offset),
-      .train_branch_taken    (train_block.branch_taken),
-      .train_end_kind        (train_block.end_kind),
-      .train_end_cfi         (train_block.end_cfi),
-      .train_end_pc          (train_block.end_pc),
-      .train_next_pc         (train_block.next_pc),
-      .train_cut_valid       (train_cut.valid),
-      .train_cut_backend     (train_cut.backend),
-      .train_cut_position    (train_cut.position),
-      .train_cut_branch      (train_cut.branch),
-      .train_cut_taken       (train_cut.taken),
-      .train_event_valid     (train_event.valid),
-      .train_event_pc        (train_event.pc),
-      .train_event_compressed(train_event.compressed),
-      .train_event_cfi       (train_event.cfi),
-      .train_event_taken     (train_event.taken),
-      .train_event_target    (train_event.target),
-      .train_btb_ways        (train_meta.btb_ways),
-      .train_bimodal_counters(train_meta.bimodal_counters),
-      .train_tage_slots      (train_meta.tage_slots),
-      .train_tage_directions (train_meta.tage_directions),
-      .train_itc             (train_meta.itc),
-      .train_btb_victim      (btb_victim),
-      .train_btb_stage_valid (train_btb_stage_valid),
-      .train_btb_write       (train_btb_write),
-      .train_btb_update      (train_btb_update),
-      .train_btb_allocate    (train_btb_allocate),
-      .train_bimodal_write   (train_bimodal_write),
-      .train_bimodal_update  (train_bimodal_update),
-      .train_tage_write      (train_tage_write),
-      .train_tage_update     (train_tage_update),
-      .train_itc_write       (train_itc_write),
-      .train_itc_update      (train_itc_update)
-  );
-
-  // Replace BTB ways round robin when the set is full
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      btb_victim <= '0;
-    end else if (train_btb_allocate) begin
-      btb_victim <= btb_victim + 1'b1;
-    end
-  end
-
-  // Queue each array's writes; the drop counters are read by the testbench
+  // Drop and eviction counters, read by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count    [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count       [TAGE_TABLES];
   logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
   logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_evict_count;
+  logic        [PERF_COUNTER_WIDTH-1:0] tage_evict_count      [TAGE_TABLES];
+  logic        [PERF_COUNTER_WIDTH-1:0] itc_evict_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  btb_update_t                          btb_queue_head;
+  kh_ftq_train u_train (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .select_valid              (train_take),
+      .select_start_pc           (entry_block[train_index].start_pc),
+      .select_ghist              (entry_ghist[train_index]),
+      .ftq_train_enqueue_ptr     (enqueue_ptr),
+      .ftq_train_train_ptr       (train_ptr),
+      .train_valid               (train_valid),
+      .train_start_pc            (train_block.start_pc),
+      .train_branch_valid        (train_block.branch_valid),
+      .train_branch_offset       (train_block.branch_offset),
+      .train_branch_taken        (train_block.branch_taken),
+      .train_end_kind            (train_block.end_kind),
+      .train_end_cfi             (train_block.end_cfi),
+      .train_end_pc              (train_block.end_pc),
+      .train_next_pc             (train_block.next_pc),
+      .train_cut_valid           (train_cut.valid),
+      .train_cut_backend         (train_cut.backend),
+      .train_cut_position        (train_cut.position),
+      .train_cut_branch          (train_cut.branch),
+      .train_cut_taken           (train_cut.taken),
+      .train_event_valid         (train_event.valid),
+      .train_event_pc            (train_event.pc),
+      .train_event_compressed    (train_event.compressed),
+      .train_event_cfi           (train_event.cfi),
+      .train_event_taken         (train_event.taken),
+      .train_event_target        (train_event.target),
+      .train_btb_ways            (train_meta.btb_ways),
+      .train_bimodal_counters    (train_meta.bimodal_counters),
+      .train_tage_slots          (train_meta.tage_slots),
+      .train_tage_directions     (train_meta.tage_directions),
+      .train_itc                 (train_meta.itc),
+      .train_btb_victim          (btb_victim),
+      .train_btb_retired         (safety_ftq_retired_ways),
+      .train_btb_stage_valid     (train_btb_stage_valid),
+      .train_btb_write           (train_btb_write),
+      .train_btb_update          (train_btb_update),
+      .train_btb_allocate        (train_btb_allocate),
+      .train_bimodal_update_valid(ftq_bpu_bimodal_update_valid),
+      .train_bimodal_update_head (ftq_bpu_bimodal_update),
+      .bimodal_train_update_ready(bpu_ftq_bimodal_update_ready),
+      .train_tage_update_valid   (ftq_bpu_tage_update_valid),
+      .train_tage_update_head    (ftq_bpu_tage_update),
+      .tage_train_update_ready   (bpu_ftq_tage_update_ready),
+      .train_itc_update_valid    (ftq_bpu_itc_update_valid),
+      .train_itc_update_head     (ftq_bpu_itc_update),
+      .itc_train_update_ready    (bpu_ftq_itc_update_ready),
+      .train_bimodal_drop_count  (bimodal_drop_count),
+      .train_tage_drop_count     (tage_drop_count),
+      .train_itc_drop_count      (itc_drop_count),
+      .train_bimodal_evict_count (bimodal_evict_count),
+      .train_tage_evict_count    (tage_evict_count),
+      .train_itc_evict_count     (itc_evict_count)
+  );
+
+  // Replace BTB ways round robin when the set is full, stepping over retired ways
+  logic [BTB_WAY_WIDTH-1:0] btb_round_robin;
+
+  always_comb begin
+    btb_victim = btb_round_robin;
+    for (int unsigned step = BTB_WAYS; step > 0; step--) begin
+      logic [BTB_WAY_WIDTH-1:0] way;
+      way = btb_round_robin + BTB_WAY_WIDTH'(step - 1);
+      if (!safety_ftq_retired_ways[way]) btb_victim = way;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_round_robin <= '0;
+    end else if (train_btb_allocate) begin
+      btb_round_robin <= btb_victim + 1'b1;
+    end
+  end
+
+  // Queue the BTB writes
+  btb_update_t btb_queue_head;
 
   kh_ftq_queue #(
       .WIDTH($bits(btb_update_t)),
@@ -518,53 +657,6 @@ module kh_ftq
       .queue_array_data       (btb_queue_head),
       .array_queue_ready      (bpu_ftq_btb_update_ready),
       .queue_drop_count       (btb_drop_count)
-  );
-
-  kh_ftq_queue #(
-      .WIDTH($bits(bimodal_update_t)),
-      .DEPTH(TRAIN_QUEUE_DEPTH)
-  ) u_bimodal_queue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .train_queue_stage_valid(train_valid),
-      .train_queue_push_valid (train_bimodal_write),
-      .train_queue_push_data  (train_bimodal_update),
-      .queue_array_valid      (ftq_bpu_bimodal_update_valid),
-      .queue_array_data       (ftq_bpu_bimodal_update),
-      .array_queue_ready      (bpu_ftq_bimodal_update_ready),
-      .queue_drop_count       (bimodal_drop_count)
-  );
-
-  for (genvar table_index = 0; table_index < TAGE_TABLES; table_index++) begin : g_tage_queue
-    kh_ftq_queue #(
-        .WIDTH($bits(tage_update_t)),
-        .DEPTH(TRAIN_QUEUE_DEPTH)
-    ) u_tage_queue (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .train_queue_stage_valid(train_valid),
-        .train_queue_push_valid (train_tage_write[table_index]),
-        .train_queue_push_data  (train_tage_update[table_index]),
-        .queue_array_valid      (ftq_bpu_tage_update_valid[table_index]),
-        .queue_array_data       (ftq_bpu_tage_update[table_index]),
-        .array_queue_ready      (bpu_ftq_tage_update_ready[table_index]),
-        .queue_drop_count       (tage_drop_count[table_index])
-    );
-  end
-
-  kh_ftq_queue #(
-      .WIDTH($bits(itc_update_t)),
-      .DEPTH(TRAIN_QUEUE_DEPTH)
-  ) u_itc_queue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .train_queue_stage_valid(train_valid),
-      .train_queue_push_valid (train_itc_write),
-      .train_queue_push_data  (train_itc_update),
-      .queue_array_valid      (ftq_bpu_itc_update_valid),
-      .queue_array_data       (ftq_bpu_itc_update),
-      .array_queue_ready      (bpu_ftq_itc_update_ready),
-      .queue_drop_count       (itc_drop_count)
   );
 
   // Force the BTB head onto the port after 16 cycles of waiting
@@ -608,10 +700,5 @@ module kh_ftq
 
   assign unused_fields = ^{be_ftq_redirect.cache_flush, bpu_ftq_meta_p3.btb_hit, train_block.retry,
                            train_block.target_fault};
-
-  // Maintenance port idle
-  logic unused_safety;
-
-  assign unused_safety = ^{safety_ftq_restart_valid, safety_ftq_safe_state, fetch_ftq_idle, deliver_ftq_resume, bpu_ftq_trainable_p3, safety_ftq_retired_ways};
 
 endmodule
