@@ -432,11 +432,12 @@ module kh_reg_tests
     rd("ERROR_STATUS_1", value);
     expect_value("first pin pulse in safe state sets PIN fatal status", get(value, "ERROR_STATUS_1", "PIN") & 4'b1000, 4'b1000);
 
-    // Second pulse, its rise after edge 0; the clear's access cycle is latency - 1 + offset
+    // Second pulse, its rise after edge 2; the clear's access cycle is 2 + latency - 1 + offset
     from = tb.safety.cycle;
     @(posedge clk);
     fork
       begin
+        repeat (2) @(posedge clk);
         #0.6;
         tb.safety.safe_request_async = 1'b1;
         @(posedge clk);
@@ -444,8 +445,8 @@ module kh_reg_tests
         tb.safety.safe_request_async = 1'b0;
       end
       begin
-        int wait_edges = latency - 2 + offset;
-        if (wait_edges < 0) fail("status race offset previous the pulse");
+        int wait_edges = latency + offset;
+        if (wait_edges < 0) fail("status race offset before the reference edge");
         repeat (wait_edges) @(posedge clk);
         tb.apb.write_strobe(offset_of("ERROR_STATUS_1"), field_bits("ERROR_STATUS_1", "PIN"), 4'b1111, 1);
       end

@@ -54,6 +54,7 @@ module kh_safety_tests
   longint unsigned safe_fall_cycle;
   longint unsigned request_access_cycle;
   longint unsigned apb_access_cycle;
+  longint unsigned request_start_cycle;
   longint unsigned pin_rise_cycle;
   longint unsigned last_redirect_cycle;
   backend_redirect_t last_redirect;
@@ -65,6 +66,9 @@ module kh_safety_tests
   longint unsigned first_request_cycle;
   logic [PC_WIDTH-1:0] first_request_vaddr;
   bit window_awaiting;
+  bit window_valid;
+  bit older_valid;
+  logic [PC_WIDTH-1:0] older_window;
   bit redirect_since_request;
   logic [PC_WIDTH-1:0] previous_window;
   bit reenable_since_entry;
@@ -204,8 +208,9 @@ module kh_safety_tests
         in_safe_fetch = 1;
         first_request_seen = 0;
         window_awaiting = 0;
+        window_valid = 0;
+        older_valid = 0;
         reenable_since_entry = 0;
-        cache_count_at_entry = tb.probe.cache_count;
         build_jump_map();
       end
 
@@ -216,11 +221,13 @@ module kh_safety_tests
           first_request_cycle = cycle - 1;
           first_request_vaddr = itlb_req_vaddr;
         end else if (safe_state) begin
-          if (window_awaiting && !redirect_since_request)
+          // A decoder redirect for a jump in the window before can come while the next window is out
+          if (window_awaiting && !redirect_since_request && !(older_valid && jump_from(older_window, itlb_req_vaddr)))
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
                            cycle - 1, itlb_req_vaddr, previous_window));
           if (!redirect_since_request && itlb_req_vaddr != previous_window + WINDOW_BYTES && itlb_req_vaddr != previous_window
-              && !jump_from(previous_window, itlb_req_vaddr)) begin
+              && !jump_from(previous_window, itlb_req_vaddr)
+              && !(older_valid && jump_from(older_window, itlb_req_vaddr))) begin
             sequence_breaks++;
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
                            cycle - 1, itlb_req_vaddr, previous_window));
@@ -228,7 +235,14 @@ module kh_safety_tests
         end
         safe_requests++;
       end
-      if (in_safe_fetch && first_request_seen && itlb_req_valid && itlb_req_ready) begin
+      if (itlb_req_valid && !itlb_held) request_start_cycle = cycle - 1;
+      // A request presented before the last redirect belongs to the old path, and its handshake
+      // starts no window of the new one
+      if (in_safe_fetch && first_request_seen && itlb_req_valid && itlb_req_ready
+          && !(redirect_since_request && request_start_cycle <= last_redirect_cycle)) begin
+        older_window = previous_window;
+        older_valid = window_valid && !redirect_since_request;
+        window_valid = 1;
         previous_window = itlb_req_vaddr;
         window_awaiting = 1;
         redirect_since_request = 0;
@@ -236,10 +250,12 @@ module kh_safety_tests
       if (l1i_resp_valid) window_awaiting = 0;
       itlb_held = itlb_req_valid && !itlb_req_ready;
 
-      // Safe state: no uop from the micro-op cache
+      // Safe state: no uop from the micro-op cache. The counter lags the delivery queue by two
+      // cycles, so the count is taken three cycles after the restart.
+      if (safe_state && cycle - 1 == safe_rise_cycle + 3) cache_count_at_entry = tb.probe.cache_count;
       if (safe_state && cycle - 1 > safe_rise_cycle + 30 && tb.probe.cache_count != cache_count_at_entry) begin
-        fail($sformatf("cycle %0d: the micro-op cache delivered uops in safe state (%0d since entry)", cycle - 1,
-                       tb.probe.cache_count - cache_count_at_entry));
+        fail($sformatf("cycle %0d: the micro-op cache delivered uops in safe state (%0d since the entry in cycle %0d)",
+                       cycle - 1, tb.probe.cache_count - cache_count_at_entry, safe_rise_cycle));
         cache_count_at_entry = tb.probe.cache_count;
       end
 
