@@ -1,5 +1,6 @@
 dv/model/kh_ref_pkg.sv
 dv/tb/kh_tb_pkg.sv
+dv/tb/kh_reg_map_pkg.sv
 dv/tb/kh_prog_pkg.sv
 dv/tb/kh_l1i_bfm.sv
 dv/tb/kh_itlb_bfm.sv
@@ -16,4 +17,6 @@ dv/tb/kh_quality_tests.sv
 dv/tb/kh_bimodal_tests.sv
 dv/tb/kh_latency_tests.sv
 dv/tb/kh_train_tests.sv
+dv/tb/kh_safety_tests.sv
+dv/tb/kh_reg_tests.sv
 dv/tb/tb.sv
