@@ -278,6 +278,16 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_ecc_tests ecc_tests (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sm_fault_valid  (ifu_sm_fault_valid),
+      .sm_fault_ready  (sm_ifu_fault_ready),
+      .sm_fault        (ifu_sm_fault),
+      .sm_fault_pending(ifu_sm_fault_pending),
+      .sm_safe_state   (ifu_sm_safe_state)
+  );
+
   kh_train_tests train_tests (
       .clk  (clk),
       .rst_n(rst_n)
@@ -495,6 +505,7 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
+            && !ecc_tests.set_knobs(test_name)
             && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name)
             && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
@@ -539,7 +550,9 @@ module tb;
       "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
       default:
-        if (!safety_tests.build(test_name) && !reg_tests.build(test_name)) random_program(make_mix(30, 12, 1, 50), 0);
+        if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
+        else if (!safety_tests.build(test_name) && !reg_tests.build(test_name))
+          random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
              code.size(), trace.size(), trace.size() > 0 ? trace[0] : '0);
@@ -592,6 +605,7 @@ module tb;
         predict_tests.final_checks(test_name);
         quality_tests.final_checks(test_name);
         bimodal_tests.final_checks(test_name);
+        ecc_tests.final_checks(test_name);
         latency_tests.final_checks(test_name);
         train_tests.final_checks(test_name);
         safety_tests.final_checks(test_name);
@@ -635,6 +649,7 @@ module tb;
     bimodal_tests.report();
     safety_tests.report();
     reg_tests.report();
+    ecc_tests.report();
   endfunction
 
   initial begin
@@ -666,6 +681,7 @@ module tb;
         predict_tests.run_events(test_name);
         quality_tests.run_events(test_name);
         bimodal_tests.run_events(test_name);
+        ecc_tests.run_events(test_name);
         latency_tests.run_events(test_name);
         train_tests.run_events(test_name);
         safety_tests.run_events(test_name);
