@@ -83,11 +83,6 @@ module kh_deliver
     return CACHE_POINTER_WIDTH'(ring_add(int'(pointer), step, CACHE_QUEUE_DEPTH));
   endfunction
 
-  function automatic logic [ORDER_POINTER_WIDTH-1:0] order_pointer_add(
-      input logic [ORDER_POINTER_WIDTH-1:0] pointer, input int unsigned step);
-    return ORDER_POINTER_WIDTH'(ring_add(int'(pointer), step, ORDER_QUEUE_DEPTH));
-  endfunction
-
   function automatic logic [DELIVERY_POINTER_WIDTH-1:0] delivery_pointer_add(
       input logic [DELIVERY_POINTER_WIDTH-1:0] pointer, input int unsigned step);
     return DELIVERY_POINTER_WIDTH'(ring_add(int'(pointer), step, DELIVERY_QUEUE_DEPTH));
@@ -157,25 +152,21 @@ module kh_deliver
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decode_head_q  <= '0;
-      decode_tail_q  <= '0;
-      decode_count_q <= '0;
-    end else if (ftq_squash.valid) begin
-      decode_head_q  <= '0;
-      decode_tail_q  <= '0;
-      decode_count_q <= '0;
-    end else begin
-      decode_head_q <= decode_pointer_add(decode_head_q, int'(decode_pop_count));
-      if (decode_write) begin
-        decode_tail_q <= decode_pointer_add(decode_tail_q, int'(decode_write_count));
-      end
-      decode_count_q <= decode_count_q
-          + (decode_write ? DECODE_COUNT_WIDTH'(decode_write_count) : '0)
-          - DECODE_COUNT_WIDTH'(decode_pop_count);
-    end
-  end
+  kh_queue_pointers #(
+      .DEPTH           (DECODE_QUEUE_DEPTH),
+      .PUSH_COUNT_WIDTH(DECODE_LANE_COUNT_WIDTH),
+      .POP_COUNT_WIDTH (LANE_COUNT_WIDTH)
+  ) u_decode_pointers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ftq_squash.valid),
+      .push      (decode_write),
+      .push_count(decode_write_count),
+      .pop_count (decode_pop_count),
+      .head      (decode_head_q),
+      .tail      (decode_tail_q),
+      .count     (decode_count_q)
+  );
 
   // Micro-op cache path queue, by field
   logic [CACHE_QUEUE_DEPTH-1:0] cache_segment_last_q;
@@ -240,25 +231,21 @@ module kh_deliver
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cache_head_q  <= '0;
-      cache_tail_q  <= '0;
-      cache_count_q <= '0;
-    end else if (ftq_squash.valid) begin
-      cache_head_q  <= '0;
-      cache_tail_q  <= '0;
-      cache_count_q <= '0;
-    end else begin
-      cache_head_q <= cache_pointer_add(cache_head_q, int'(cache_pop_count));
-      if (cache_write) begin
-        cache_tail_q <= cache_pointer_add(cache_tail_q, int'(cache_write_count));
-      end
-      cache_count_q <= cache_count_q
-          + (cache_write ? CACHE_COUNT_WIDTH'(cache_write_count) : '0)
-          - CACHE_COUNT_WIDTH'(cache_pop_count);
-    end
-  end
+  kh_queue_pointers #(
+      .DEPTH           (CACHE_QUEUE_DEPTH),
+      .PUSH_COUNT_WIDTH(CACHE_LANE_COUNT_WIDTH),
+      .POP_COUNT_WIDTH (LANE_COUNT_WIDTH)
+  ) u_cache_pointers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ftq_squash.valid),
+      .push      (cache_write),
+      .push_count(cache_write_count),
+      .pop_count (cache_pop_count),
+      .head      (cache_head_q),
+      .tail      (cache_tail_q),
+      .count     (cache_count_q)
+  );
 
   // Segment order queue
   segment_path_e [ORDER_QUEUE_DEPTH-1:0] order_path_q;
@@ -283,24 +270,21 @@ module kh_deliver
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_head_q  <= '0;
-      order_tail_q  <= '0;
-      order_count_q <= '0;
-    end else if (ftq_squash.valid) begin
-      order_head_q  <= '0;
-      order_tail_q  <= '0;
-      order_count_q <= '0;
-    end else begin
-      order_head_q <= order_pointer_add(order_head_q, int'(order_pop_count));
-      if (order_write) begin
-        order_tail_q <= order_pointer_add(order_tail_q, 1);
-      end
-      order_count_q <= order_count_q + ORDER_COUNT_WIDTH'(order_write)
-          - ORDER_COUNT_WIDTH'(order_pop_count);
-    end
-  end
+  kh_queue_pointers #(
+      .DEPTH           (ORDER_QUEUE_DEPTH),
+      .PUSH_COUNT_WIDTH(1),
+      .POP_COUNT_WIDTH (MERGE_SEGMENT_COUNT_WIDTH)
+  ) u_order_pointers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ftq_squash.valid),
+      .push      (order_write),
+      .push_count(1'b1),
+      .pop_count (order_pop_count),
+      .head      (order_head_q),
+      .tail      (order_tail_q),
+      .count     (order_count_q)
+  );
 
   // Merge stage
   logic merge_ready_m;
@@ -588,22 +572,21 @@ module kh_deliver
   end
 
   // A back-end squash clears the queue after this cycle's transfer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delivery_head_q  <= '0;
-      delivery_tail_q  <= '0;
-      delivery_count_q <= '0;
-    end else if (ftq_squash.valid && ftq_squash.from_backend) begin
-      delivery_head_q  <= '0;
-      delivery_tail_q  <= '0;
-      delivery_count_q <= '0;
-    end else begin
-      delivery_head_q <= delivery_pointer_add(delivery_head_q, int'(delivery_pop_count));
-      delivery_tail_q <= delivery_pointer_add(delivery_tail_q, int'(delivery_write_count));
-      delivery_count_q <= delivery_count_q + DELIVERY_COUNT_WIDTH'(delivery_write_count)
-          - DELIVERY_COUNT_WIDTH'(delivery_pop_count);
-    end
-  end
+  kh_queue_pointers #(
+      .DEPTH           (DELIVERY_QUEUE_DEPTH),
+      .PUSH_COUNT_WIDTH(LANE_COUNT_WIDTH),
+      .POP_COUNT_WIDTH (LANE_COUNT_WIDTH)
+  ) u_delivery_pointers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (ftq_squash.valid & ftq_squash.from_backend),
+      .push      (1'b1),
+      .push_count(delivery_write_count),
+      .pop_count (delivery_pop_count),
+      .head      (delivery_head_q),
+      .tail      (delivery_tail_q),
+      .count     (delivery_count_q)
+  );
 
   // Count the uops entering the delivery queue by path
   logic [  LANE_COUNT_WIDTH-1:0] delivery_decode_uops;
