@@ -10,6 +10,7 @@ rtl/checkers/kh_fetch_checker.sv
 rtl/checkers/kh_align_checker.sv
 rtl/checkers/kh_decode_checker.sv
 rtl/checkers/kh_deliver_checker.sv
+rtl/checkers/kh_queue_pointers_checker.sv
 rtl/checkers/kh_ifu_checker.sv
 rtl/checkers/kh_uop_cache_checker.sv
 rtl/checkers/kh_regs_checker.sv
@@ -28,6 +29,7 @@ rtl/checkers/kh_fetch_bind.sv
 rtl/checkers/kh_align_bind.sv
 rtl/checkers/kh_decode_bind.sv
 rtl/checkers/kh_deliver_bind.sv
+rtl/checkers/kh_queue_pointers_bind.sv
 rtl/checkers/kh_ifu_bind.sv
 rtl/checkers/kh_uop_cache_bind.sv
 rtl/checkers/kh_regs_bind.sv

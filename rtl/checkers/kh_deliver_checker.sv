@@ -39,21 +39,10 @@ module kh_deliver_checker
     input logic                                               active_q,
     input logic        [            31:0]                     decode_count,
     input logic        [            31:0]                     cache_count,
-    input logic        [            31:0]                     order_count,
     input logic        [            31:0]                     delivery_count,
-    input logic        [            31:0]                     decode_head,
-    input logic        [            31:0]                     decode_tail,
-    input logic        [            31:0]                     cache_head,
-    input logic        [            31:0]                     cache_tail,
-    input logic        [            31:0]                     order_head,
-    input logic        [            31:0]                     order_tail,
-    input logic        [            31:0]                     delivery_head,
-    input logic        [            31:0]                     delivery_tail,
     input logic                                               decode_write,
-    input logic        [            31:0]                     decode_write_count,
     input logic        [            31:0]                     decode_pop_count,
     input logic                                               cache_write,
-    input logic        [            31:0]                     cache_write_count,
     input logic        [            31:0]                     cache_pop_count,
     input logic                                               order_write,
     input logic        [            31:0]                     order_pop_count,
@@ -330,49 +319,10 @@ module kh_deliver_checker
       }
   ));
 
-  // Occupancy bounds
-  a_decode_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_count <= DECODE_QUEUE_DEPTH);
-  a_cache_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_count <= CACHE_QUEUE_DEPTH);
-  a_order_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count <= ORDER_QUEUE_DEPTH);
-  a_delivery_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) delivery_count <= DELIVERY_QUEUE_DEPTH);
-
-  // Pointers inside their queues, so that every read of a queue entry is in range
-  a_decode_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decode_head < DECODE_QUEUE_DEPTH && decode_tail < DECODE_QUEUE_DEPTH);
-  a_cache_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cache_head < CACHE_QUEUE_DEPTH && cache_tail < CACHE_QUEUE_DEPTH);
-  a_order_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_head < ORDER_QUEUE_DEPTH && order_tail < ORDER_QUEUE_DEPTH);
-  a_delivery_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      delivery_head < DELIVERY_QUEUE_DEPTH && delivery_tail < DELIVERY_QUEUE_DEPTH);
-
-  // No overflow or underflow
-  a_decode_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decode_write |-> decode_count + decode_write_count <= DECODE_QUEUE_DEPTH);
-  a_decode_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_pop_count <= decode_count);
-  a_cache_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cache_write |-> cache_count + cache_write_count <= CACHE_QUEUE_DEPTH);
-  a_cache_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_pop_count <= cache_count);
+  // Room for whole transfers. The queue pointer checker bounds the counts and pointers.
   a_cache_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       deliver_ucache_ready |-> cache_count + UOP_CACHE_PATH_WIDTH <= CACHE_QUEUE_DEPTH);
-  a_order_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_write |-> order_count < ORDER_QUEUE_DEPTH);
-  a_order_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) order_pop_count <= order_count);
   a_delivery_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       delivery_write |-> delivery_count + $countones(
