@@ -15,6 +15,10 @@ The merge logic is placed in its own module, ``kh_deliver_merge``. It holds no s
 queues that ``kh_deliver`` keeps and returns the lanes for the check register and the count to pop
 from each queue.
 
+The head, tail and count of each of the four queues are kept by an instance of
+``kh_queue_pointers`` (see Queue pointers). ``kh_deliver`` holds the entries and decides what is
+pushed and popped.
+
 A uop that either path hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
 its own stage so that the merge's selection and the check's compares are not in one cycle at
 400 MHz.
@@ -51,7 +55,7 @@ entries (the cache-path and delivery queues, the cache input lanes, the check la
 tables of segment ends), the read is guarded by a compare with the array size. The compare always
 holds, because pointers wrap at the depth, lane numbers are constants and at most
 ``MERGE_SEGMENTS`` tokens are counted, and it lets synthesis see that no read passes the end of its
-array. The checker asserts that every pointer stays below its depth.
+array. The queue pointer checker asserts that every pointer stays below its depth.
 
 Ports
 -----
@@ -97,6 +101,79 @@ Ports
      - Up to 6 lanes, contiguous from lane 0. Ready takes every valid lane.
 
 Every ready and valid output is low while ``rst_n`` is low and in the first cycle after it rises.
+
+Queue pointers
+--------------
+
+``kh_queue_pointers`` steps the head by the pop count and, when ``push`` is high, the tail by the
+push count, both with ``ring_add`` of ``kh_pkg`` so that the depth need not be a power of two. The
+count moves by the pushes less the pops. ``flush`` empties the queue at the clock edge, whatever is
+pushed or popped in that cycle. The module does not check for room: the unit that drives it must
+push no more than the free entries and pop no more than the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DEPTH``
+     - 8
+     - Entries of the queue, at least 2
+   * - ``PUSH_COUNT_WIDTH``
+     - 1
+     - Width of ``push_count``
+   * - ``POP_COUNT_WIDTH``
+     - 1
+     - Width of ``pop_count``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``flush``
+     - in
+     - Empty the queue
+   * - ``push``, ``push_count``
+     - in
+     - Entries written at the tail in this cycle
+   * - ``pop_count``
+     - in
+     - Entries removed at the head in this cycle
+   * - ``head``, ``tail``, ``count``
+     - out
+     - The pointer and count registers
+
+``kh_deliver`` connects the four instances as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Instance
+     - Flush
+     - Push
+     - Pop
+   * - ``u_decode_pointers``
+     - ``ftq_squash.valid``
+     - Accepted decode group, its lane count
+     - Entries the merge takes
+   * - ``u_cache_pointers``
+     - ``ftq_squash.valid``
+     - Accepted cache transfer, its lane count
+     - Entries the merge takes
+   * - ``u_order_pointers``
+     - ``ftq_squash.valid``
+     - Accepted token, one entry
+     - Tokens the merge closes
+   * - ``u_delivery_pointers``
+     - Back-end squash only
+     - Lanes the check accepts
+     - Lanes rename takes
 
 Merge
 -----
@@ -217,9 +294,8 @@ Checker
    * - Reset
      - Readies, valids and the redirect are low while ``rst_n`` is low, and none is X afterwards
    * - Queues
-     - Counts of the decode-path, cache-path, order and delivery queues within their depths, head
-       and tail pointers below their depths, no write without room, no pop past the count, decode
-       ready only with room for 4 and cache ready only with room for 12
+     - Decode ready only with room for 4, cache ready only with room for 12, and the lanes that
+       the check accepts fit in the delivery queue
    * - Cache lanes
      - Lanes contiguous from lane 0, ``segment_last`` on the last valid lane only, no ``refetch`` or
        ``segment_end_only`` lane
@@ -248,6 +324,13 @@ Checker
      - ``pc`` equals the resume PC and ``halted`` the trap state. ``entry_valid`` is low after reset
        and after a back-end squash, and after a write it holds the FTQ index of the last accepted
        lane. Otherwise both are unchanged. No delivery queue write in a squash cycle
+
+``kh_queue_pointers_checker`` is bound to every instance of ``kh_queue_pointers`` by
+``kh_queue_pointers_bind``. It asserts that the queue is empty after reset and after a flush, that
+the count stays within the depth and both pointers below it, that the tail lies the count past the
+head (modulo the depth), that no push exceeds the free entries and no pop the count, and that
+without a flush the count moves by the pushes less the pops. Entries popped in a cycle do not count
+as free for that cycle's push.
 
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and
 ready low while ``rst_n`` is low, no X on valids and status levels after reset, rename lanes
