@@ -164,7 +164,10 @@ from ``rtl/regs/kh_regs.csv``, which ``kh_reg_map_pkg`` parses at the start of t
 names another file), and a line that it cannot parse fails the test. Every answer is checked against
 the map: no wait state, ``PSLVERR`` exactly as the error rules of the register specification give it,
 zero read data on an error and zero in every bit that no field names. Background writes use a full
-strobe half of the time and a random one otherwise.
+strobe half of the time and a random one otherwise. The tasks ``read_register`` and
+``write_register`` send every strobe, wait for any access in progress, and return the read data and
+``PSLVERR`` to the caller without judging them, for the array protection tests, which check the
+values themselves.
 
 The safety-manager model drives ``sm_ifu_fault_ready`` high in a set share of cycles (50 % unless a
 test or ``+sm_ready_percent`` changes it) and can hold it low. It toggles
@@ -177,8 +180,6 @@ any source but a late run). It records every event taken and every rise and fall
 while fatal events were enabled. The order of events is checked where a test knows what is queued
 (``sm_order``): events raised while ready is held low must drain in falling rank, highest severity
 first and then lowest source.
-The APB master's tasks ``read_register`` and ``write_register`` send every strobe, wait for any
-access in progress, and return the read data and ``PSLVERR`` to the caller without judging them.
 
 Port protocol monitor
 ~~~~~~~~~~~~~~~~~~~~~
