@@ -49,6 +49,9 @@ later fetch.
      - Programs, planted BTB entries, measurements and end checks of the prediction tests
    * - ``dv/tb/kh_safety_tests.sv``, ``kh_reg_tests.sv``
      - Safe-state, BIST and fault-event tests, and the register tests
+   * - ``dv/tb/kh_ecc_tests.sv``
+     - Upsets in the predictor arrays and the micro-op cache, way retirement and the degraded
+       throughput runs
    * - ``dv/tb/kh_ram_registry.sv``
      - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_tb.f``
