@@ -301,9 +301,10 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
      - Row written
    * - BTB
      - For a valid transfer record: the row of the transfer's window (set A or set B of the stored
-       ways), with the way that holds the transfer's tag and offset corrected (kind, length, and the
-       target when taken), or cleared when the transfer's kind is ``CFI_NONE``. A taken transfer
-       without a way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
+       ways), with the active way that holds the transfer's tag and offset corrected (kind, length,
+       and the target when taken), or cleared when the transfer's kind is ``CFI_NONE``. A retired
+       way that holds it is ignored, because lookups never see it. A taken transfer without an
+       active way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
        else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
        counter then moves to the way after the one taken
    * - Bimodal

@@ -518,9 +518,12 @@ module kh_ftq_train
   logic                           free_found;
   btb_entry_t                     event_entry;
 
+  // A retired way keeps its contents but is masked from lookup, so a transfer found only there is
+  // allocated again in an active way
   always_comb begin
     for (int unsigned way = 0; way < BTB_WAYS; way++) begin
-      event_match[way] = btb_row_q[way].valid && btb_row_q[way].tag == btb_tag(btb_event_pc_q) &&
+      event_match[way] = btb_row_q[way].valid && !train_btb_retired[way] &&
+          btb_row_q[way].tag == btb_tag(btb_event_pc_q) &&
           btb_row_q[way].offset == btb_event_pc_q[WINDOW_OFFSET_WIDTH-1:1];
       event_free[way] = !btb_row_q[way].valid && !train_btb_retired[way];
       event_changes[way] = btb_row_q[way].cfi != btb_event_cfi_q ||
