@@ -535,10 +535,10 @@ No run starts in the cycle in which ``bist_safety_fault_retire`` is high, becaus
 only in that cycle and decides which slice runs next. A slot that would open in that cycle opens in
 the next one, and the later slots keep that one-cycle shift.
 
-``safety_bist_new_pass`` ends a run at once. The run offers no further operation, ``offline`` falls in
-the next cycle, its outcome is dropped together with any pending rerun, and the responses still in
-flight are ignored. A run that has already ended still shows its outcome. The next run starts a pass
-at slice 0.
+``safety_bist_new_pass`` ends a run at once. The run offers no operation from the cycle of the new
+pass on, ``offline`` falls in the next cycle, its outcome is dropped together with any pending rerun,
+and the responses still in flight are ignored. A run that has already ended still shows its outcome.
+The next run starts a pass at slice 0.
 
 Micro-op cache rows under test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -157,6 +157,9 @@ module kh_bist_checker
   assert property (disable iff (!rst_n || safety_bist_new_pass) read_taken |=>
                    bist_safety_running ##1 bist_safety_running);
 
+  no_operation_at_new_pass :
+  assert property (safety_bist_new_pass && bist_safety_init_done |-> offered == '0);
+
   hold_with_forced_request :
   assert property (bist_safety_hold_p0 == (forced && (offered != '0) && bist_safety_init_done));
 

@@ -320,8 +320,12 @@ module kh_bist
   logic           last_operation;
   logic           forced;
   logic           may_force;
+  logic           run_offer;
 
-  assign operation_taken = state_q == STATE_RUN && run_report.request_ready;
+  // Offer nothing in the cycle of a new pass, because offline falls in the next cycle and a read
+  // taken now would answer after it
+  assign run_offer = state_q == STATE_RUN && !safety_bist_new_pass;
+  assign operation_taken = run_offer && run_report.request_ready;
   assign may_force = run_forcible_q && !safety_bist_safe_state;
 
   kh_bist_march u_march (
@@ -579,7 +583,7 @@ module kh_bist
         bist_safety_maint[array].offline.valid = run_offline;
         bist_safety_maint[array].offline.bank  = run_slice_q.bank;
         bist_safety_maint[array].offline.slice = run_slice_q.slice;
-        if (state_q == STATE_RUN) begin
+        if (run_offer) begin
           bist_safety_maint[array].request_valid = 1'b1;
           bist_safety_maint[array].request       = run_request;
         end
@@ -592,7 +596,7 @@ module kh_bist
   assign bist_safety_slice.valid     = run_active;
   assign bist_safety_slice.bank      = run_slice_q.bank;
   assign bist_safety_slice.slice     = run_slice_q.slice;
-  assign bist_safety_hold_p0         = state_q == STATE_RUN && forced;
+  assign bist_safety_hold_p0         = run_offer && forced;
   assign bist_safety_init_done       = init_done_q;
   assign bist_safety_running         = run_offline;
   assign bist_safety_transient_valid = transient_valid_q;

@@ -652,6 +652,7 @@ module tb;
     for (int unsigned array = 0; array < ARRAYS; array++) begin
       array_maint_t maint = bist_safety_maint[array];
       if (!bist_safety_init_done || !maint.request_valid) continue;
+      if (safety_bist_new_pass) report($sformatf("request to array %0d with the new pass", array));
       if (!run_on || array != slices[run_slice].array) begin
         report($sformatf("request to array %0d outside its run", array));
         continue;
@@ -867,6 +868,28 @@ module tb;
     safety_bist_new_pass = 1'b0;
   endtask
 
+  // Safe-state entry in a cycle in which the run offers a read, which every array would take
+  task automatic enter_safe_state_at_read();
+    bit offered;
+    offered = 1'b0;
+    while (!offered) begin
+      @(posedge clk);
+      #1;
+      for (int unsigned array = 0; array < ARRAYS; array++) begin
+        if (bist_safety_maint[array].request_valid &&
+            bist_safety_maint[array].request.op == MAINT_READ)
+          offered = 1'b1;
+      end
+    end
+    safety_bist_safe_state = 1'b1;
+    safety_bist_new_pass = 1'b1;
+    restart_pending = 1'b1;
+    if (run_on) run_aborted = 1'b1;
+    @(posedge clk);
+    #1;
+    safety_bist_new_pass = 1'b0;
+  endtask
+
   function automatic void add_stuck(int unsigned slice, int unsigned row_offset,
                                     int unsigned bit_index, bit value);
     stuck.push_back('{slices[slice].array, slices[slice].bank, slices[slice].first_row + row_offset,
@@ -1051,6 +1074,21 @@ module tb;
     wait_run_end(2);
     $display("test bist: second safe-state pass in %0d cycles, %0d errors", last_pass_cycles,
              errors);
+
+    // Safe state in the cycle a read is offered: no operation is taken then
+    $display("test bist: safe state with a read offered");
+    while (!bist_safety_running) @(negedge clk);
+    wait_cycles(50);
+    pass_counting = 1'b1;
+    enter_safe_state_at_read();
+    wait_pass_end();
+    if (last_pass_cycles > SAFE_PASS_LIMIT) begin
+      report($sformatf("safe-state pass took %0d cycles", last_pass_cycles));
+    end
+    safety_bist_safe_state = 1'b0;
+    previous_start_valid   = 1'b0;
+    wait_run_end(2);
+    $display("test bist: safe state with a read offered, %0d errors", errors);
 
     // Retirement refused at the limit: the order moves on, outside safe state and in it
     $display("test bist: retirement refused");
