@@ -28,6 +28,7 @@ module kh_predict_tests
   localparam int unsigned RAS_WARMUP_ROUNDS = 10;
   localparam int unsigned PLANT_WARMUP_UOPS = 500;
   localparam int unsigned PLANT_ROUNDS = 60;
+  localparam int unsigned PLANT_CONFIRM_TRIES = 100;
   localparam int unsigned REPLAY_MARGIN = 512;
 
   // Kinds of planted BTB entries
@@ -76,6 +77,7 @@ module kh_predict_tests
   kh_ram_registry_pkg::ram_handle btb_bank[$];
   kh_ram_registry_pkg::ram_handle bimodal_bank[$];
   bit banks_confirmed;
+  int unsigned plants_skipped_offline;
   int bank_evidence;
   int bank_contrary;
 
@@ -389,6 +391,22 @@ module kh_predict_tests
                banks_confirmed ? "confirmed" : "not yet confirmed", bank_evidence, bank_contrary);
   endtask
 
+  // Rows that BIST holds offline for the slice under test
+  function automatic bit rows_offline(kh_safety_pkg::array_id_e array, int unsigned bank, int unsigned row);
+    kh_safety_pkg::maint_offline_t offline;
+    offline = tb.dut.u_safety.u_bist.bist_safety_maint[array].offline;
+    return offline.valid && offline.bank == bank && offline.slice == row / kh_safety_pkg::MAINT_SLICE_ROWS;
+  endfunction
+
+  function automatic bit window_offline(logic [PC_WIDTH-1:0] window);
+    logic [BTB_SET_WIDTH-1:0] set;
+    logic [BIMODAL_ROW_WIDTH-1:0] row;
+    set = btb_set(window);
+    row = bimodal_row(window);
+    return rows_offline(kh_safety_pkg::ARRAY_BTB, set[BTB_BANK_WIDTH-1:0], set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH]) ||
+           rows_offline(kh_safety_pkg::ARRAY_BIMODAL, row[0], row[BIMODAL_ROW_WIDTH-1:1]);
+  endfunction
+
   // Plant one bogus entry of a chosen kind in a window, given the instruction starts from a known start
   function automatic void plant_in_window(logic [PC_WIDTH-1:0] window, logic [PC_WIDTH-1:0] first_start,
                                           plant_kind_e kind);
@@ -398,6 +416,12 @@ module kh_predict_tests
     int transfers[$];
     int jalrs[$];
     int way;
+    // Skip a window whose rows are under test, because BIST would take the poke for a miscompare,
+    // and repeated ones end in a hard fault and safe state
+    if (window_offline(window)) begin
+      plants_skipped_offline++;
+      return;
+    end
     starts_from(first_start, window + 32, starts);
     foreach (starts[i]) begin
       int position;
@@ -490,7 +514,22 @@ module kh_predict_tests
       fail("the BTB or bimodal banks are not where their backdoor maps place them");
       return;
     end
-    while (running() && committed_uops < PLANT_WARMUP_UOPS) @(posedge clk);
+    // Wait for the warm-up after the init sweep, because prediction and training are off until it
+    // ends and the map can only be confirmed by ways trained before the plants
+    begin
+      int unsigned sweep_uops;
+      while (running() && !tb.dut.u_safety.bist_init_done) @(posedge clk);
+      sweep_uops = committed_uops;
+      $display("progress: init sweep done after %0d committed uops at cycle %0d", sweep_uops, run_cycles);
+      while (running() && committed_uops < sweep_uops + PLANT_WARMUP_UOPS) @(posedge clk);
+    end
+
+    // Confirm the map before the first plant, because planted ways and their targets are left out
+    // of the evidence afterwards
+    for (int tries = 0; tries < PLANT_CONFIRM_TRIES && running() && !banks_confirmed; tries++) begin
+      confirm_banks();
+      if (!banks_confirmed) repeat (100) @(posedge clk);
+    end
     $display("progress: planting starts after %0d committed uops at cycle %0d", committed_uops, run_cycles);
     while (running()) begin
       if (!banks_confirmed) confirm_banks();
@@ -940,9 +979,10 @@ module kh_predict_tests
       $display("returns after the warm-up: %0d committed, %0d mispredicted", warm_returns_committed,
                warm_mispredicts_by_kind[CFI_RETURN]);
     if (plant_rounds > 0 || btb_bank.size() > 0)
-      $display("planted: %0d rounds in %0d passes of the trace, second-branch %0d, end-inside %0d, wrong-kind %0d, wrong-target %0d, at JALRs %0d, straddle-jump %0d, planted targets followed by JALRs %0d",
+      $display("planted: %0d rounds in %0d passes of the trace, second-branch %0d, end-inside %0d, wrong-kind %0d, wrong-target %0d, at JALRs %0d, straddle-jump %0d, planted targets followed by JALRs %0d, windows skipped in offline rows %0d",
                plant_rounds, replay_enabled ? passes : 1, plants[PLANT_SECOND_BRANCH_INSIDE], plants[PLANT_END_INSIDE], plants[PLANT_WRONG_KIND],
-               plants[PLANT_WRONG_TARGET], jalr_plants, plants[PLANT_STRADDLE_JUMP], planted_taken_followed);
+               plants[PLANT_WRONG_TARGET], jalr_plants, plants[PLANT_STRADDLE_JUMP], planted_taken_followed,
+               plants_skipped_offline);
     if (stretches.size() > 0) begin
       training_counters_t now;
       training_counters_t at_reset;
