@@ -29,6 +29,8 @@ module kh_predict_tests
   localparam int unsigned PLANT_WARMUP_UOPS = 500;
   localparam int unsigned PLANT_ROUNDS = 60;
   localparam int unsigned PLANT_CONFIRM_TRIES = 100;
+  localparam int unsigned ECC_FLIPS = 10;
+  localparam int unsigned ECC_PASS_LIMIT = 8;
   localparam int unsigned REPLAY_MARGIN = 512;
 
   // Kinds of planted BTB entries
@@ -116,6 +118,7 @@ module kh_predict_tests
   // Replays of the committed path
   logic [PC_WIDTH-1:0] pass_trace[$];
   bit replay_enabled;
+  bit flip_replay;
   int unsigned passes;
   int pass_jalrs[$];
   int jalr_positions[$];
@@ -176,8 +179,9 @@ module kh_predict_tests
         end
       end
 
-      // Another pass of the trace while too few planting rounds have run
-      if (replay_enabled && plant_rounds < PLANT_ROUNDS && tb.backend.position + REPLAY_MARGIN >= trace.size())
+      // Another pass of the trace while too few planting rounds or flips have run
+      if (replay_enabled && (flip_replay ? flips_short() && passes < ECC_PASS_LIMIT : plant_rounds < PLANT_ROUNDS) &&
+          tb.backend.position + REPLAY_MARGIN >= trace.size())
         add_pass();
 
       if (!warm_seen && warmup_position > 0 && position >= warmup_position) begin
@@ -254,8 +258,8 @@ module kh_predict_tests
     foreach (pass_jalrs[i]) jalr_positions.push_back(trace.size() + pass_jalrs[i]);
     foreach (pass_trace[i]) trace.push_back(pass_trace[i]);
     passes++;
-    $display("progress: pass %0d of the trace appended after %0d planting rounds, trace of %0d", passes,
-             plant_rounds, trace.size());
+    $display("progress: pass %0d of the trace appended after %0d planting rounds and %0d flips, trace of %0d", passes,
+             plant_rounds, ecc_flips[1] + ecc_flips[2], trace.size());
   endfunction
 
   function automatic cfi_kind_e real_kind(logic [PC_WIDTH-1:0] pc);
@@ -781,6 +785,10 @@ module kh_predict_tests
       "btb_ecc_replay": begin
         tb.kernel_program();
         code_range_from_trace();
+        // Replay the kernel until both flip counts are met, since a pass runs only a few thousand
+        // cycles once no retirement takes the unit into safe state
+        flip_replay = 1;
+        enable_replay();
       end
       "btb_bogus_kernel", "throughput": begin
         tb.kernel_program();
@@ -839,6 +847,27 @@ module kh_predict_tests
       ecc_replays_written++;
   end
 
+  // Retirements are not what this test is about. A double flip never goes to the set that the way's
+  // uncorrectable record holds, nor to the set of the way's last double flip, whose error may still
+  // be unread, and a single flip never takes a way's count to WAY_LIMIT.
+  logic [BTB_SET_WIDTH-1:0] double_flip_set[BTB_WAYS];
+  bit double_flip_valid[BTB_WAYS];
+  int unsigned ecc_flips_withheld[3];
+
+  function automatic bit flip_keeps_way(int unsigned way, logic [BTB_SET_WIDTH-1:0] set, int unsigned bits);
+    kh_safety_pkg::regs_control_t control;
+    control = tb.dut.u_safety.control;
+    if (control.retired_ways[way]) return 1'b0;
+    if (bits == 2)
+      return !(double_flip_valid[way] && double_flip_set[way] == set) &&
+             !(control.last_uncorrectable[way].valid && control.last_uncorrectable[way].set == set);
+    return control.way_limit == '0 || int'(control.way_count[way]) + 1 < int'(control.way_limit);
+  endfunction
+
+  function automatic bit flips_short();
+    return ecc_flips[1] < ECC_FLIPS || ecc_flips[2] < ECC_FLIPS;
+  endfunction
+
   task automatic flip_events();
     if (!find_banks()) begin
       fail("the BTB banks are not where their backdoor map places them");
@@ -848,28 +877,37 @@ module kh_predict_tests
     $display("progress: flips start after %0d committed uops at cycle %0d", committed_uops, run_cycles);
     while (running()) begin
       int found_way;
+      int unsigned bits;
       logic [BTB_SET_WIDTH-1:0] set;
       repeat ($urandom_range(300, 40)) @(posedge clk);
+      bits = $urandom_range(2, 1);
 
-      // Wait for a P1 way that hits
+      // Wait for a P1 way that hits and that the flip cannot retire
       found_way = -1;
       for (int tries = 0; tries < 400 && running() && found_way < 0; tries++) begin
         @(negedge clk);
         for (int way = 0; way < BTB_READ_WAYS; way++) begin
           if (found_way < 0 && tb.dut.u_bpu.u_btb.btb_bpu_ways_p1[way].hit &&
-              !tb.dut.u_bpu.u_btb.btb_bpu_ways_p1[way].error)
+              !tb.dut.u_bpu.u_btb.btb_bpu_ways_p1[way].error &&
+              flip_keeps_way(way % BTB_WAYS, tb.dut.u_bpu.u_btb.reuse_set_q[way / BTB_WAYS], bits))
             found_way = way;
         end
       end
-      if (found_way < 0) continue;
+      if (found_way < 0) begin
+        ecc_flips_withheld[bits]++;
+        continue;
+      end
 
       // Flip one or two bits of that way in its bank
       set = tb.dut.u_bpu.u_btb.reuse_set_q[found_way / BTB_WAYS];
+      if (bits == 2) begin
+        double_flip_set[found_way % BTB_WAYS]   = set;
+        double_flip_valid[found_way % BTB_WAYS] = 1'b1;
+      end
       begin
         kh_ram_registry_pkg::word_t row_bits;
-        int unsigned row, bits, first;
+        int unsigned row, first;
         row = set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
-        bits = $urandom_range(2, 1);
         first = $urandom_range(BTB_CODE_WIDTH - 2, 0);
         row_bits = btb_bank[set[BTB_BANK_WIDTH-1:0]].peek(row);
         for (int flip = 0; flip < bits; flip++)
@@ -922,8 +960,12 @@ module kh_predict_tests
       "btb_ecc_replay": begin
         $display("progress: %0d single and %0d double flips, %0d cancels, %0d replays written",
                  ecc_flips[1], ecc_flips[2], ecc_cancels, ecc_replays_written);
-        require(ecc_flips[1] >= 10, "at least 10 single-bit flips in hit ways");
-        require(ecc_flips[2] >= 10, "at least 10 double-bit flips in hit ways");
+        $display("progress: %0d single and %0d double flips withheld for want of a hit way they cannot retire",
+                 ecc_flips_withheld[1], ecc_flips_withheld[2]);
+        require(!tb.dut.u_safety.ifu_sm_safe_state, "the unit stayed out of safe state");
+        require(tb.dut.u_safety.control.retired_ways == '0, "no BTB way retired");
+        require(ecc_flips[1] >= ECC_FLIPS, $sformatf("at least %0d single-bit flips in hit ways", ECC_FLIPS));
+        require(ecc_flips[2] >= ECC_FLIPS, $sformatf("at least %0d double-bit flips in hit ways", ECC_FLIPS));
         require(ecc_cancels > 0, "blocks cancelled for a BTB error");
         require(ecc_replays_written > 0, "replayed blocks written into the FTQ");
       end
