@@ -845,9 +845,9 @@ A port observer in ``kh_safety_tests`` follows every safe-state entry. It takes 
 request that is not held over from before the entry as the first safe-state request and records its
 latency from the trigger. From then until the exit it fails a request made while the previous
 window has no L1I answer and no back-end redirect has come since (unless it goes to a jump target of
-the window before), a request that is neither the same
-window again, the next window nor the target window of a direct jump in the previous window or the
-one before it (the decoder redirects while the next window is out), and any uop from the micro-op
+one of those windows), a request that is neither the same
+window again, the next window nor the target window of a direct jump in one of the last four windows
+since the last back-end redirect (the decoder redirects while later windows are out), and any uop from the micro-op
 cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
 entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
 operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may

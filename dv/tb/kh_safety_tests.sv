@@ -23,6 +23,7 @@ module kh_safety_tests
   timeprecision 1ps;
 
   localparam int unsigned ENTRY_LIMIT = 64;
+  localparam int unsigned RECENT_WINDOWS = 4;
   localparam int unsigned ENTRY_BUDGET = 11;
   localparam int unsigned PASS_OPERATIONS = 57_280;
   localparam int unsigned SLICES = 92;
@@ -66,9 +67,7 @@ module kh_safety_tests
   longint unsigned first_request_cycle;
   logic [PC_WIDTH-1:0] first_request_vaddr;
   bit window_awaiting;
-  bit window_valid;
-  bit older_valid;
-  logic [PC_WIDTH-1:0] older_window;
+  logic [PC_WIDTH-1:0] recent_windows[$];
   bit redirect_since_request;
   logic [PC_WIDTH-1:0] previous_window;
   bit reenable_since_entry;
@@ -165,6 +164,11 @@ module kh_safety_tests
     end
   endfunction
 
+  function automatic bit jump_from_recent(logic [PC_WIDTH-1:0] target);
+    foreach (recent_windows[i]) if (jump_from(recent_windows[i], target)) return 1;
+    return 0;
+  endfunction
+
   function automatic bit jump_from(logic [PC_WIDTH-1:0] window, logic [PC_WIDTH-1:0] target);
     if (!jump_targets.exists(window)) return 0;
     for (int i = 0; i < jump_targets[window].size(); i++) if (jump_targets[window][i] == target) return 1;
@@ -208,8 +212,7 @@ module kh_safety_tests
         in_safe_fetch = 1;
         first_request_seen = 0;
         window_awaiting = 0;
-        window_valid = 0;
-        older_valid = 0;
+        recent_windows.delete();
         reenable_since_entry = 0;
         build_jump_map();
       end
@@ -221,13 +224,12 @@ module kh_safety_tests
           first_request_cycle = cycle - 1;
           first_request_vaddr = itlb_req_vaddr;
         end else if (safe_state) begin
-          // A decoder redirect for a jump in the window before can come while the next window is out
-          if (window_awaiting && !redirect_since_request && !(older_valid && jump_from(older_window, itlb_req_vaddr)))
+          // A decoder redirect for a jump in an earlier window can come while later windows are out
+          if (window_awaiting && !redirect_since_request && !jump_from_recent(itlb_req_vaddr))
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
                            cycle - 1, itlb_req_vaddr, previous_window));
           if (!redirect_since_request && itlb_req_vaddr != previous_window + WINDOW_BYTES && itlb_req_vaddr != previous_window
-              && !jump_from(previous_window, itlb_req_vaddr)
-              && !(older_valid && jump_from(older_window, itlb_req_vaddr))) begin
+              && !jump_from_recent(itlb_req_vaddr)) begin
             sequence_breaks++;
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
                            cycle - 1, itlb_req_vaddr, previous_window));
@@ -240,9 +242,9 @@ module kh_safety_tests
       // starts no window of the new one
       if (in_safe_fetch && first_request_seen && itlb_req_valid && itlb_req_ready
           && !(redirect_since_request && request_start_cycle <= last_redirect_cycle)) begin
-        older_window = previous_window;
-        older_valid = window_valid && !redirect_since_request;
-        window_valid = 1;
+        if (redirect_since_request) recent_windows.delete();
+        recent_windows.push_back(itlb_req_vaddr);
+        if (recent_windows.size() > RECENT_WINDOWS) void'(recent_windows.pop_front());
         previous_window = itlb_req_vaddr;
         window_awaiting = 1;
         redirect_since_request = 0;
