@@ -851,8 +851,11 @@ since the last back-end redirect (the decoder redirects while later windows are 
 cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
 entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
 operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may
-be valid. For diagnosis, ``+safe_fetch_notes`` prints the request faults as notes instead of
-failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
+be valid. The request rules apply only in the tests of this section, whose programs have no injected
+faults. Other tests (``apb_safety``, ``random_*``) also enter safe state, but their L1I errors, fetch
+faults and continuity refetches bring requests that the rules do not model, so there only the exit
+and micro-op cache checks apply. For diagnosis, ``+safe_fetch_notes`` prints the request faults as
+notes instead of failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
 list never sets it.
 
 .. list-table::

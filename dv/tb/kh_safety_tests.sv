@@ -287,6 +287,8 @@ module kh_safety_tests
   // so that the other checks of a test can be seen on a design without safe-state fetch
   function automatic void fetch_fault(string message);
     fetch_faults++;
+    // Other tests inject L1I errors and faults whose refetches these rules do not model
+    if (active_test == "") return;
     if ($test$plusargs("safe_fetch_notes")) $display("note: %s", message);
     else fail(message);
   endfunction
