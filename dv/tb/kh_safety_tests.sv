@@ -824,7 +824,11 @@ module kh_safety_tests
              pass_cycles, interval, slices_seen, PASS_LIMIT);
     checks++;
     if (!ended) fail("the BIST pass did not end within the slots that the interval allows");
-    if (slices_seen != SLICES) fail($sformatf("%0d slices seen in the pass, expected %0d", slices_seen, SLICES));
+    if (slices_seen != SLICES) begin
+      rd("STATUS", value);
+      fail($sformatf("%0d slices seen in the pass, expected %0d; slice %0d last seen, BIST_RUNNING %0d", slices_seen,
+                     SLICES, last_seen, get(value, "STATUS", "BIST_RUNNING")));
+    end
     if (interval == RESET_INTERVAL && pass_cycles > PASS_LIMIT)
       fail($sformatf("BIST pass took %0d cycles, the limit is %0d", pass_cycles, PASS_LIMIT));
     if (pass_cycles > (SLICES + SPARE_SLOTS) * longint'(interval))
