@@ -897,8 +897,9 @@ list never sets it.
      - ``reg_reenable_exit``
      - In safe state by the pin after a clean pass and with ``REENABLE`` latched, the pin's fall
        decides the exit, whose cycle is first measured on ``ifu_sm_safe_state``. A ``REENABLE``
-       write one cycle before, in and after the exit's cycle leaves the permission clear, clear and
-       set
+       write one cycle before and in the exit's cycle leaves the permission clear. The outcome of a
+       write one cycle after is printed and not checked, because the specification does not say
+       whether a write outside safe state latches the permission
    * - Fault events
      - ``sm_order``
      - Parity upsets in every bimodal row and single-bit upsets in every BTB way, a request and a pin
