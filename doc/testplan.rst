@@ -962,6 +962,29 @@ Every latency is printed as it is measured, and the end of a test prints the lon
 requirement of 64 cycles. The BIST hard fault and the error limit have no trigger visible at the
 ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
 
+.. list-table:: Measured figures, seed 1
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Safe-state entry, pin to first iTLB request
+     - 11 cycles (limit 64)
+     - ``make run-test TEST=safe_pin``
+   * - Safe-state entry, register request, 20 placements after a redirect
+     - 9 cycles at most (limit 64)
+     - ``make run-test TEST=safe_r3_redirect``
+   * - Safe-state entry, FTQ full, commit stalled, slow L1I
+     - 9 cycles (limit 64)
+     - ``make run-test TEST=safe_r10_full``
+   * - Full BIST pass at a SLICE_INTERVAL of 1,024
+     - 94,058 cycles, 92 slices
+     - ``make run-test TEST=bist_full_pass``
+   * - BIST loss bound at the reset interval (conv_int8, FIR, quicksort, Kalman)
+     - 0.262, 0.220, 0.406, 0.004 % (limit 2 %)
+     - ``make run-test TEST=bist_loss_*``
+
 What the testbench does not check
 ---------------------------------
 
