@@ -245,18 +245,19 @@ synth:
 # throughput loss against 2 %
 BIST_PASS_DIR    := $(BUILD)/bist_pass
 BIST_PASS_KERNEL ?= fir
+BIST_PASS_TIMEOUT ?= 3600
 
 .PHONY: bist-pass
 
 bist-pass: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh bist_pass_reset $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	@scripts/run_test.sh bist_pass_reset $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_reset +kernel=$(BIST_PASS_KERNEL))
 	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_reset.result || { echo "bist-pass: the run with BIST failed"; exit 1; }
 	@set -- $$(sed -n 's/^BIST pass at the reset interval: \([0-9]*\) uops committed in \([0-9]*\) cycles.*/\1 \2/p' \
 	  $(BIST_PASS_DIR)/bist_pass_reset.log); \
 	test $$# -eq 2 || { echo "bist-pass: no committed count in the log"; exit 1; }; \
 	echo "$$1 $$2" > $(BIST_PASS_DIR)/with_bist.txt
-	@scripts/run_test.sh bist_pass_baseline $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	@scripts/run_test.sh bist_pass_baseline $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_baseline +kernel=$(BIST_PASS_KERNEL) \
 	  +pass_position=$$(cut -d' ' -f1 $(BIST_PASS_DIR)/with_bist.txt))
 	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_baseline.result || { echo "bist-pass: the baseline run failed"; exit 1; }

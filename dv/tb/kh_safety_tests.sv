@@ -140,7 +140,7 @@ module kh_safety_tests
     case (name)
       "bist_loss": tb.kernel_program();
       "bist_pass_reset", "bist_pass_baseline": begin
-        least = 6_000_000;
+        least = 14_000_000;
         void'($value$plusargs("pass_instructions=%d", least));
         replay_kernel(least);
       end
@@ -874,6 +874,9 @@ module kh_safety_tests
     int position;
     if (bist) begin
       full_pass_test(RESET_INTERVAL);
+      checks++;
+      if (tb.backend.committed_position >= trace.size())
+        fail("the replayed trace ended before the pass, so the loss cannot be measured; raise +pass_instructions");
       $display("BIST pass at the reset interval: %0d uops committed in %0d cycles since the end of reset",
                tb.backend.committed_position, cycle);
     end else begin
