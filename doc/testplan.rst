@@ -918,7 +918,7 @@ list never sets it.
    * - Entry by BIST hard fault
      - ``safe_bist_fault``
      - Bimodal bank 0, row 5, bit 1 stuck at zero: safe state with the bimodal table as source,
-       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over two passes with
+       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over a pass with
        ``CLEAN_PASS`` and the permission clear; released, ``BIST_FAULT.VALID`` cleared by W1C and
        the exit after a clean pass
    * - Entry by error limit

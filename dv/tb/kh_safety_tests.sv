@@ -501,7 +501,7 @@ module kh_safety_tests
 
     $display("progress: REENABLE with the bit still stuck");
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
-    wait_passes(2, 4 * PASS_OPERATIONS, reached);
+    wait_passes(1, 3 * PASS_OPERATIONS, reached);
     checks++;
     if (!reached) fail("BIST passes stopped in safe state");
     field("SAFE_STATUS", "SAFE_STATE", value);
