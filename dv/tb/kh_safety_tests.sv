@@ -885,6 +885,8 @@ module kh_safety_tests
         return;
       end
       timed_run(0, 0, position, cycles);
+      checks++;
+      if (tb.backend.committed_position < position) fail($sformatf("the baseline run stopped before uop %0d", position));
       $display("BIST baseline: %0d uops committed in %0d cycles since the end of reset", position, cycle);
     end
     // End the run here rather than at the end of the replayed trace
