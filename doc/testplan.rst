@@ -984,6 +984,16 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
    * - BIST loss bound at the reset interval (conv_int8, FIR, quicksort, Kalman)
      - 0.262, 0.220, 0.406, 0.004 % (limit 2 %)
      - ``make run-test TEST=bist_loss_*``
+   * - Full BIST pass at the reset interval under the FIR kernel
+     - 3,729,544 cycles (limit 4,194,304)
+     - ``make bist-pass``
+   * - Throughput loss over that pass against the run without BIST
+     - -1.35 % (limit 2 %)
+     - ``make bist-pass``
+
+The run with BIST was faster than the run without it, so the loss that ``make bist-pass`` measures is
+below the noise of the two runs, whose random L1I latencies and mispredict delays differ. The bounds
+from ``bist_loss_*`` are the firmer figures.
 
 What the testbench does not check
 ---------------------------------
