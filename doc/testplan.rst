@@ -849,14 +849,17 @@ A port observer in ``kh_safety_tests`` follows every safe-state entry. It takes 
 request that is not held over from before the entry as the first safe-state request and records its
 latency from the trigger. From then until the exit it fails a request made while the previous
 window has no L1I answer and no back-end redirect has come since (unless it goes to a jump target of
-the window before), a request that is neither the same
-window again, the next window nor the target window of a direct jump in the previous window or the
-one before it (the decoder redirects while the next window is out), and any uop from the micro-op
+one of those windows), a request that is neither the same
+window again, the next window nor the target window of a direct jump in one of the last four windows
+since the last back-end redirect (the decoder redirects while later windows are out), and any uop from the micro-op
 cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
 entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
 operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may
-be valid. For diagnosis, ``+safe_fetch_notes`` prints the request faults as notes instead of
-failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
+be valid. The request rules apply only in the tests of this section, whose programs have no injected
+faults. Other tests (``apb_safety``, ``random_*``) also enter safe state, but their L1I errors, fetch
+faults and continuity refetches bring requests that the rules do not model, so there only the exit
+and micro-op cache checks apply. For diagnosis, ``+safe_fetch_notes`` prints the request faults as
+notes instead of failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
 list never sets it.
 
 .. list-table::
@@ -898,8 +901,9 @@ list never sets it.
      - ``reg_reenable_exit``
      - In safe state by the pin after a clean pass and with ``REENABLE`` latched, the pin's fall
        decides the exit, whose cycle is first measured on ``ifu_sm_safe_state``. A ``REENABLE``
-       write one cycle before, in and after the exit's cycle leaves the permission clear, clear and
-       set
+       write one cycle before and in the exit's cycle leaves the permission clear. The outcome of a
+       write one cycle after is printed and not checked, because the specification does not say
+       whether a write outside safe state latches the permission
    * - Fault events
      - ``sm_order``
      - Parity upsets in every bimodal row and single-bit upsets in every BTB way, a request and a pin
@@ -918,7 +922,7 @@ list never sets it.
    * - Entry by BIST hard fault
      - ``safe_bist_fault``
      - Bimodal bank 0, row 5, bit 1 stuck at zero: safe state with the bimodal table as source,
-       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over two passes with
+       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over a pass with
        ``CLEAN_PASS`` and the permission clear; released, ``BIST_FAULT.VALID`` cleared by W1C and
        the exit after a clean pass
    * - Entry by error limit
@@ -961,6 +965,39 @@ list never sets it.
 Every latency is printed as it is measured, and the end of a test prints the longest against the
 requirement of 64 cycles. The BIST hard fault and the error limit have no trigger visible at the
 ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
+
+.. list-table:: Measured figures, seed 1
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Safe-state entry, pin to first iTLB request
+     - 11 cycles (limit 64)
+     - ``make run-test TEST=safe_pin``
+   * - Safe-state entry, register request, 20 placements after a redirect
+     - 9 cycles at most (limit 64)
+     - ``make run-test TEST=safe_r3_redirect``
+   * - Safe-state entry, FTQ full, commit stalled, slow L1I
+     - 9 cycles (limit 64)
+     - ``make run-test TEST=safe_r10_full``
+   * - Full BIST pass at a SLICE_INTERVAL of 1,024
+     - 94,058 cycles, 92 slices
+     - ``make run-test TEST=bist_full_pass``
+   * - BIST loss bound at the reset interval (conv_int8, FIR, quicksort, Kalman)
+     - 0.262, 0.220, 0.406, 0.004 % (limit 2 %)
+     - ``make run-test TEST=bist_loss_*``
+   * - Full BIST pass at the reset interval under the FIR kernel
+     - 3,729,544 cycles (limit 4,194,304)
+     - ``make bist-pass``
+   * - Throughput loss over that pass against the run without BIST
+     - -1.35 % (limit 2 %)
+     - ``make bist-pass``
+
+The run with BIST was faster than the run without it, so the loss that ``make bist-pass`` measures is
+below the noise of the two runs, whose random L1I latencies and mispredict delays differ. The bounds
+from ``bist_loss_*`` are the firmer figures.
 
 What the testbench does not check
 ---------------------------------

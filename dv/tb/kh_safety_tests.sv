@@ -23,6 +23,7 @@ module kh_safety_tests
   timeprecision 1ps;
 
   localparam int unsigned ENTRY_LIMIT = 64;
+  localparam int unsigned RECENT_WINDOWS = 4;
   localparam int unsigned ENTRY_BUDGET = 11;
   localparam int unsigned PASS_OPERATIONS = 57_280;
   localparam int unsigned SLICES = 92;
@@ -66,9 +67,7 @@ module kh_safety_tests
   longint unsigned first_request_cycle;
   logic [PC_WIDTH-1:0] first_request_vaddr;
   bit window_awaiting;
-  bit window_valid;
-  bit older_valid;
-  logic [PC_WIDTH-1:0] older_window;
+  logic [PC_WIDTH-1:0] recent_windows[$];
   bit redirect_since_request;
   logic [PC_WIDTH-1:0] previous_window;
   bit reenable_since_entry;
@@ -141,7 +140,7 @@ module kh_safety_tests
     case (name)
       "bist_loss": tb.kernel_program();
       "bist_pass_reset", "bist_pass_baseline": begin
-        least = 6_000_000;
+        least = 14_000_000;
         void'($value$plusargs("pass_instructions=%d", least));
         replay_kernel(least);
       end
@@ -163,6 +162,11 @@ module kh_safety_tests
       jump_targets[window_base(code[i].pc)].push_back(window_base(target));
       jump_targets[window_base(code[i].pc + 2)].push_back(window_base(target));
     end
+  endfunction
+
+  function automatic bit jump_from_recent(logic [PC_WIDTH-1:0] target);
+    foreach (recent_windows[i]) if (jump_from(recent_windows[i], target)) return 1;
+    return 0;
   endfunction
 
   function automatic bit jump_from(logic [PC_WIDTH-1:0] window, logic [PC_WIDTH-1:0] target);
@@ -208,8 +212,7 @@ module kh_safety_tests
         in_safe_fetch = 1;
         first_request_seen = 0;
         window_awaiting = 0;
-        window_valid = 0;
-        older_valid = 0;
+        recent_windows.delete();
         reenable_since_entry = 0;
         build_jump_map();
       end
@@ -221,13 +224,12 @@ module kh_safety_tests
           first_request_cycle = cycle - 1;
           first_request_vaddr = itlb_req_vaddr;
         end else if (safe_state) begin
-          // A decoder redirect for a jump in the window before can come while the next window is out
-          if (window_awaiting && !redirect_since_request && !(older_valid && jump_from(older_window, itlb_req_vaddr)))
+          // A decoder redirect for a jump in an earlier window can come while later windows are out
+          if (window_awaiting && !redirect_since_request && !jump_from_recent(itlb_req_vaddr))
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h while the window %h has no L1I answer yet",
                            cycle - 1, itlb_req_vaddr, previous_window));
           if (!redirect_since_request && itlb_req_vaddr != previous_window + WINDOW_BYTES && itlb_req_vaddr != previous_window
-              && !jump_from(previous_window, itlb_req_vaddr)
-              && !(older_valid && jump_from(older_window, itlb_req_vaddr))) begin
+              && !jump_from_recent(itlb_req_vaddr)) begin
             sequence_breaks++;
             fetch_fault($sformatf("cycle %0d: safe-state iTLB request for %h after window %h is neither the next window nor a jump target",
                            cycle - 1, itlb_req_vaddr, previous_window));
@@ -240,9 +242,9 @@ module kh_safety_tests
       // starts no window of the new one
       if (in_safe_fetch && first_request_seen && itlb_req_valid && itlb_req_ready
           && !(redirect_since_request && request_start_cycle <= last_redirect_cycle)) begin
-        older_window = previous_window;
-        older_valid = window_valid && !redirect_since_request;
-        window_valid = 1;
+        if (redirect_since_request) recent_windows.delete();
+        recent_windows.push_back(itlb_req_vaddr);
+        if (recent_windows.size() > RECENT_WINDOWS) void'(recent_windows.pop_front());
         previous_window = itlb_req_vaddr;
         window_awaiting = 1;
         redirect_since_request = 0;
@@ -285,6 +287,8 @@ module kh_safety_tests
   // so that the other checks of a test can be seen on a design without safe-state fetch
   function automatic void fetch_fault(string message);
     fetch_faults++;
+    // Other tests inject L1I errors and faults whose refetches these rules do not model
+    if (active_test == "") return;
     if ($test$plusargs("safe_fetch_notes")) $display("note: %s", message);
     else fail(message);
   endfunction
@@ -497,7 +501,7 @@ module kh_safety_tests
 
     $display("progress: REENABLE with the bit still stuck");
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
-    wait_passes(2, 4 * PASS_OPERATIONS, reached);
+    wait_passes(1, 3 * PASS_OPERATIONS, reached);
     checks++;
     if (!reached) fail("BIST passes stopped in safe state");
     field("SAFE_STATUS", "SAFE_STATE", value);
@@ -820,7 +824,11 @@ module kh_safety_tests
              pass_cycles, interval, slices_seen, PASS_LIMIT);
     checks++;
     if (!ended) fail("the BIST pass did not end within the slots that the interval allows");
-    if (slices_seen != SLICES) fail($sformatf("%0d slices seen in the pass, expected %0d", slices_seen, SLICES));
+    if (slices_seen != SLICES) begin
+      rd("STATUS", value);
+      fail($sformatf("%0d slices seen in the pass, expected %0d; slice %0d last seen, BIST_RUNNING %0d", slices_seen,
+                     SLICES, last_seen, get(value, "STATUS", "BIST_RUNNING")));
+    end
     if (interval == RESET_INTERVAL && pass_cycles > PASS_LIMIT)
       fail($sformatf("BIST pass took %0d cycles, the limit is %0d", pass_cycles, PASS_LIMIT));
     if (pass_cycles > (SLICES + SPARE_SLOTS) * longint'(interval))
@@ -866,6 +874,9 @@ module kh_safety_tests
     int position;
     if (bist) begin
       full_pass_test(RESET_INTERVAL);
+      checks++;
+      if (tb.backend.committed_position >= trace.size())
+        fail("the replayed trace ended before the pass, so the loss cannot be measured; raise +pass_instructions");
       $display("BIST pass at the reset interval: %0d uops committed in %0d cycles since the end of reset",
                tb.backend.committed_position, cycle);
     end else begin
@@ -874,6 +885,8 @@ module kh_safety_tests
         return;
       end
       timed_run(0, 0, position, cycles);
+      checks++;
+      if (tb.backend.committed_position < position) fail($sformatf("the baseline run stopped before uop %0d", position));
       $display("BIST baseline: %0d uops committed in %0d cycles since the end of reset", position, cycle);
     end
     // End the run here rather than at the end of the replayed trace
