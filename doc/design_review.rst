@@ -5,8 +5,7 @@ The plan was reviewed before any RTL was written, by reviewers who had no part i
 the requirements and the plan alone. They worked concrete cases through the plan, recomputed its
 budgets and reported only faults they could show with a failing case. A second reading of the plan
 and the requirements later added the cases D1 to D5. Every case below changed the plan or the
-specification. The last column names the project test, make target or unit that covers the case, or
-says that the covering test comes with a unit that is not built yet.
+specification. The last column names the project test, make target or unit that covers the case.
 
 First review
 ------------
@@ -108,8 +107,8 @@ First review
      - Medium
      - Two banks per table, training writes carry the stored row and are skipped when unchanged, the
        BTB reuses a set read in the previous cycle, and a BTB write that waited 16 cycles takes the port.
-     - Dropped training writes and forced BTB writes reported by ``make throughput``; the BIST part
-       is not yet covered, the test comes with BIST
+     - Dropped training writes and forced BTB writes reported by ``make throughput``; BIST slices
+       ending within their slots under kernel load in ``bist_loss_*`` and ``make bist-pass``
    * - R14
      - The BIST counts were wrong, and dividing a period by the number of slices is a divide on a
        signal.
@@ -161,7 +160,8 @@ Second reading
      - High
      - At slice start, both valid flops of every line with a tag or data row in the slice are cleared,
        lookups already reading them are cancelled, and fills to those lines wait until the slice ends.
-     - Not yet covered, the test comes with BIST
+     - ``unit_uop_cache_offline``; ``bist_full_pass`` and ``bist_loss_*`` with every uop checked by
+       the reference model
    * - D4
      - PCs of 39 bits alias 40-bit physical code and drop the non-canonical bits of jump targets, so
        code at 0x80_8000_0000 hits lines of 0x00_8000_0000 and a jump to a non-canonical Sv39 address
