@@ -268,11 +268,24 @@ def shuffle_pick(candidates, count, source):
     return output.split()
 
 
+def read_dropped(path):
+    """Rows taken out of the table: id, file, line and the reason, one a line."""
+    dropped = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                number, file, line_number = line.split()[:3]
+                dropped.append((int(number), file, line_number))
+    return dropped
+
+
 def draw(args):
     units = read_units(args.units)
     rows = read_table(args.table)
-    taken = {(row["file"], row["line"]) for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    dropped = read_dropped(args.table.with_name("dropped.txt"))
+    # A dropped row's line is never drawn again, and its id is never reused
+    taken = {(row["file"], row["line"]) for row in rows} | {(file, line) for _, file, line in dropped}
+    next_id = max([int(row["id"]) for row in rows] + [number for number, _, _ in dropped], default=0) + 1
     source = random_source()
 
     for unit in args.names:
