@@ -119,6 +119,13 @@ module kh_ifu
   uop_cache_result_t                                   ucache_fetch_result;
   logic                                                fetch_ucache_result_ready;
   logic                                                fetch_ucache_result_accept;
+  logic                                                ftq_ucache_early_valid;
+  logic                                                ftq_fetch_bypass;
+  ftq_block_t                                          ftq_fetch_bypass_block;
+  logic                                                ucache_fetch_early_ready;
+  logic                                                fetch_ucache_early_take;
+  logic                                                fetch_ucache_early_drop;
+  uop_cache_lookup_t                                   fetch_ucache_early_block;
 
   // Micro-op cache path to delivery
   logic                     [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid;
@@ -226,6 +233,9 @@ module kh_ifu
       .ftq_fetch_block                  (ftq_fetch_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (fetch_ftq_ready),
+      .ftq_fetch_bypass                 (ftq_fetch_bypass),
+      .ftq_fetch_bypass_block           (ftq_fetch_bypass_block),
+      .ftq_ucache_early_valid           (ftq_ucache_early_valid),
       .ftq_squash                       (ftq_squash),
       .ftq_bpu_repair                   (ftq_bpu_repair),
       .bpu_ftq_meta_p3                  (bpu_ftq_meta_p3),
@@ -254,6 +264,8 @@ module kh_ifu
       .ftq_fetch_block           (ftq_fetch_block),
       .ftq_fetch_index           (ftq_fetch_index),
       .fetch_ftq_ready           (fetch_ftq_ready),
+      .ftq_fetch_bypass          (ftq_fetch_bypass),
+      .ftq_fetch_bypass_block    (ftq_fetch_bypass_block),
       .fetch_deliver_token_valid (fetch_deliver_token_valid),
       .fetch_deliver_token       (fetch_deliver_token),
       .deliver_fetch_token_ready (deliver_fetch_token_ready),
@@ -284,7 +296,11 @@ module kh_ifu
       .ucache_fetch_result_valid (ucache_fetch_result_valid),
       .ucache_fetch_result       (ucache_fetch_result),
       .fetch_ucache_result_ready (fetch_ucache_result_ready),
-      .fetch_ucache_result_accept(fetch_ucache_result_accept)
+      .fetch_ucache_result_accept(fetch_ucache_result_accept),
+      .ucache_fetch_early_ready  (ucache_fetch_early_ready),
+      .fetch_ucache_early_take   (fetch_ucache_early_take),
+      .fetch_ucache_early_drop   (fetch_ucache_early_drop),
+      .fetch_ucache_early_block  (fetch_ucache_early_block)
   );
 
   // Micro-op cache
@@ -307,6 +323,11 @@ module kh_ifu
       .ucache_fetch_result       (ucache_fetch_result),
       .fetch_ucache_result_ready (fetch_ucache_result_ready),
       .fetch_ucache_result_accept(fetch_ucache_result_accept),
+      .ftq_ucache_early_valid    (ftq_ucache_early_valid),
+      .ucache_fetch_early_ready  (ucache_fetch_early_ready),
+      .fetch_ucache_early_take   (fetch_ucache_early_take),
+      .fetch_ucache_early_drop   (fetch_ucache_early_drop),
+      .fetch_ucache_early_block  (fetch_ucache_early_block),
       .ucache_deliver_valid      (ucache_deliver_valid),
       .ucache_deliver_uop        (ucache_deliver_uop),
       .deliver_ucache_ready      (deliver_ucache_ready),

@@ -53,6 +53,7 @@ bind kh_deliver kh_deliver_checker #(
     .check_free_c              (check_free_c),
     .path_blocked              (path_blocked),
     .merge_fire_m              (merge_fire_m),
+    .merge_skip                (merge_skip),
     .merge_decode_take_m       (u_merge.merge_decode_take_m),
     .merge_cache_take_m        (u_merge.merge_cache_take_m),
     .merge_decode_window_m     (u_merge.merge_decode_window_m),

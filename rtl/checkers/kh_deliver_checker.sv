@@ -60,6 +60,7 @@ module kh_deliver_checker
     input logic                                               check_free_c,
     input logic                                               path_blocked,
     input logic                                               merge_fire_m,
+    input logic                                               merge_skip,
     input logic        [RENAME_WIDTH-1:0]                     merge_decode_take_m,
     input logic        [RENAME_WIDTH-1:0]                     merge_cache_take_m,
     input decode_uop_t [RENAME_WIDTH-1:0]                     merge_decode_window_m,
@@ -404,6 +405,32 @@ module kh_deliver_checker
       && walk_decode_taken + walk_cache_taken > 0 |-> merge_fire_m);
   a_token_index :
   assert property (@(posedge clk) disable iff (!rst_n) merge_fire_m |-> !walk_index_mismatch);
+
+  // Merge skip: a cache segment with its token, while every queue and the check register are empty,
+  // loads its first lanes into the check register, and the queues take only the lanes beyond them
+  a_skip_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_skip |-> decode_count == 0 && cache_count == 0 && order_count == 0
+      && !check_valid_c[0] && !merge_fire_m && !path_blocked && !ftq_squash.valid
+      && fetch_deliver_token_valid && deliver_fetch_token_ready
+      && fetch_deliver_token.path == PATH_UOP_CACHE && ucache_deliver_valid[0] && deliver_ucache_ready);
+  a_skip_token_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_skip |-> fetch_deliver_token.ftq_index == ucache_deliver_uop[0].uop.ftq_index);
+  a_skip_queues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_skip |-> order_write == ucache_deliver_valid[RENAME_WIDTH] && !decode_write
+      && cache_write == ucache_deliver_valid[RENAME_WIDTH]
+      && (!cache_write || cache_write_count == 32'($countones(ucache_deliver_valid)) - RENAME_WIDTH));
+  for (genvar lane = 0; lane < RENAME_WIDTH; lane++) begin : g_skip_lane
+    a_skip_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_skip |=> check_valid_c[lane] == $past(ucache_deliver_valid[lane])
+        && (!check_valid_c[lane]
+            || check_uop_c[lane][$bits(uop_t)+PC_WIDTH-1:0] == $past(
+        {ucache_deliver_uop[lane].next_pc, ucache_deliver_uop[lane].uop}
+    )));
+  end
 
   // Cache path lanes
   a_cache_lanes_contiguous :

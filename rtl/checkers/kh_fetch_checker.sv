@@ -49,6 +49,10 @@ module kh_fetch_checker
     input uop_cache_result_t ucache_fetch_result,
     input logic              fetch_ucache_result_ready,
     input logic              fetch_ucache_result_accept,
+    input logic              ucache_fetch_early_ready,
+    input logic              fetch_ucache_early_take,
+    input logic              fetch_ucache_early_drop,
+    input uop_cache_lookup_t fetch_ucache_early_block,
 
     input logic [FETCH_SLOT_WIDTH:0] slot_occupancy,
 
@@ -113,6 +117,9 @@ module kh_fetch_checker
   logic                                    lookup_fire;
   logic                                    result_fire;
   logic                                    routed_fire;
+  logic                                    early_fire;
+  logic           [   FTQ_INDEX_WIDTH-1:0] routed_index;
+  target_fault_e                           routed_fault;
   logic                                    lookup_pending;
   logic                                    result_pending;
   logic           [          PC_WIDTH-1:0] result_start;
@@ -163,13 +170,19 @@ module kh_fetch_checker
   assign block_fire = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
   assign lookup_fire = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !squash_valid;
   assign result_fire = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid;
-  assign routed_fire = result_fire || route_direct;
+  assign early_fire = fetch_ucache_early_take && !squash_valid;
+  assign routed_fire = result_fire || route_direct || early_fire;
   assign lookup_slot = lookup_read_q[TRACK_INDEX_WIDTH-1:0];
   assign result_slot = result_read_q[TRACK_INDEX_WIDTH-1:0];
   assign lookup_pending = block_write_q != lookup_read_q;
   assign result_pending = lookup_read_q != result_read_q;
   assign result_start = block_start_q[result_slot];
   assign result_end = block_end_q[result_slot];
+
+  // A block routed early is tracked from the router's port, since it is recorded at the same edge
+  assign routed_index = early_fire ? ftq_fetch_index : block_index_q[result_slot];
+  assign routed_fault = early_fire ? fetch_ucache_early_block.block.target_fault
+                                   : block_fault_q[result_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,7 +195,8 @@ module kh_fetch_checker
       result_read_q <= '0;
     end else begin
       block_write_q <= block_write_q + TRACK_COUNT_WIDTH'(block_fire);
-      lookup_read_q <= lookup_read_q + TRACK_COUNT_WIDTH'(lookup_fire || route_direct);
+      lookup_read_q <= lookup_read_q + TRACK_COUNT_WIDTH'(lookup_fire || route_direct ||
+                                                         early_fire);
       result_read_q <= result_read_q + TRACK_COUNT_WIDTH'(routed_fire);
     end
   end
@@ -205,7 +219,7 @@ module kh_fetch_checker
   assign token_push_count = routed_fire ? (TRACK_COUNT_WIDTH'(fetch_ucache_result_accept)
                                            + TRACK_COUNT_WIDTH'(result_decode)) : '0;
   assign token_first.path = fetch_ucache_result_accept ? PATH_UOP_CACHE : PATH_DECODE;
-  assign token_first.ftq_index = block_index_q[result_slot];
+  assign token_first.ftq_index = routed_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +243,7 @@ module kh_fetch_checker
     end
     if (routed_fire && result_remainder) begin
       token_expected_q[token_write_q+1'b1].path      <= PATH_DECODE;
-      token_expected_q[token_write_q+1'b1].ftq_index <= block_index_q[result_slot];
+      token_expected_q[token_write_q+1'b1].ftq_index <= routed_index;
     end
   end
 
@@ -266,9 +280,9 @@ module kh_fetch_checker
 
   always_ff @(posedge clk) begin
     if (routed_fire && result_decode) begin
-      segment_index_q[segment_write_q]     <= block_index_q[result_slot];
+      segment_index_q[segment_write_q]     <= routed_index;
       segment_remainder_q[segment_write_q] <= result_remainder;
-      segment_start_q[segment_write_q]     <= result_start;
+      segment_start_q[segment_write_q]     <= early_fire ? ftq_fetch_block.start_pc : result_start;
       segment_end_q[segment_write_q]       <= ucache_fetch_result.end_pc;
     end
     if (align_fire) begin
@@ -582,9 +596,36 @@ module kh_fetch_checker
   // Accept only a hit that the router takes, never for a target-fault block
   a_accept_on_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fetch_ucache_result_accept |-> ucache_fetch_result_valid
-                   && fetch_ucache_result_ready && ucache_fetch_result.hit
-                   && (block_fault_q[result_slot] == TARGET_FAULT_NONE));
+                   fetch_ucache_result_accept |-> (early_fire || (ucache_fetch_result_valid
+                   && fetch_ucache_result_ready)) && ucache_fetch_result.hit
+                   && (routed_fault == TARGET_FAULT_NONE));
+
+  // Route early only the block that arrives while nothing is in flight, with its own fields
+  a_early_first_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   early_fire |-> ucache_fetch_early_ready && block_fire && !lookup_pending
+                   && !result_pending && !fetch_ucache_early_drop && !safety_fetch_safe_state
+                   && (fetch_ucache_early_block.pc == ftq_fetch_block.start_pc)
+                   && (fetch_ucache_early_block.block.start_pc == ftq_fetch_block.start_pc)
+                   && (fetch_ucache_early_block.ftq_index == ftq_fetch_index));
+
+  a_early_drop_on_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_ucache_early_drop |-> block_fire && !fetch_ucache_early_take);
+
+  a_early_result_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   early_fire && ucache_fetch_result.hit
+                   |-> ((ucache_fetch_result.lookup_pc == ftq_fetch_block.start_pc)
+                        || (ucache_fetch_result.lookup_pc == window_base(
+      ftq_fetch_block.start_pc
+  ) + PC_WIDTH'(2))) && (ucache_fetch_result.end_pc > ucache_fetch_result.lookup_pc) &&
+      (ucache_fetch_result.end_pc <= fetch_ucache_early_block.block.end_pc + PC_WIDTH'(2)) &&
+      (ucache_fetch_result.block_done ==
+       (ucache_fetch_result.end_pc >= fetch_ucache_early_block.block.end_pc)));
+
+  c_early_route :
+  cover property (@(posedge clk) disable iff (!rst_n) early_fire && fetch_ucache_result_accept);
 
   // Token handshake
   a_token_held :

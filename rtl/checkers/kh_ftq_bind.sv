@@ -26,6 +26,7 @@ bind kh_ftq kh_ftq_checker u_checker (
     .ftq_fetch_block                  (ftq_fetch_block),
     .ftq_fetch_index                  (ftq_fetch_index),
     .fetch_ftq_ready                  (fetch_ftq_ready),
+    .ftq_ucache_early_valid           (ftq_ucache_early_valid),
     .ftq_squash                       (ftq_squash),
     .bpu_ftq_meta_p3                  (bpu_ftq_meta_p3),
     .ftq_bpu_repair                   (ftq_bpu_repair),

@@ -34,6 +34,7 @@ module kh_ftq_checker
     input ftq_block_t                                     ftq_fetch_block,
     input logic                     [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input logic                                           fetch_ftq_ready,
+    input logic                                           ftq_ucache_early_valid,
     input squash_t                                        ftq_squash,
     input bpu_meta_t                                      bpu_ftq_meta_p3,
     input bpu_repair_t                                    ftq_bpu_repair,
@@ -166,8 +167,26 @@ module kh_ftq_checker
   cover property (write_fire && occupied_count == NORMAL_LIMIT);
 
   // Check the router port
+  // A block is shown in its write cycle when nothing else waits, outside safe state
+  logic write_bypass;
+
+  assign write_bypass = bpu_ftq_write_valid_p3 && ftq_bpu_ready && route_ptr == enqueue_ptr &&
+      !safety_ftq_safe_state;
+
   fetch_valid_matches_pointers :
-  assert property (ftq_fetch_valid == (route_ptr != enqueue_ptr));
+  assert property (ftq_fetch_valid == (route_ptr != enqueue_ptr || write_bypass));
+
+  fetch_bypass_block :
+  assert property (write_bypass |-> ftq_fetch_block == bpu_ftq_block_p3);
+
+  fetch_bypass_seen :
+  cover property (write_bypass && fetch_ftq_ready && !squash);
+
+  // Look up early only for a back-end or decoder redirect without a target fault, outside safe
+  // state
+  early_lookup_rule :
+  assert property (ftq_ucache_early_valid == (squash && !restart && !safety_ftq_safe_state &&
+                   !(be_ftq_redirect_valid && be_ftq_redirect.target_fault != TARGET_FAULT_NONE)));
 
   fetch_index_is_route :
   assert property (ftq_fetch_index == route_ptr[FTQ_INDEX_WIDTH-1:0]);

@@ -17,6 +17,10 @@ module kh_uop_cache_checker
     input uop_cache_result_t ucache_fetch_result,
     input logic              fetch_ucache_result_ready,
     input logic              fetch_ucache_result_accept,
+    input logic              ftq_ucache_early_valid,
+    input logic              ucache_fetch_early_ready,
+    input logic              fetch_ucache_early_take,
+    input logic              fetch_ucache_early_drop,
 
     input logic        [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid,
     input decode_uop_t [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop,
@@ -69,6 +73,7 @@ module kh_uop_cache_checker
   logic lookup_taken;
   logic result_taken;
   logic hit_taken;
+  logic early_taken;
   logic error_reported;
   logic [2*WAYS-1:0] reported_lines;
   logic offline;
@@ -80,7 +85,9 @@ module kh_uop_cache_checker
 
   assign lookup_taken = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !ftq_squash.valid;
   assign result_taken = ucache_fetch_result_valid && fetch_ucache_result_ready && !ftq_squash.valid;
-  assign hit_taken = result_taken && fetch_ucache_result_accept && ucache_fetch_result.hit;
+  assign early_taken = ucache_fetch_early_ready && fetch_ucache_early_take && !ftq_squash.valid;
+  assign hit_taken = (result_taken || early_taken) && fetch_ucache_result_accept &&
+      ucache_fetch_result.hit;
 
   // Reset and known values
   a_quiet_in_reset :
@@ -134,7 +141,7 @@ module kh_uop_cache_checker
 
   a_no_uops_on_reject :
   assert property (@(posedge clk) disable iff (!rst_n)
-    result_taken && !(fetch_ucache_result_accept && ucache_fetch_result.hit) |=>
+    (result_taken || early_taken) && !(fetch_ucache_result_accept && ucache_fetch_result.hit) |=>
       ucache_deliver_valid == '0);
 
   a_uops_on_accept :
@@ -203,6 +210,41 @@ module kh_uop_cache_checker
       order_count_q  <= count_next;
     end
   end
+
+  // An early result answers the restart PC of the last squash, once, and never on the result port
+  logic                early_asked_q;
+  logic [PC_WIDTH-1:0] early_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_asked_q <= 1'b0;
+    end else if (ftq_squash.valid) begin
+      early_asked_q <= ftq_ucache_early_valid;
+    end else if (early_taken || fetch_ucache_early_drop) begin
+      early_asked_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftq_squash.valid) begin
+      early_target_q <= ftq_squash.target;
+    end
+  end
+
+  a_early_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) ucache_fetch_early_ready |-> early_asked_q);
+
+  a_early_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_early_ready && ucache_fetch_result.hit |->
+      ucache_fetch_result.lookup_pc == early_target_q);
+
+  a_early_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_early_ready |-> !ucache_fetch_result_valid);
+
+  c_early_hit_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) early_taken && hit_taken);
 
   a_result_has_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) result_taken |-> order_count_q != 0);

@@ -113,6 +113,22 @@ module kh_deliver
   assign path_blocked = redirect_valid_q | halted_q;
   assign input_accept = ~ftq_squash.valid & ~path_blocked;
 
+  // Skip the queues and the merge for a cache segment that arrives with its token while delivery
+  // holds nothing else. Its first lanes go straight into the check register, and lanes past the
+  // register's width go into the cache queue behind the token, which the merge then closes. The
+  // shape decision reads registers only, so the squash stays off the lane shift.
+  logic skip_shape;
+  logic skip_shift;
+  logic merge_skip;
+  logic queues_empty;
+  logic check_empty;
+
+  assign skip_shape = queues_empty & check_empty & fetch_deliver_token_valid &
+      (fetch_deliver_token.path == PATH_UOP_CACHE) & ucache_deliver_valid[0] &
+      deliver_fetch_token_ready & deliver_ucache_ready;
+  assign skip_shift = skip_shape & ucache_deliver_valid[RENAME_WIDTH];
+  assign merge_skip = skip_shape & input_accept;
+
   // Decode path queue
   decode_uop_t [DECODE_QUEUE_DEPTH-1:0] decode_queue_q;
   logic [DECODE_POINTER_WIDTH-1:0] decode_head_q;
@@ -193,7 +209,8 @@ module kh_deliver
 
   assign cache_free = CACHE_COUNT_WIDTH'(CACHE_QUEUE_DEPTH) - cache_count_q;
   assign deliver_ucache_ready = active_q & (cache_free >= CACHE_COUNT_WIDTH'(UOP_CACHE_PATH_WIDTH));
-  assign cache_write = deliver_ucache_ready & ucache_deliver_valid[0] & input_accept;
+  assign cache_write = deliver_ucache_ready & ucache_deliver_valid[0] & input_accept &
+      (~skip_shape | skip_shift);
 
   // The cache path never carries a refetch or a segment_end_only lane
   logic unused_cache_flags;
@@ -206,11 +223,13 @@ module kh_deliver
     end
   end
 
-  // Count the lanes, contiguous from lane 0
+  // Count the lanes, contiguous from lane 0, less those that a skip takes
   always_comb begin
     cache_write_count = '0;
     for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
-      cache_write_count += CACHE_LANE_COUNT_WIDTH'(ucache_deliver_valid[lane]);
+      if (!skip_shift || lane >= RENAME_WIDTH) begin
+        cache_write_count += CACHE_LANE_COUNT_WIDTH'(ucache_deliver_valid[lane]);
+      end
     end
   end
 
@@ -219,9 +238,14 @@ module kh_deliver
     cache_entry_write = '0;
     cache_entry_lane  = '0;
     for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
-      if (cache_write && ucache_deliver_valid[lane]) begin
+      if (cache_write && ucache_deliver_valid[lane] && !skip_shift) begin
         cache_entry_write[cache_pointer_add(cache_tail_q, lane)] = 1'b1;
         cache_entry_lane[cache_pointer_add(cache_tail_q, lane)]  = CACHE_LANE_INDEX_WIDTH'(lane);
+      end
+      if (cache_write && ucache_deliver_valid[lane] && skip_shift && lane >= RENAME_WIDTH) begin
+        cache_entry_write[cache_pointer_add(cache_tail_q, lane-RENAME_WIDTH)] = 1'b1;
+        cache_entry_lane[cache_pointer_add(cache_tail_q, lane-RENAME_WIDTH)] =
+            CACHE_LANE_INDEX_WIDTH'(lane);
       end
     end
   end
@@ -270,7 +294,8 @@ module kh_deliver
 
   assign deliver_fetch_token_ready = active_q &
       (order_count_q != ORDER_COUNT_WIDTH'(ORDER_QUEUE_DEPTH));
-  assign order_write = fetch_deliver_token_valid & deliver_fetch_token_ready & input_accept;
+  assign order_write = fetch_deliver_token_valid & deliver_fetch_token_ready & input_accept &
+      (~skip_shape | skip_shift);
 
   // The merge follows the path alone, the FTQ index is for the checker
   logic unused_token_index;
@@ -375,9 +400,34 @@ module kh_deliver
   assign check_free_c = ~check_valid_c[0] | check_advance_c;
   assign check_fire_c = check_advance_c & ~path_blocked & ~ftq_squash.valid;
 
+  assign check_empty = ~check_valid_c[0];
+  assign queues_empty = (decode_count_q == '0) & (cache_count_q == '0) & (order_count_q == '0);
+
+  // Load the skipped lanes as the merge would present cache lanes
+  check_uop_t [RENAME_WIDTH-1:0] skip_uop;
+  logic [RENAME_WIDTH-1:0] skip_valid;
+  logic [LANE_COUNT_WIDTH-1:0] skip_count;
+
+  always_comb begin
+    skip_count = '0;
+    for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
+      skip_valid[lane] = ucache_deliver_valid[lane];
+      skip_count += LANE_COUNT_WIDTH'(ucache_deliver_valid[lane]);
+      skip_uop[lane] = '{
+          path: PATH_UOP_CACHE,
+          refetch: 1'b0,
+          incomplete: 1'b0,
+          next_pc: ucache_deliver_uop[lane].next_pc,
+          uop: ucache_deliver_uop[lane].uop
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (merge_fire_m) begin
       check_uop_c <= merge_uop_m;
+    end else if (merge_skip) begin
+      check_uop_c <= skip_uop;
     end
   end
 
@@ -385,9 +435,10 @@ module kh_deliver
     if (!rst_n) begin
       check_valid_c <= '0;
       check_count_c <= '0;
-    end else if (ftq_squash.valid || path_blocked || merge_fire_m || check_advance_c) begin
-      check_valid_c <= merge_fire_m ? merge_valid_m : '0;
-      check_count_c <= merge_fire_m ? merge_count_m : '0;
+    end else if (ftq_squash.valid || path_blocked || merge_fire_m || merge_skip ||
+                 check_advance_c) begin
+      check_valid_c <= merge_fire_m ? merge_valid_m : merge_skip ? skip_valid : '0;
+      check_count_c <= merge_fire_m ? merge_count_m : merge_skip ? skip_count : '0;
     end
   end
 

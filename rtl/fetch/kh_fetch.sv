@@ -22,6 +22,8 @@ module kh_fetch
     input  ftq_block_t                       ftq_fetch_block,
     input  logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     output logic                             fetch_ftq_ready,
+    input  logic                             ftq_fetch_bypass,
+    input  ftq_block_t                       ftq_fetch_bypass_block,
 
     // Segment tokens
     output logic           fetch_deliver_token_valid,
@@ -62,7 +64,13 @@ module kh_fetch
     input  logic              ucache_fetch_result_valid,
     input  uop_cache_result_t ucache_fetch_result,
     output logic              fetch_ucache_result_ready,
-    output logic              fetch_ucache_result_accept
+    output logic              fetch_ucache_result_accept,
+
+    // Early lookup of the restart PC
+    input  logic              ucache_fetch_early_ready,
+    output logic              fetch_ucache_early_take,
+    output logic              fetch_ucache_early_drop,
+    output uop_cache_lookup_t fetch_ucache_early_block
 );
 
   localparam int unsigned WINDOW_INDEX_WIDTH = PC_WIDTH - WINDOW_OFFSET_WIDTH;
@@ -111,101 +119,96 @@ module kh_fetch
 
   typedef logic [FLIGHT_POINTER_WIDTH-1:0] flight_pointer_t;
 
-  logic                                       squash_valid;
-  logic                                       out_of_reset_q;
+  logic                                      squash_valid;
+  logic                                      out_of_reset_q;
 
-  // Split of the incoming block
-  logic            [  WINDOW_INDEX_WIDTH-1:0] start_window;
-  logic            [  WINDOW_INDEX_WIDTH-1:0] following_window;
-  logic            [  WINDOW_INDEX_WIDTH-1:0] end_window;
-  logic            [HALFWORD_INDEX_WIDTH-1:0] start_halfword;
-  logic            [HALFWORD_INDEX_WIDTH-1:0] end_halfword;
-  logic                                       ends_in_first;
-  logic                                       ends_at_window_end;
-  logic                                       ends_in_second;
-  logic                                       end_in_range;
-  flight_block_t                              incoming_block;
+  // Incoming block, checked
+  flight_block_t                             incoming_block;
+  flight_block_t                             bypass_block;
 
   // End of the last accepted block
-  logic                                       previous_end_valid_q;
-  logic            [            PC_WIDTH-1:0] previous_end_q;
+  logic                                      previous_end_valid_q;
+  logic            [           PC_WIDTH-1:0] previous_end_q;
 
   // Blocks in flight: accepted, looked up, routed
-  flight_block_t                              flight_q                     [ FLIGHT_DEPTH];
-  flight_pointer_t                            flight_write_q;
-  flight_pointer_t                            flight_issue_q;
-  flight_pointer_t                            flight_route_q;
-  logic                                       flight_push;
-  logic                                       lookup_fire;
-  logic                                       lookup_held_q;
-  logic                                       issue_pending;
-  logic                                       route_direct;
-  logic                                       head_unlooked;
-  ftq_block_t                                 issue_block;
-  logic            [     FTQ_INDEX_WIDTH-1:0] issue_index;
-  flight_block_t                              route_block;
+  flight_block_t                             flight_q                     [ FLIGHT_DEPTH];
+  flight_pointer_t                           flight_write_q;
+  flight_pointer_t                           flight_issue_q;
+  flight_pointer_t                           flight_route_q;
+  logic                                      flight_push;
+  logic                                      lookup_fire;
+  logic                                      lookup_held_q;
+  logic                                      issue_pending;
+  logic                                      route_direct;
+  logic                                      route_early;
+  logic                                      flight_empty;
+  logic                                      result_present;
+  logic                                      head_unlooked;
+  ftq_block_t                                issue_block;
+  logic            [    FTQ_INDEX_WIDTH-1:0] issue_index;
+  flight_block_t                             route_block;
 
   // Routing state of the previous segment
-  logic                                       previous_decode_aligned_q;
-  logic                                       previous_cache_q;
-  logic            [            PC_WIDTH-1:0] previous_cache_end_q;
+  logic                                      previous_decode_aligned_q;
+  logic                                      previous_cache_q;
+  logic            [           PC_WIDTH-1:0] previous_cache_end_q;
 
   // Routing decision
-  logic                                       route_fire;
-  logic                                       route_room;
-  logic                                       route_continues;
-  logic                                       previous_end_inside;
-  logic            [            PC_WIDTH-1:0] required_start;
-  logic                                       take_cache;
-  logic                                       take_decode;
-  logic            [            PC_WIDTH-1:0] segment_start;
-  segment_t                                   routed_segment;
+  logic                                      route_fire;
+  logic                                      route_room;
+  logic                                      route_continues;
+  logic                                      previous_end_inside;
+  logic            [           PC_WIDTH-1:0] required_start;
+  logic                                      take_cache;
+  logic                                      take_decode;
+  logic            [           PC_WIDTH-1:0] segment_start;
+  segment_t                                  routed_segment;
 
   // Decode segment queue
-  segment_t                                   segment_queue_q              [SEGMENT_DEPTH];
-  logic            [ SEGMENT_INDEX_WIDTH-1:0] segment_read_q;
-  logic            [ SEGMENT_INDEX_WIDTH-1:0] segment_write_q;
-  logic            [ SEGMENT_COUNT_WIDTH-1:0] segment_count_q;
-  logic                                       segment_push;
-  logic                                       segment_pop;
-  segment_t                                   head_segment;
-  logic                                       head_valid;
-  logic                                       second_window_q;
+  segment_t                                  segment_queue_q              [SEGMENT_DEPTH];
+  logic            [SEGMENT_INDEX_WIDTH-1:0] segment_read_q;
+  logic            [SEGMENT_INDEX_WIDTH-1:0] segment_write_q;
+  logic            [SEGMENT_COUNT_WIDTH-1:0] segment_count_q;
+  logic                                      segment_push;
+  logic                                      segment_pop;
+  segment_t                                  head_segment;
+  logic                                      head_valid;
+  logic                                      second_window_q;
 
   // Token queue
-  segment_token_t                             token_queue_q                [  TOKEN_DEPTH];
-  logic            [   TOKEN_INDEX_WIDTH-1:0] token_read_q;
-  logic            [   TOKEN_INDEX_WIDTH-1:0] token_write_q;
-  logic            [   TOKEN_COUNT_WIDTH-1:0] token_count_q;
-  logic            [   TOKEN_COUNT_WIDTH-1:0] token_push_count;
-  segment_token_t                             first_token;
-  logic                                       token_pop;
+  segment_token_t                            token_queue_q                [  TOKEN_DEPTH];
+  logic            [  TOKEN_INDEX_WIDTH-1:0] token_read_q;
+  logic            [  TOKEN_INDEX_WIDTH-1:0] token_write_q;
+  logic            [  TOKEN_COUNT_WIDTH-1:0] token_count_q;
+  logic            [  TOKEN_COUNT_WIDTH-1:0] token_push_count;
+  segment_token_t                            first_token;
+  logic                                      token_pop;
 
   // Head window
-  fetch_window_t                              head_window;
-  logic                                       head_last;
-  logic                                       head_in_second;
-  logic                                       head_translate;
+  fetch_window_t                             head_window;
+  logic                                      head_last;
+  logic                                      head_in_second;
+  logic                                      head_translate;
 
   // Slot allocation
-  logic                                       route_buffer_alloc_valid;
-  logic                                       route_buffer_alloc_translate;
-  fetch_window_t                              route_buffer_alloc_window;
-  logic                                       buffer_route_credit;
-  logic            [      FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
-  logic                                       buffer_route_empty_next;
-  logic                                       window_advance;
+  logic                                      route_buffer_alloc_valid;
+  logic                                      route_buffer_alloc_translate;
+  fetch_window_t                             route_buffer_alloc_window;
+  logic                                      buffer_route_credit;
+  logic            [     FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
+  logic                                      buffer_route_empty_next;
+  logic                                      window_advance;
 
   // Safe state
-  logic                                       safe_state_q;
-  logic                                       itlb_shown_q;
-  logic                                       idle_q;
+  logic                                      safe_state_q;
+  logic                                      itlb_shown_q;
+  logic                                      idle_q;
 
   // iTLB request
-  logic                                       itlb_fresh_valid;
-  logic                                       itlb_hold_q;
-  logic            [            PC_WIDTH-1:0] itlb_hold_vaddr_q;
-  logic            [      FETCH_ID_WIDTH-1:0] itlb_hold_id_q;
+  logic                                      itlb_fresh_valid;
+  logic                                      itlb_hold_q;
+  logic            [           PC_WIDTH-1:0] itlb_hold_vaddr_q;
+  logic            [     FETCH_ID_WIDTH-1:0] itlb_hold_id_q;
 
   assign squash_valid = ftq_squash.valid;
 
@@ -218,50 +221,71 @@ module kh_fetch
     end
   end
 
-  // Locate the block end
-  always_comb begin
-    start_window = ftq_fetch_block.start_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  // Check a block from the FTQ
+  // A block end outside the 32 bytes after its start is a bad prediction. It is
+  // fetched and looked up as a plain window-end block, and the continuity check
+  // repairs the path.
+  function automatic flight_block_t check_block(
+      input ftq_block_t block, input logic [FTQ_INDEX_WIDTH-1:0] index, input logic end_valid,
+      input logic [PC_WIDTH-1:0] end_pc);
+    logic          [  WINDOW_INDEX_WIDTH-1:0] start_window;
+    logic          [  WINDOW_INDEX_WIDTH-1:0] following_window;
+    logic          [  WINDOW_INDEX_WIDTH-1:0] end_window;
+    logic          [HALFWORD_INDEX_WIDTH-1:0] start_halfword;
+    logic          [HALFWORD_INDEX_WIDTH-1:0] end_halfword;
+    logic                                     ends_in_first;
+    logic                                     ends_at_window_end;
+    logic                                     ends_in_second;
+    logic                                     end_in_range;
+    flight_block_t                            checked;
+
+    // Locate the block end
+    start_window = block.start_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
     following_window = start_window + 1'b1;
-    end_window = ftq_fetch_block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
-    start_halfword = ftq_fetch_block.start_pc[WINDOW_OFFSET_WIDTH-1:1];
-    end_halfword = ftq_fetch_block.end_pc[WINDOW_OFFSET_WIDTH-1:1];
+    end_window = block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+    start_halfword = block.start_pc[WINDOW_OFFSET_WIDTH-1:1];
+    end_halfword = block.end_pc[WINDOW_OFFSET_WIDTH-1:1];
 
     ends_in_first = (end_window == start_window) && (end_halfword > start_halfword);
     ends_at_window_end = (end_window == following_window) && (end_halfword == '0);
     ends_in_second     = (end_window == following_window) && (end_halfword != '0)
                          && (end_halfword <= start_halfword);
     end_in_range = ends_in_first || ends_at_window_end || ends_in_second;
-  end
 
-  // Check the incoming block
-  // A block end outside the 32 bytes after its start is a bad prediction. It is
-  // fetched and looked up as a plain window-end block, and the continuity check
-  // repairs the path.
-  always_comb begin
-    incoming_block                     = '0;
-    incoming_block.block               = ftq_fetch_block;
-    incoming_block.ftq_index           = ftq_fetch_index;
-    incoming_block.two_windows         = ends_in_second;
-    incoming_block.second_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
-    incoming_block.ends_aligned        = ends_at_window_end || !end_in_range;
-    incoming_block.follow_pc           = ftq_fetch_block.next_pc;
+    // Fill the flight entry
+    checked = '0;
+    checked.block = block;
+    checked.ftq_index = index;
+    checked.two_windows = ends_in_second;
+    checked.second_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
+    checked.ends_aligned = ends_at_window_end || !end_in_range;
+    checked.follow_pc = block.next_pc;
 
     if (ends_in_first) begin
-      incoming_block.first_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
+      checked.first_end_halfword = HALFWORD_COUNT_WIDTH'(end_halfword);
     end else begin
-      incoming_block.first_end_halfword = HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS);
+      checked.first_end_halfword = HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS);
     end
 
     if (!end_in_range) begin
-      incoming_block.block.end_pc   = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
-      incoming_block.block.end_kind = END_WINDOW;
-      incoming_block.block.end_cfi  = CFI_NONE;
-      incoming_block.block.next_pc  = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      checked.block.end_pc   = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
+      checked.block.end_kind = END_WINDOW;
+      checked.block.end_cfi  = CFI_NONE;
+      checked.block.next_pc  = {following_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
     end
 
-    incoming_block.sequential = previous_end_valid_q
-                                && (ftq_fetch_block.start_pc == previous_end_q);
-  end
+    checked.sequential = end_valid && (block.start_pc == end_pc);
+    return checked;
+  endfunction
+
+  // Check the block on the port, and again the block that the FTQ shows in its write cycle,
+  // which comes from P3 flops without the FTQ's entry select and feeds the early routing
+  assign incoming_block = check_block(
+      ftq_fetch_block, ftq_fetch_index, previous_end_valid_q, previous_end_q
+  );
+  assign bypass_block = check_block(
+      ftq_fetch_bypass_block, ftq_fetch_index, previous_end_valid_q, previous_end_q
+  );
 
   // Accept a block while the flight queue has room
   assign fetch_ftq_ready = out_of_reset_q
@@ -297,7 +321,8 @@ module kh_fetch
       flight_route_q <= '0;
     end else begin
       flight_write_q <= flight_write_q + FLIGHT_POINTER_WIDTH'(flight_push);
-      flight_issue_q <= flight_issue_q + FLIGHT_POINTER_WIDTH'(lookup_fire || route_direct);
+      flight_issue_q <= flight_issue_q + FLIGHT_POINTER_WIDTH'(lookup_fire || route_direct ||
+                                                              route_early);
       flight_route_q <= flight_route_q + FLIGHT_POINTER_WIDTH'(route_fire);
     end
   end
@@ -344,22 +369,36 @@ module kh_fetch
   assign head_unlooked = flight_route_q == flight_issue_q;
   assign route_direct = safety_fetch_safe_state && route_room && !squash_valid && head_unlooked &&
       issue_pending && !lookup_held_q;
+
+  // Route the first block after a squash in the cycle it arrives, against the early lookup that
+  // the cache holds for it. The block still enters the flight queue, already routed. A block
+  // accepted without it drops the early lookup, which would otherwise hold U2.
+  assign flight_empty = flight_write_q == flight_route_q;
+  assign route_early = flight_push && flight_empty && ftq_fetch_bypass && ucache_fetch_early_ready &&
+      route_room && !safety_fetch_safe_state;
+  assign fetch_ucache_early_take = route_early;
+  assign fetch_ucache_early_drop = flight_push && !route_early;
+  assign fetch_ucache_early_block.pc = bypass_block.block.start_pc;
+  assign fetch_ucache_early_block.ftq_index = ftq_fetch_index;
+  assign fetch_ucache_early_block.block = bypass_block.block;
+
   assign route_fire = (ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid) ||
-      route_direct;
-  assign route_block = flight_q[flight_route_q[FLIGHT_INDEX_WIDTH-1:0]];
+      route_direct || route_early;
+  assign route_block = flight_empty ? bypass_block : flight_q[flight_route_q[FLIGHT_INDEX_WIDTH-1:0]];
+  assign result_present = !head_unlooked || flight_empty;
 
   // Route the head block
   always_comb begin
     route_continues = previous_decode_aligned_q && route_block.sequential;
 
     // Start after the previous cache segment when it ends inside this block
-    previous_end_inside = previous_cache_q && route_block.sequential && !head_unlooked
+    previous_end_inside = previous_cache_q && route_block.sequential && result_present
                           && (previous_cache_end_q < route_block.block.end_pc);
     required_start = previous_end_inside ? previous_cache_end_q : route_block.block.start_pc;
 
     take_cache = ucache_fetch_result.hit && (ucache_fetch_result.lookup_pc == required_start)
                  && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE)
-                 && !head_unlooked;
+                 && result_present;
     take_decode = !take_cache || !ucache_fetch_result.block_done;
     segment_start = take_cache ? ucache_fetch_result.end_pc : required_start;
   end

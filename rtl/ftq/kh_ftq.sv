@@ -57,6 +57,13 @@ module kh_ftq
     output logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input  logic                             fetch_ftq_ready,
 
+    // Block shown in its write cycle, straight from P3
+    output logic       ftq_fetch_bypass,
+    output ftq_block_t ftq_fetch_bypass_block,
+
+    // Early micro-op cache lookup of the restart PC
+    output logic ftq_ucache_early_valid,
+
     // Squash broadcast
     output squash_t ftq_squash
 );
@@ -186,6 +193,11 @@ module kh_ftq
     else ftq_squash.target = deliver_ftq_redirect.target;
   end
 
+  // Look up the restart PC early for a back-end or decoder redirect that fetch will route as
+  // predicted. A target fault goes to decode, and safe-state fetch looks nothing up.
+  assign ftq_ucache_early_valid = squash_valid && !restart_win && !safety_ftq_safe_state &&
+      !(be_ftq_redirect_valid && be_ftq_redirect.target_fault != TARGET_FAULT_NONE);
+
   always_comb begin
     ftq_bpu_restart_valid = squash_valid;
     ftq_bpu_restart.pc = ftq_squash.target;
@@ -280,9 +292,17 @@ module kh_ftq
       occupied_count < PREDICTION_LIMIT;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
-  assign ftq_fetch_valid = route_ptr != enqueue_ptr;
+  // Show a block in its write cycle while nothing else waits for the router. The bypass reads
+  // only P3 flops and this unit's registers, so the squash stays off the router's input.
+  logic write_bypass;
+
+  assign write_bypass = bpu_ftq_write_valid_p3 && ftq_bpu_ready && route_ptr == enqueue_ptr &&
+      !safety_ftq_safe_state;
+  assign ftq_fetch_valid = route_ptr != enqueue_ptr || write_bypass;
   assign ftq_fetch_index = route_index;
-  assign ftq_fetch_block = entry_block[route_index];
+  assign ftq_fetch_block = write_bypass ? bpu_ftq_block_p3 : entry_block[route_index];
+  assign ftq_fetch_bypass = write_bypass;
+  assign ftq_fetch_bypass_block = bpu_ftq_block_p3;
   assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
 
   // Accept a commit only inside the routed range and not past a truncation

@@ -26,6 +26,13 @@ module kh_uop_cache
     input  logic              fetch_ucache_result_ready,
     input  logic              fetch_ucache_result_accept,
 
+    // Early lookup of the restart PC
+    input  logic              ftq_ucache_early_valid,
+    output logic              ucache_fetch_early_ready,
+    input  logic              fetch_ucache_early_take,
+    input  logic              fetch_ucache_early_drop,
+    input  uop_cache_lookup_t fetch_ucache_early_block,
+
     // Delivery
     output logic        [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_valid,
     output decode_uop_t [UOP_CACHE_PATH_WIDTH-1:0] ucache_deliver_uop,
@@ -118,6 +125,13 @@ module kh_uop_cache
 
   assign offline = |array_offline;
 
+  // Drop a held early lookup when fetch routes without it, when its lines may change, or when the
+  // controller takes the arrays. A waiting fill is not a reason, because the first block after the
+  // squash arrives without any help from the fill and ends the wait.
+  logic early_cancel;
+
+  assign early_cancel = fetch_ucache_early_drop || be_ucache_flush_valid || notice_valid || offline;
+
   kh_uop_cache_lookup u_lookup (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -128,6 +142,12 @@ module kh_uop_cache
       .lookup_valid            (fetch_ucache_lookup_valid),
       .lookup                  (fetch_ucache_lookup),
       .lookup_ready            (ucache_fetch_lookup_ready),
+      .early_valid             (ftq_ucache_early_valid),
+      .early_pc                (ftq_squash.target),
+      .early_cancel            (early_cancel),
+      .early_ready             (ucache_fetch_early_ready),
+      .early_take              (fetch_ucache_early_take),
+      .early_block             (fetch_ucache_early_block),
       .result_valid            (ucache_fetch_result_valid),
       .result                  (ucache_fetch_result),
       .result_ready            (fetch_ucache_result_ready),
@@ -528,10 +548,10 @@ module kh_uop_cache
     end
   end
 
-  // Only the squash strobe, the notice's set pair and the blocking state of the fill are used here;
-  // the blocking state is read by the checker.
+  // Only the squash strobe and target, the notice's set pair and the blocking state of the fill are
+  // used here; the blocking state is read by the checker.
   logic unused_inputs;
-  assign unused_inputs = ^{ftq_squash.from_backend, ftq_squash.target,
+  assign unused_inputs = ^{ftq_squash.from_backend,
                            l1i_ucache_evict_paddr[PA_WIDTH-1:PAIR_LSB+SET_WIDTH-1],
                            l1i_ucache_evict_paddr[PAIR_LSB-1:0], blocked_set, blocked_straddle};
 

@@ -18,6 +18,14 @@ module kh_uop_cache_lookup
     input  uop_cache_lookup_t lookup,
     output logic              lookup_ready,
 
+    // Early lookup of the restart PC, routed with the first block after the squash
+    input  logic                             early_valid,
+    input  logic              [PC_WIDTH-1:0] early_pc,
+    input  logic                             early_cancel,
+    output logic                             early_ready,
+    input  logic                             early_take,
+    input  uop_cache_lookup_t                early_block,
+
     // Result to the router
     output logic              result_valid,
     output uop_cache_result_t result,
@@ -88,18 +96,48 @@ module kh_uop_cache_lookup
     logic [WAYS-1:0]                 second_set_present;
   } match_t;
 
-  logic     running_q;
-  logic     u1_valid_q;
-  logic     u1_read_q;
-  request_t u1_request_q;
-  logic     u1_advance;
-  logic     u2_valid_q;
-  logic     u2_read_q;
-  request_t u2_request_q;
-  match_t   u2_match_q;
-  logic     u2_advance;
-  logic     lookup_take_u0;
-  request_t request_u0;
+  logic                    running_q;
+  logic                    u1_valid_q;
+  logic                    u1_read_q;
+  request_t                u1_request_q;
+  logic                    u1_advance;
+  logic                    u2_valid_q;
+  logic                    u2_read_q;
+  request_t                u2_request_q;
+  match_t                  u2_match_q;
+  logic                    u2_advance;
+  logic                    lookup_take_u0;
+  request_t                request_u0;
+  logic                    early_pending_q;
+  logic     [PC_WIDTH-1:0] early_pc_q;
+  logic                    early_u1_q;
+  logic                    early_u2_q;
+  logic                    kill_u1;
+  logic                    kill_u2;
+
+  // Block end in halfwords from the start window base
+  function automatic logic [BLOCK_END_WIDTH-1:0] block_end_of(
+      input logic [WINDOW_WIDTH-1:0] start_window, input logic [PC_WIDTH-1:1] end_pc);
+    if (end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] == start_window) begin
+      return {2'b00, end_pc[WINDOW_OFFSET_WIDTH-1:1]};
+    end
+    return {2'b01, end_pc[WINDOW_OFFSET_WIDTH-1:1]};
+  endfunction
+
+  // Hold the restart PC for one cycle while U0 takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_pending_q <= 1'b0;
+    end else begin
+      early_pending_q <= squash_valid && early_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (squash_valid) begin
+      early_pc_q <= early_pc;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,27 +149,51 @@ module kh_uop_cache_lookup
 
   // U0: take the lookup and read both tag banks; stop taking while the fill asks for the ports
   // While an array is offline the lookup is taken without a read and answers as a miss.
-  assign lookup_ready = running_q && (!u1_valid_q || u1_advance) && !fill_request;
-  assign lookup_take_u0 = lookup_valid && lookup_ready && !squash_valid;
+  // The early lookup takes U0 ahead of the router, and also while the fill asks for the ports,
+  // because the fill only waits one cycle longer. The squash has emptied U1, so U0 is free.
+  logic                port_ready;
+  logic [PC_WIDTH-1:0] pc_u0;
+
+  assign port_ready = running_q && (!u1_valid_q || u1_advance);
+  assign lookup_ready = port_ready && !fill_request && !early_pending_q;
+  assign lookup_take_u0 = ((lookup_valid && !fill_request) || early_pending_q) && port_ready &&
+      !squash_valid;
+  assign pc_u0 = early_pending_q ? early_pc_q : lookup.pc;
   assign tag_read_u0 = lookup_take_u0 && !offline;
-  assign tag_read_set_u0 = lookup.pc[SET_INDEX_LSB+:SET_WIDTH];
+  assign tag_read_set_u0 = pc_u0[SET_INDEX_LSB+:SET_WIDTH];
 
-  // Block end in halfwords from the start window base
+  // Build the request. The early lookup has no block yet, so it reads both lines as far as they
+  // go and U2 cuts them to the block that the router routes with it.
   always_comb begin
-    logic [WINDOW_WIDTH-1:0] start_window;
-    logic [WINDOW_WIDTH-1:0] end_window;
-
-    start_window = lookup.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
-    end_window = lookup.block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
-
-    request_u0.pc = lookup.pc;
+    request_u0.pc = pc_u0;
     request_u0.ftq_index = lookup.ftq_index;
     request_u0.block = lookup.block;
-    request_u0.next_window = start_window + 1'b1;
-    if (end_window == start_window) begin
-      request_u0.block_end = {2'b00, lookup.block.end_pc[WINDOW_OFFSET_WIDTH-1:1]};
+    request_u0.next_window = pc_u0[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+    request_u0.block_end =
+        block_end_of(lookup.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH], lookup.block.end_pc[PC_WIDTH-1:1]);
+    if (early_pending_q) begin
+      request_u0.ftq_index = '0;
+      request_u0.block = '0;
+      request_u0.block_end = '1;
+    end
+  end
+
+  // Drop an early lookup that the router will not route, or whose lines may change while it
+  // waits
+  assign kill_u1 = early_cancel && u1_valid_q && early_u1_q;
+  assign kill_u2 = early_cancel && u2_valid_q && early_u2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_u1_q <= 1'b0;
+      early_u2_q <= 1'b0;
     end else begin
-      request_u0.block_end = {2'b01, lookup.block.end_pc[WINDOW_OFFSET_WIDTH-1:1]};
+      if (lookup_take_u0) begin
+        early_u1_q <= early_pending_q;
+      end
+      if (u1_advance) begin
+        early_u2_q <= early_u1_q;
+      end
     end
   end
 
@@ -142,7 +204,7 @@ module kh_uop_cache_lookup
       u1_valid_q <= 1'b0;
     end else if (lookup_take_u0) begin
       u1_valid_q <= 1'b1;
-    end else if (u1_advance) begin
+    end else if (u1_advance || kill_u1) begin
       u1_valid_q <= 1'b0;
     end
   end
@@ -358,7 +420,7 @@ module kh_uop_cache_lookup
     end else if (squash_valid) begin
       straddle_valid_q <= 1'b0;
     end else if (u1_advance) begin
-      straddle_valid_q <= match_u1.first_hit && straddle_end_u1;
+      straddle_valid_q <= match_u1.first_hit && straddle_end_u1 && !early_u1_q;
     end
   end
 
@@ -377,8 +439,8 @@ module kh_uop_cache_lookup
     end else if (squash_valid) begin
       u2_valid_q <= 1'b0;
     end else if (u1_advance) begin
-      u2_valid_q <= 1'b1;
-    end else if (u2_advance) begin
+      u2_valid_q <= !kill_u1;
+    end else if (u2_advance || kill_u2) begin
       u2_valid_q <= 1'b0;
     end
   end
@@ -542,6 +604,23 @@ module kh_uop_cache_lookup
 
   assign window_base_u2 = {window_u2, {WINDOW_OFFSET_WIDTH{1'b0}}};
 
+  // Take the block from the router for an early lookup
+  ftq_block_t                       block_u2;
+  logic       [BLOCK_END_WIDTH-1:0] block_end_u2;
+  logic       [FTQ_INDEX_WIDTH-1:0] ftq_index_u2;
+
+  always_comb begin
+    block_u2     = u2_request_q.block;
+    block_end_u2 = u2_request_q.block_end;
+    ftq_index_u2 = u2_request_q.ftq_index;
+    if (early_u2_q) begin
+      block_u2 = early_block.block;
+      block_end_u2 = block_end_of(early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
+                                  early_block.block.end_pc[PC_WIDTH-1:1]);
+      ftq_index_u2 = early_block.ftq_index;
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic                             from_first;
     slot_t                            slot;
@@ -591,25 +670,24 @@ module kh_uop_cache_lookup
 
     // Truncate to the block
     assign lane_valid_u2[lane] = in_line && line_ok &&
-        (BLOCK_END_WIDTH'(block_halfword) < u2_request_q.block_end);
+        (BLOCK_END_WIDTH'(block_halfword) < block_end_u2);
 
     // Prediction as the aligner attaches it
-    assign end_match = (u2_request_q.block.end_kind == END_TAKEN) &&
-        (lane_end_u2[lane] == u2_request_q.block_end);
-    assign slot_match = (u2_request_q.block.branch_valid[0] &&
-                         u2_request_q.block.branch_offset[0] == block_halfword) ||
-        (u2_request_q.block.branch_valid[1] && u2_request_q.block.branch_offset[1] == block_halfword);
+    assign end_match = (block_u2.end_kind == END_TAKEN) && (lane_end_u2[lane] == block_end_u2);
+    assign slot_match = (block_u2.branch_valid[0] &&
+                         block_u2.branch_offset[0] == block_halfword) ||
+        (block_u2.branch_valid[1] && block_u2.branch_offset[1] == block_halfword);
     always_comb begin
       aligned_taken  = 1'b0;
       aligned_target = '0;
       if (end_match) begin
         aligned_taken  = 1'b1;
-        aligned_target = u2_request_q.block.next_pc;
+        aligned_target = block_u2.next_pc;
       end else if (slot_match) begin
-        aligned_taken = (u2_request_q.block.branch_valid[0] && u2_request_q.block.branch_taken[0] &&
-                         u2_request_q.block.branch_offset[0] == block_halfword) ||
-            (u2_request_q.block.branch_valid[1] && u2_request_q.block.branch_taken[1] &&
-             u2_request_q.block.branch_offset[1] == block_halfword);
+        aligned_taken = (block_u2.branch_valid[0] && block_u2.branch_taken[0] &&
+                         block_u2.branch_offset[0] == block_halfword) ||
+            (block_u2.branch_valid[1] && block_u2.branch_taken[1] &&
+             block_u2.branch_offset[1] == block_halfword);
       end
     end
 
@@ -639,9 +717,9 @@ module kh_uop_cache_lookup
       lane_uop_u2[lane].segment_last = lane_last_u2[lane];
       lane_uop_u2[lane].next_pc = next_pc;
       lane_uop_u2[lane].uop.pc = pc;
-      lane_uop_u2[lane].uop.ftq_index = u2_request_q.ftq_index;
+      lane_uop_u2[lane].uop.ftq_index = ftq_index_u2;
       lane_uop_u2[lane].uop.last_in_block = lane_last_u2[lane] &&
-          (lane_end_u2[lane] >= u2_request_q.block_end);
+          (lane_end_u2[lane] >= block_end_u2);
       lane_uop_u2[lane].uop.compressed = slot.compressed;
       lane_uop_u2[lane].uop.inst = slot.inst;
       lane_uop_u2[lane].uop.op = slot.op;
@@ -666,8 +744,7 @@ module kh_uop_cache_lookup
     end
   end
 
-  assign hit_u2 = enable && lane_valid_u2[0] &&
-      (u2_request_q.block.target_fault == TARGET_FAULT_NONE);
+  assign hit_u2 = enable && lane_valid_u2[0] && (block_u2.target_fault == TARGET_FAULT_NONE);
 
   // Result to the router
   logic                    out_busy;
@@ -676,8 +753,9 @@ module kh_uop_cache_lookup
   logic                    out_load;
 
   assign out_busy = (|out_valid_q) && !deliver_ready;
-  assign result_valid = u2_valid_q && !out_busy;
-  assign u2_advance = result_valid && result_ready;
+  assign result_valid = u2_valid_q && !early_u2_q && !out_busy;
+  assign early_ready = u2_valid_q && early_u2_q && !out_busy;
+  assign u2_advance = (result_valid && result_ready) || (early_ready && early_take);
 
   always_comb begin
     result.hit = hit_u2;
@@ -686,7 +764,7 @@ module kh_uop_cache_lookup
     result.block_done = 1'b0;
     if (hit_u2) begin
       result.end_pc = window_base_u2 + PC_WIDTH'({delivered_end_u2, 1'b0});
-      result.block_done = delivered_end_u2 >= u2_request_q.block_end;
+      result.block_done = delivered_end_u2 >= block_end_u2;
     end
   end
 
@@ -703,7 +781,7 @@ module kh_uop_cache_lookup
 
     second_line_set = u2_match_q.second_next ? second_set_u2 : first_set_u2;
     hit_lines_u2 = '0;
-    if (u2_valid_q && !checked_q && hit_u2) begin
+    if (u2_valid_q && (early_u2_q ? early_take : !checked_q) && hit_u2) begin
       hit_lines_u2[{first_set_u2, u2_match_q.first_way}] = 1'b1;
       if (lane_valid_u2[LANE_INDEX_WIDTH'(u2_match_q.first_entry.count)]) begin
         hit_lines_u2[{second_line_set, u2_match_q.second_way}] = 1'b1;
@@ -739,8 +817,8 @@ module kh_uop_cache_lookup
 
   // Fields of the lookup that the cache does not use
   logic unused_lookup;
-  assign unused_lookup = ^{u2_request_q.block.start_pc, u2_request_q.block.end_pc,
-                           u2_request_q.block.end_cfi, u2_request_q.block.retry,
+  assign unused_lookup = ^{block_u2.start_pc, block_u2.end_pc, block_u2.end_cfi, block_u2.retry,
+                           early_block.pc[WINDOW_OFFSET_WIDTH-1:0],
                            u2_request_q.next_window[0]};
 
 endmodule
