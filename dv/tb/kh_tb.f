@@ -15,5 +15,6 @@ dv/tb/kh_predict_tests.sv
 dv/tb/kh_quality_tests.sv
 dv/tb/kh_bimodal_tests.sv
 dv/tb/kh_latency_tests.sv
+dv/tb/kh_restart_tests.sv
 dv/tb/kh_train_tests.sv
 dv/tb/tb.sv

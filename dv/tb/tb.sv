@@ -269,6 +269,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_restart_tests restart_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -476,7 +481,8 @@ module tb;
       default:
         if (!cache_tests.set_knobs(test_name) && !predict_tests.set_knobs(test_name)
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
-            && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name))
+            && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name)
+            && !restart_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -518,6 +524,8 @@ module tb;
       "predict_bimodal": bimodal_tests.build(test_name);
       "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
+      "restart_ftq_full", "restart_target_fault", "restart_cached_loop", "restart_rename_stall":
+        restart_tests.build(test_name);
       default: random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -572,6 +580,7 @@ module tb;
         bimodal_tests.final_checks(test_name);
         latency_tests.final_checks(test_name);
         train_tests.final_checks(test_name);
+        restart_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -642,6 +651,7 @@ module tb;
         bimodal_tests.run_events(test_name);
         latency_tests.run_events(test_name);
         train_tests.run_events(test_name);
+        restart_tests.run_events(test_name);
       join_none
       while (!backend.done && error_count < max_errors) begin
         @(posedge clk);

@@ -217,7 +217,7 @@ module tb;
   // Check the combinational outputs and step the model over the clock edge
   task automatic check_and_step();
     bit squash, flush, mispredict, restart, decoder, write, pop, commit_accept, restart_taken;
-    bit ready, keep_known, keep;
+    bit ready, keep_known, keep, bypass;
     int unsigned occupied, routed, keep_index, keep_offset, truncate_offset, commit_offset;
     int unsigned next_enqueue, next_route, next_commit;
 
@@ -240,7 +240,10 @@ module tb;
     else ready = occupied < FTQ_DEPTH - 1;
     expect_equal("ready", ftq_bpu_ready, ready);
     write = bpu_ftq_write_valid_p3 && ready && !squash;
-    pop   = model_route != model_enqueue && fetch_ftq_ready && !squash;
+    // The router also takes a block in its write cycle when nothing else waits, outside safe state
+    bypass = bpu_ftq_write_valid_p3 && ready && model_route == model_enqueue && !safety_ftq_safe_state;
+    expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue || bypass);
+    pop   = (model_route != model_enqueue || bypass) && fetch_ftq_ready && !squash;
     if (write && occupied == FTQ_DEPTH - 1) reserved_writes++;
 
     // Squash and restart outputs
