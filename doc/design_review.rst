@@ -333,3 +333,94 @@ was written. The built design is described in that document, section Training.
      - BTB writes are neither merged nor forwarded, so merging adds no loss. The lost allocation
        remains and is relearned at the next mispredict.
      - Not covered. Listed in the known issues
+
+Review of the restart path
+--------------------------
+
+The proposal for a shorter redirect refill (the proposed changes in the prediction, FTQ, fetch,
+delivery and micro-op cache documents before it was built) was reviewed before any RTL was written.
+The built design is smaller than the proposal and is described in ``doc/units/bpu_ftq.rst``, section
+Redirect refill. It writes no block into the FTQ ahead of P3, shows no lookup in the acceptance cycle
+and builds no ``straddle_into``, so the cases that concern those parts have no mechanism left to
+fail. The router never waits for the early result. The tests named below run at the top level with
+the reference model and every bound checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - P2 overrides the first block after a restart while the FTQ fills. The repair write waits for
+       ``ftq_bpu_ready`` while the early block's uops are already delivered, and the later internal
+       squash refetches them, so they are delivered twice.
+     - High
+     - No early write, repair or internal squash. P3 writes the first block once, after P2's
+       decision, and the FTQ's write bypass shows it to the router in that cycle.
+     - ``restart_ftq_full`` (commit latency 40, mispredicts that keep 11 or more entries, refill
+       blocks waiting for the full FTQ, P2 overrides in the refill). The run did not reach a
+       mispredict that keeps 14 entries
+   * - L2
+     - The first block is shown as early while no early result exists: (a) the FTQ was full, or an
+       eviction notice dropped the held result, (b) a target-fault redirect or safe state made no
+       early lookup. The router waits forever.
+     - High
+     - The FTQ raises the early lookup only for a back-end or decoder redirect without a target
+       fault, outside safe state. The router uses the early result only when
+       ``ucache_fetch_early_ready`` is high in the cycle it accepts the block, and otherwise looks
+       the block up. A notice, a flush or an offline array drops the held result.
+     - (a) ``restart_ftq_full``, ``restart_rename_stall``; (b) ``restart_target_fault``.
+       ``kh_ftq_checker`` (``early_lookup_rule``) and ``kh_uop_cache_checker`` (``a_early_asked``)
+   * - L3
+     - Early lanes lack the block's fields (``pred_taken``, ``pred_target``, the ``next_pc`` of the
+       lane that ends an ``END_TAKEN`` block, ``ftq_index``), so a cached one-block loop entered by a
+       redirect mispredicts every iteration.
+     - High
+     - U2 takes the block, its end and its FTQ index from the router when the early result is routed,
+       and builds the lanes with the same logic as for any lookup.
+     - ``restart_cached_loop`` (no decoder redirect inside the loop's window). With a deliberate test
+       bug that keeps the early lookup's empty block in U2, applied to a copy of the RTL, the test
+       fails with 20 such redirects
+   * - L4
+     - A lookup shown in the acceptance cycle is lost when ``ucache_fetch_lookup_ready`` is low.
+     - High
+     - Not built. Lookups are shown from the flight queue as before. The early routing has no lookup
+       handshake, and a block accepted without it is looked up from the flight queue.
+     - ``restart_rename_stall`` (rename stalls of 20 cycles or more while the FTQ streams, early
+       routings during a stall)
+   * - L5
+     - A repair is raised although no early write was taken.
+     - Medium
+     - No repair exists.
+     - No test, nothing to cover
+   * - L6
+     - A P2 cancel for a BTB error after the early write leaves the early entry with stale training
+       rows and a continuity failure.
+     - Medium
+     - No early write. A cancel replays the block from P0 as before, and the router routes the
+       replay, which starts at the restart PC, against the early result.
+     - No directed test. ``btb_ecc_replay`` drives replays but fails from the safety-manager stub,
+       on the base commit as well
+   * - L7
+     - With the uBTB direction bit, P2 agrees with the guess while the early-written block, P1's,
+       differs.
+     - Medium
+     - No early write. P3 writes P2's final block. The direction bit is not built.
+     - ``restart_ftq_full`` (P2 overrides in the refill)
+   * - L12
+     - ``first_p1`` must be set when P0 loads the restart and carried through P1 and P2, and cleared
+       by a restart or a P2 cancel.
+     - Low
+     - No block is marked. The cache marks its early lookup from ``ftq_ucache_early_valid`` and
+       clears it with the next squash, a drop or its routing.
+     - ``kh_uop_cache_checker`` (``a_early_asked``, ``a_early_target``) in every top-level test
+   * - L14
+     - A ``straddle_into`` lookup reads a tag bank that another lookup reads in the same cycle.
+     - Low
+     - Not built (``doc/units/fetch.rst``, Open proposals). The early lookup reads the tags through
+       U0 like any lookup, one lookup a cycle.
+     - No test, nothing to cover

@@ -614,6 +614,27 @@ Test plan
        decode-path figures are checked only when ``+decoder_latency_bound`` or
        ``+decode_latency_bound`` is given, because the requirements give no figure for them. Every
        uop is checked by the reference model
+   * - Restart with a nearly full FTQ
+     - ``restart_ftq_full``
+     - A chain of 8 stages, each falling through into the next landing and branching over it, whose
+       branches all take the round's outcome, not taken in one round of four, with commit latency 40
+       and rename always ready. Fails unless a mispredict keeps 11 or more FTQ entries, a block of the
+       refill waits for the full FTQ and P2 overrides a block of the refill
+   * - Restart with target faults
+     - ``restart_target_fault``
+     - The latency test's ring with 60 in 1000 redirects carrying a target fault. Fails unless a
+       back-end redirect with a target fault was seen. The FTQ checker requires that none of them
+       asks for an early lookup
+   * - Restart into a cached loop
+     - ``restart_cached_loop``
+     - A one-block loop of 9 compressed instructions and a backward branch at halfword 12, taken in
+       97 % of passes, entered by flushes. After three flushes, no decoder redirect may name a uop in
+       the loop's window, and a block predicted taken must have been routed against the early lookup
+   * - Restart while rename stalls
+     - ``restart_rename_stall``
+     - The latency test's ring, with a rename stall starting in 20 % of the cycles in which rename is
+       ready and 60 % of the stalls lasting 5 to 40 cycles more. Fails unless rename stalled 20 cycles or more while blocks streamed to the router and
+       a first block was routed early during a stall
    * - Kernel throughput
      - ``throughput_*``
      - One kernel with rename always ready, mispredict redirects 1 to 20 cycles late, commit latency

@@ -477,209 +477,143 @@ allowed bit are trained. The test fails unless it has seen each kind of kept ent
 target fault, a restart together with a decoder redirect and with a back-end redirect, a write into
 the sixteenth entry, and committed entries both trained and skipped.
 
-Proposed changes
-----------------
+Redirect refill
+---------------
 
-This section is a proposal for review. No RTL implements it yet. It brings the redirect-to-rename
-latency for a micro-op cache hit from 13 cycles to 7. Every stage keeps its 2.5 ns budget at the ASAP7 slow corner, because the
-cycles that go are those in which a stage only passes data along. The parts in the other units are
-described in their own documents, in the sections with the same title.
+A redirect whose target line is in the micro-op cache reaches rename 8 cycles after
+``be_ifu_redirect_valid``, for a mispredict, a flush and a decoder redirect alike and at every target
+offset (``make run-test TEST=redirect_latency``). A target that misses in the cache takes 16 cycles
+with an iTLB and an L1I of latency 1. Four parts make up the refill:
 
-Redirect refill today
-~~~~~~~~~~~~~~~~~~~~~
+1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
+   restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
+   ``doc/units/uop_cache.rst``, section Early lookup).
+2. The FTQ shows a block on ``ftq_fetch_*`` in the cycle P3 writes it when no older block waits for
+   the router (the write bypass below).
+3. The router routes the first block after the squash in the cycle it accepts it, against the
+   held early result (see ``doc/units/fetch.rst``, section Early routing).
+4. Delivery loads a cache segment straight into its check register when its queues and the check
+   register are empty (see ``doc/units/deliver.rst``, section Merge skip).
 
-``make run-test TEST=redirect_latency`` measures 13 cycles from ``be_ifu_redirect_valid`` to the
-first ``ifu_rename_valid`` of the target, for a mispredict and a flush at target halfwords 0, 3, 8
-and 15 alike, with the target's line in the micro-op cache and rename ready. A target that misses in
-the cache takes 20 cycles with an iTLB and an L1I of latency 1, and a decoder redirect takes 13 or 20
-cycles by the same split. The stage of each cycle below was read from the nets of the units in that
-run.
+The prediction pipeline is unchanged. The first block after a restart is formed and written by P3 as
+any other, so overrides, P2 cancels, forced BTB writes, ``safety_bpu_hold_p0`` and the safe-state
+entry budget keep their behaviour.
 
-.. list-table:: Refill of a micro-op cache hit today
+.. list-table:: Refill of a micro-op cache hit
    :header-rows: 1
-   :widths: 10 20 70
-
-   * - Cycle
-     - Unit
-     - Event
-   * - R
-     - FTQ
-     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally,
-       ``kh_bpu`` registers the restart, and fetch, the cache and delivery empty at the edge
-   * - R+1
-     - BPU
-     - With ``restart_valid_q`` high, the P0 multiplexer selects the registered restart PC. Passes
-       data only
-   * - R+2
-     - BPU
-     - P0 holds the restart PC and launches every array read
-   * - R+3
-     - BPU
-     - P1 forms the first block
-   * - R+4
-     - BPU
-     - P2 checks it against TAGE, the ITC and the return stack
-   * - R+5
-     - BPU
-     - P3 writes it into the FTQ (``bpu_ftq_write_valid_p3``)
-   * - R+6
-     - FTQ, fetch
-     - ``ftq_fetch_valid``. The router takes the block into its flight queue. Passes data only
-   * - R+7
-     - Fetch, cache
-     - ``fetch_ucache_lookup_valid``, U0 reads the tags
-   * - R+8
-     - Cache
-     - U1 compares the tags and reads the lines
-   * - R+9
-     - Cache, fetch
-     - U2 checks and builds the uops. The router takes the result and accepts the hit
-   * - R+10
-     - Cache, delivery
-     - The uop register and the token reach delivery and are written into the path and order
-       queues. Passes data only
-   * - R+11
-     - Delivery
-     - The merge loads one cache segment into the check register. Passes data only when the queues
-       held nothing else
-   * - R+12
-     - Delivery
-     - The check stage writes the delivery queue
-   * - R+13
-     - Delivery
-     - ``ifu_rename_valid``
-
-Redirect refill proposed
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Four changes remove six cycles:
-
-1. The micro-op cache registers the squash target in the redirect cycle and looks it up at once
-   (an early lookup), while the prediction pipeline forms the first block. The result waits in the
-   cache for that block.
-2. The first block after a restart is written into the FTQ from the P2 registers, which hold the
-   block as P1 formed it, one cycle before P3. The FTQ shows it on ``ftq_fetch_*`` in the same cycle
-   while the queue is otherwise empty. A P2 override of that block repairs the entry.
-3. The router routes a block in the cycle it accepts it when the cache already holds its result,
-   which is the case for the first block after a restart. For every other block the lookup is shown
-   in the acceptance cycle instead of the cycle after.
-4. Delivery skips the path queues and the merge when they and the check register are empty, and
-   loads the lanes of the uop register straight into the check register.
-
-.. list-table:: Refill of a micro-op cache hit proposed
-   :header-rows: 1
-   :widths: 10 20 70
+   :widths: 10 22 68
 
    * - Cycle
      - Unit
      - Event
    * - R
      - FTQ, cache
-     - Redirect as today. The cache registers ``ftq_squash.target`` as the early lookup
+     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally. The
+       cache registers ``ftq_squash.target`` when ``ftq_ucache_early_valid`` is high, and every
+       unit behind the FTQ empties at the edge
    * - R+1
      - BPU, cache
-     - Restart multiplexer as today. U0 of the early lookup
+     - The P0 multiplexer selects the registered restart PC. The early lookup takes U0
    * - R+2
      - BPU, cache
-     - P0. U1
+     - P0 launches the array reads. U1 compares the tags and reads the lines
    * - R+3
      - BPU, cache
-     - P1 forms the first block. U2 builds the uops up to the end of the lines read and holds them
-       in the early result register, each lane with its halfword position
+     - P1 forms the first block. The early lookup reaches U2 and raises
+       ``ucache_fetch_early_ready``
    * - R+4
-     - BPU, FTQ, fetch, cache
-     - P2 holds the block. The FTQ writes it as an early entry and shows it. The router accepts it,
-       matches it with the early result, and the cache loads the lanes before the block end into the
-       uop register
+     - BPU
+     - P2 checks the block
    * - R+5
-     - Delivery
-     - Lanes and token go straight into the check register
+     - BPU, FTQ, fetch, cache
+     - P3 writes the block, the FTQ shows it with ``ftq_fetch_bypass``, the router routes it
+       against the early result and the cache loads the uop register
    * - R+6
      - Delivery
-     - The check stage writes the delivery queue
+     - The lanes and the token go straight into the check register
    * - R+7
+     - Delivery
+     - The check stage writes the delivery queue
+   * - R+8
      - Delivery
      - ``ifu_rename_valid``
 
-The requirement of 8 cycles leaves one cycle of margin. If routing in the acceptance cycle does not
-fit in R+4 at the slow corner, the accept decision is registered and the uop register loads in R+5,
-which gives 8. The delivery queue is kept in front of rename in either case, because
-``ifu_rename_valid`` would otherwise depend on the check's compares. A target that misses in the
-cache gains the cycles of changes 2 and 3, so the decode path takes 18 cycles instead of 20.
-
-.. list-table:: New and changed signals
+.. list-table:: Signals of the refill
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 32 16 52
 
    * - Signal
      - From, to
      - Meaning
-   * - ``ftq_ucache_early_valid``, ``ftq_ucache_early_pc``
+   * - ``ftq_ucache_early_valid``
      - FTQ, cache
-     - Launch the early lookup of the restart PC. High with ``ftq_squash.valid`` for a back-end or
-       decoder redirect without a target fault, outside safe state and not for a safe-state restart
-   * - ``bpu_ftq_early_valid_p2``, ``bpu_ftq_block_p2``
-     - BPU, FTQ
-     - The first block after a restart, from the P2 registers, before P2's own decision
-   * - ``bpu_ftq_repair_p3``
-     - BPU, FTQ
-     - P3 carries the first block after a restart that P2 overrode. The FTQ rewrites the early
-       entry from P3 instead of taking a new one
-   * - ``ftq_fetch_early``
+     - Look up ``ftq_squash.target`` early. High with ``ftq_squash.valid`` for a back-end or decoder
+       redirect, low for a back-end redirect with a target fault, for a safe-state restart and in
+       safe state
+   * - ``ftq_fetch_bypass``, ``ftq_fetch_bypass_block``
      - FTQ, fetch
-     - The block shown is the early entry, whose result the cache holds
+     - The block on ``ftq_fetch_*`` is P3's block in its write cycle, and the same block straight
+       from the P3 flops
    * - ``ucache_fetch_early_ready``
      - Cache, fetch
-     - The early result is held and can be routed in this cycle
+     - An early lookup waits in U2 and the uop register is free
+   * - ``fetch_ucache_early_take``, ``fetch_ucache_early_block``
+     - Fetch, cache
+     - The router routes the early result with this block. ``fetch_ucache_result_accept`` takes the
+       hit as for any result
+   * - ``fetch_ucache_early_drop``
+     - Fetch, cache
+     - The router accepted a block without the early result, which the cache then discards
 
-The early write carries the block's checkpoint, which P2 already holds (``ghist_p2`` and the
-return-stack checkpoint read in P2). The training rows of ``bpu_meta_t`` follow from P3 in R+5 into
-the same entry, because training reads them only after commit.
+Write bypass
+~~~~~~~~~~~~
 
-Hazards of the shorter refill
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+When the route pointer equals the enqueue pointer, the FTQ is not in safe state and P3 writes a block
+that ``ftq_bpu_ready`` accepts, ``ftq_fetch_valid`` is high in the write cycle and ``ftq_fetch_block``
+is ``bpu_ftq_block_p3``. The entry is written at the same edge as always, so a block that the router
+does not take is shown from its entry in the next cycle. The index is the route pointer's, which
+equals the entry being written. The bypass applies to every block written into a queue with nothing
+left to route, not only after a restart. The select reads P3's valid and this unit's pointers, so the
+squash stays off the router's input. Safe state keeps its one-block handshake through the entry.
+
+Hazards of the refill
+~~~~~~~~~~~~~~~~~~~~~
+
+The router never waits for the early result. It uses the result only when the cache holds it in the
+cycle the first block arrives through the bypass, and otherwise looks the block up as before, so
+every case below falls back to the refill through the normal lookup.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 28 72
 
    * - Case
      - Handling
-   * - Redirect in the cycle the early lookup returns (R+3)
-     - ``ftq_squash`` clears the early result register at the edge, exactly as it empties the
-       lookup pipeline today, and the newer target is registered as the next early lookup at the
-       same edge. The squash wins over the capture of the older result. A redirect in R+1 or R+2
-       clears U0 or U1 in the same way
-   * - Override of the first block after a restart
-     - A P1 override keeps the first block (it replaces P0's successor), so nothing changes. A P2
-       override in R+4 cannot stop the early write, because ``override_p2`` arrives late in the
-       cycle. The BPU instead raises ``bpu_ftq_repair_p3`` in R+5, the FTQ rewrites the early entry
-       from P3, and drives an internal squash (``from_backend`` = 0, ``target`` = the block's start)
-       without restarting the BPU, which already follows P2's successor. The first block is then
-       looked up again, and that restart costs about the refill of today. The cycle accounting
-       should count these cases before the change is built, to confirm that they are rare
    * - Second redirect during the refill
-     - Every early register (the early lookup, the early result, ``ftq_fetch_early`` and the
-       delivery skip) is cleared by ``ftq_squash``, and the newest redirect starts its own early
-       lookup. The BPU's rule that a second restart in the cycle after the first replaces it stays.
-       A redirect in R+4 wins over the early write and the routing, because no handshake takes
-       effect in a squash cycle. A decoder redirect raised from the check of the first block's uops
-       (R+7) starts its own early lookup
-   * - Safe-state restart using the same path
-     - The safe-state restart drives ``ftq_squash`` with ``from_backend`` = 0 as a decoder redirect
-       does. It launches no early lookup and no early write, because safe-state fetch goes through
-       the decode path, one block at a time, with the reserved FTQ entry (see
-       ``doc/units/safety.rst``). Its entry budget is unchanged. Delivery keeps its delivery queue on
-       that restart, and the merge skip still applies, because the check writes behind the kept
-       uops
-   * - Full FTQ at the restart
-     - A mispredict keeps the entries up to X's, so the FTQ can be full in R+4. The early write
-       needs ``ftq_bpu_ready`` like any write. Without it the block is written from P3 as today,
-       and the early result waits for it
-   * - Early lookup and fills
-     - The early lookup takes the tag port in R+1. A fill waiting for a free tag-port cycle waits one
-       cycle longer, which is the same priority as any lookup today
-   * - Target fault, retry, sequential restart
-     - A restart with a target fault launches no early lookup, because its block goes to decode. A
-       retry or a sequential restart is looked up as any other, and the router applies its rules
-       to the early result as to any result
+     - The squash empties U0 to U2 and the uop register, clears the early lookup and starts its own
+       if it qualifies. No handshake takes effect in a squash cycle
+   * - P1 or P2 override, or a P2 cancel, of the first block
+     - The early lookup carries no block. The router routes it with the block that P3 writes, which
+       is the block after the override, or the replay after a cancel. A replay starts at the same PC,
+       so the early result still applies
+   * - First block that starts elsewhere than the restart PC
+     - The hit's ``lookup_pc`` differs from the block's start, so the router sends the block to
+       decode
+   * - Full FTQ
+     - The first block waits in P3 and the early result waits in U2 until the block is written.
+       Nothing else uses the lookup pipeline in between, because the router has no block
+   * - Target fault, safe state, safe-state restart
+     - No early lookup is made. The block is routed as before, and safe state keeps its entry budget
+   * - Fill, eviction notice, flush, arrays offline
+     - The early lookup takes U0 in R+1 also while the fill asks for the ports, which delays the
+       fill by a cycle. A notice, a flush or an offline array drops the held result
+   * - Rename stalled
+     - The squash empties the uop register, so the early routing finds it free. The merge skip waits
+       for an empty check register like any other input
+
+``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above, a bypass block
+equal to P3's block, and ``ftq_fetch_valid`` high exactly when the pointers differ or the bypass
+applies. The directed tests ``restart_ftq_full``, ``restart_target_fault``, ``restart_cached_loop``
+and ``restart_rename_stall`` drive the refill under a nearly full FTQ with commits stalled, target
+faults, a one-block loop entered by flushes, and long rename stalls. They count the events they need
+and fail without them. Correctness rests on the reference model and the bound checkers.

@@ -129,6 +129,25 @@ slot is below 6. Every token and entry is decided in parallel from these counts.
 The micro-op cache never hands over a ``refetch`` or a ``segment_end_only`` lane, so the cache-path
 queue does not store those flags.
 
+Merge skip
+~~~~~~~~~~
+
+When the decode-path, cache-path and order queues and the check register are all empty, and in the
+same cycle the token port offers a cache token and the cache presents its lanes, delivery loads lanes
+0 to 5 straight into the check register as cache-path uops, without ``refetch`` or ``incomplete``.
+A segment of at most 6 lanes then uses neither queue. For a longer segment, the lanes from lane 6 go
+into the cache-path queue from lane 0 of its tail and the token goes into the order queue, so the
+merge closes the segment from there as it would any partly merged segment. A uop that the cache hands
+over in cycle *t* reaches rename in cycle *t* + 2 instead of *t* + 3.
+
+The skip is not taken for a decode-path token, because the decode queue must collect a segment that
+ends only at its ``segment_end_only`` entry, nor in a cycle that drops its inputs (a squash, a pending
+decoder redirect or a halt). The decision to skip and the lane shift read registers only (the counts,
+the check register's valid bit, the token queue and the uop register), so the squash stays off the
+lane select. The uop counters count the skipped lanes from the check register as cache-path uops.
+The delivery queue stays in front of rename, so ``ifu_rename_valid`` does not depend on the check's
+compares.
+
 Branch and continuity check
 ---------------------------
 
@@ -229,6 +248,11 @@ Checker
        entries taken from each queue, the tokens popped and the uops in the check lanes, in order.
        Every merged uop has the FTQ index of its token. The merge fires whenever that walk takes an
        entry and the check register is free.
+   * - Merge skip
+     - A skip comes only with every queue and the check register empty, a cache token on the port,
+       cache lanes and no squash or blocked path, with the token's FTQ index on lane 0. The check
+       register then holds exactly lanes 0 to 5 of the cache port, and the cache-path and order
+       queues are written only for lanes beyond lane 5, with that many entries
    * - Counters
      - Each counter equals its value of the cycle before plus the uops of its path that entered the
        delivery queue two cycles before, and both are zero in reset
@@ -252,30 +276,3 @@ Checker
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and
 ready low while ``rst_n`` is low, no X on valids and status levels after reset, rename lanes
 contiguous from lane 0, and iTLB and L1I requests held with a stable address and ID until ready.
-
-Proposed changes
-----------------
-
-This section is a proposal for review, part of the shorter redirect refill described in
-``doc/units/bpu_ftq.rst`` (Proposed changes). No RTL implements it yet.
-
-Merge skip
-~~~~~~~~~~
-
-When the order queue, both path queues and the check register are empty, and in the same cycle the
-token queue offers a cache token and the cache presents a segment of at most 6 lanes, delivery loads
-those lanes straight into the check register and writes neither the token nor the lanes into their
-queues. A uop that the cache hands over in cycle *t* then reaches rename in cycle *t* + 2 instead of
-*t* + 3. The check register's input gains a 2-to-1 select between the merge and the cache lanes,
-whose select is decided from registers (the four empty flags) and the two valid inputs, so the merge
-path keeps its length.
-
-The skip is not taken for a decode-path segment, because the decode queue must still collect a
-segment that ends only at its ``segment_end_only`` entry, nor for a cache segment of more than 6
-lanes, which goes through the queue so that the merge can split it. It is not taken in a cycle with
-``ftq_squash.valid``, or while a decoder redirect is pending or the unit is halted behind a trap, as
-for any input. The uop counters see the skipped lanes as cache-path uops in the check register, so
-they count as today.
-
-The delivery queue is kept in front of rename, also when it is empty. Skipping it would put the
-check's compares on the path to ``ifu_rename_valid``.

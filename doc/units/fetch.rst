@@ -61,7 +61,53 @@ so several blocks can be in the cache pipeline at once.
        hands its uops to delivery. Low for a miss and for a hit that is not used.
 
 A lookup is made for every block, also for a block that the rules below will send to decode, so the
-result stream stays aligned with the flight queue.
+result stream stays aligned with the flight queue. The one exception is the first block after a
+squash, which the router can route against the cache's early lookup (section Early routing).
+
+Early routing
+-------------
+
+After a back-end or decoder redirect the cache looks the restart PC up on its own and holds the
+result in U2 (``doc/units/uop_cache.rst``, section Early lookup). The router routes a block in the
+cycle it accepts it, against that result, when all of the following hold:
+
+- the flight queue is empty, which after a squash means that the block is the first one,
+- the FTQ shows the block in its write cycle (``ftq_fetch_bypass``),
+- ``ucache_fetch_early_ready`` is high, and the token and segment queues have room,
+- the unit is not in safe state.
+
+The router then raises ``fetch_ucache_early_take`` with the block, which the cache uses in place of a
+lookup's block to cut the lanes and attach the predictions. Routing follows the rules below
+unchanged. The block is not sequential, so the required start is its ``start_pc`` and a hit is
+accepted when ``lookup_pc`` equals it. A miss, or a hit that ends before the block end, writes a
+decode segment as before. The block enters the flight queue already looked up and routed.
+
+A block accepted without the early result raises ``fetch_ucache_early_drop``, which makes the cache
+discard any early lookup still in U1 or U2, and is looked up as before. The router never waits for
+the early result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Port
+     - Direction
+     - Use
+   * - ``ftq_fetch_bypass``, ``ftq_fetch_bypass_block``
+     - in
+     - The block shown is P3's block in its write cycle, and that block straight from the P3 flops
+   * - ``ucache_fetch_early_ready``
+     - in
+     - The cache holds an early result and its uop register is free
+   * - ``fetch_ucache_early_take``
+     - out
+     - The accepted block is routed against the early result
+   * - ``fetch_ucache_early_block``
+     - out
+     - The checked block from the P3 flops, with ``pc`` its ``start_pc`` and its FTQ index
+   * - ``fetch_ucache_early_drop``
+     - out
+     - A block was accepted without the early result
 
 Routing
 -------
@@ -319,9 +365,15 @@ Timing
 ------
 
 Every output of the unit comes from registers or from logic on registers, except
-``fetch_ucache_result_accept``, which depends on the result in the same cycle, and the lookup valid,
-which is withdrawn in a squash cycle. ``fetch_ucache_result_ready`` and ``fetch_ftq_ready`` depend on
-registers only.
+``fetch_ucache_result_accept``, which depends on the result in the same cycle, the lookup valid,
+which is withdrawn in a squash cycle, and the early routing outputs (``fetch_ucache_early_take``,
+``fetch_ucache_early_drop`` and ``fetch_ucache_early_block``), which follow the FTQ's port in the same
+cycle. ``fetch_ucache_result_ready`` and ``fetch_ftq_ready`` depend on registers only.
+
+The early routing puts the router's end check and the cache's lane cut in series in the acceptance
+cycle. Both read the block from the P3 flops through ``ftq_fetch_bypass_block`` rather than from the
+FTQ's 16-to-1 entry select, and the routing select reads the flight pointers only. The figures are in
+the synthesis summary of ``make synth``.
 
 The lookup of a block is shown one cycle after the block is accepted. The flight queue holds 8
 blocks and ``fetch_ftq_ready`` does not count a block routed in the same cycle, so one block a cycle
@@ -407,7 +459,14 @@ fetch buffer from ``u_buffer``. It holds these assertions.
        ``lookup_pc`` and at most 2 bytes past the block end, and ``block_done`` exactly when
        ``end_pc`` reaches the block end
    * - ``a_accept_on_hit``
-     - Accept comes only with a taken hit, never for a target-fault block
+     - Accept comes only with a taken hit or an early routing, never for a target-fault block
+   * - ``a_early_first_block``
+     - An early routing takes the accepted block while no lookup or result is outstanding, outside
+       safe state, with the cache ready, and hands the cache that block's start, index and fields
+   * - ``a_early_drop_on_block``
+     - A drop comes only with an accepted block that is not routed early
+   * - ``a_early_result_shape``
+     - An early hit has the same shape against the accepted block as ``a_result_hit_shape``
    * - ``a_token_held``
      - A token stays until taken unless a squash intervenes
    * - ``a_token_in_order``
@@ -427,37 +486,10 @@ fetch buffer from ``u_buffer``. It holds these assertions.
 The checker does not rebuild the required start of each block, so an accept given for a hit at the
 wrong start is caught by the testbench model, not by these assertions.
 
-Proposed changes
-----------------
+Open proposals
+--------------
 
-This section is a proposal for review. No RTL implements it yet. The first two parts belong to the
-shorter redirect refill described in ``doc/units/bpu_ftq.rst`` (Proposed changes).
-
-Lookup in the acceptance cycle
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-While the flight queue holds no block that still waits for its lookup, the router shows the lookup
-of a block in the cycle it accepts the block, from the FTQ's route port through a 2-to-1 select,
-instead of one cycle later from the flight queue. The block still enters the flight queue at the
-edge, already marked as looked up. The end check of an accepted block (an end within 32 bytes of
-``start_pc``) then lies in front of the cache's U0. To keep that path short at 2.5 ns, the FTQ
-computes the check when it stores the block and drives the route port from a register of the entry
-at the route pointer (``route_head_q``), so that no 16-to-1 select lies in front of the lookup
-either. ``fetch_ftq_ready`` and ``fetch_ucache_result_ready`` still depend on registers only. A block
-accepted while older blocks wait for their lookups is looked up in order, as today.
-
-Routing the early entry
-~~~~~~~~~~~~~~~~~~~~~~~
-
-A block shown with ``ftq_fetch_early`` is not looked up. While ``ucache_fetch_early_ready`` is high,
-the router accepts it and routes it in the same cycle against the early result, by the rules above.
-It is the first block after a squash, so it is not sequential, no continuation applies, and the
-required start is its ``start_pc``. The token queue and the segment queue are empty after the squash,
-so ready needs no count. The hit is accepted when ``lookup_pc`` equals ``start_pc``, and the cache
-truncates the lanes to the block end (see ``doc/units/uop_cache.rst``). A miss, or a hit that does
-not finish the block, writes its decode segment as today. When ``ucache_fetch_early_ready`` is low
-in the acceptance cycle, the block waits in the flight queue and is routed in the first cycle the
-early result is held.
+The proposal below is not built.
 
 Continuation streaks
 ~~~~~~~~~~~~~~~~~~~~

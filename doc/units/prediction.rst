@@ -811,24 +811,12 @@ position. The SECDED check runs in parallel and is used only in P2. In P2 every 
 flops, the provider selection is a priority pick over four hit bits, and the FTQ write is a stage of
 its own.
 
-Proposed changes
-----------------
+Open proposals
+--------------
 
-This section is a proposal for review. No RTL implements it yet.
-
-Early write of the first block after a restart
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-For the shorter redirect refill in ``doc/units/bpu_ftq.rst`` (Proposed changes), ``kh_bpu`` marks
-the first block after a restart (``first_p1``, set by ``restart_valid_q`` as P0 moves its block
-into P1, cleared by any override or restart). When that block sits in P2, the BPU drives
-``bpu_ftq_early_valid_p2`` with the block that P1 formed, which the P2 registers hold, and the FTQ
-writes it in that cycle. The block then moves on to P3 as today. If P2 overrides it, P3 carries
-P2's block with ``bpu_ftq_repair_p3`` and the FTQ rewrites the same entry. Otherwise P3 writes only
-the training rows of ``bpu_meta_t`` into the early entry. The uBTB is trained from P3 as today.
-
-Every path of the early write starts at P2 flops, so P1 keeps its timing. The write does not depend
-on ``override_p2``, which arrives late in P2.
+The proposals below are not built. The redirect refill (``doc/units/bpu_ftq.rst``, section Redirect
+refill) leaves the prediction pipeline as it is, because the first block after a restart reaches the
+router through the FTQ's write bypass in the cycle P3 writes it.
 
 Overrides that undo each other
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

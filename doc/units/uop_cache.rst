@@ -126,6 +126,50 @@ next cycle. Each uop gets the lookup's FTQ index, ``segment_last`` on the last l
 ``next_pc`` that the aligner and the decoders would give it in this block (the rules of the decode
 unit, section *Followed path*).
 
+Early lookup
+------------
+
+When ``ftq_ucache_early_valid`` is high in a squash cycle, the cache registers ``ftq_squash.target``
+and looks it up in the next cycle without a block. The squash has emptied U1 and U2, so U0 is free.
+The early lookup takes U0 ahead of the router, also while the fill asks for the ports, and reads the
+tags as any lookup does. While an array is offline it is taken without a read and misses. Because no
+block end is known, U1 reads the continuation line whenever the tags name one, and the early lookup
+leaves no straddle state for the lookup after it.
+
+The early lookup waits in U2 and raises ``ucache_fetch_early_ready`` while the uop register is free.
+It never appears on ``ucache_fetch_result_valid``. When the router raises ``fetch_ucache_early_take``,
+U2 takes the block, its end and its FTQ index from ``fetch_ucache_early_block`` instead of the
+request, so the lanes are cut at the block end and carry the block's predictions and index as for
+any lookup, and ``fetch_ucache_result_accept`` loads the uop register. The lines of a taken hit are
+reported for replacement in that cycle. The checks of U2 and their error reports work as for any
+lookup.
+
+The early lookup is dropped, in U1 or U2, by a squash, by ``fetch_ucache_early_drop``, by an
+eviction notice, by a flush and while an array is offline, so that neither a line that may change
+nor the controller waits on it. A waiting fill is not a reason to drop it: the first block after the
+squash arrives without help from the fill and ends the wait, and in the meantime only the data banks
+that the early lookup read are held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Port
+     - Direction
+     - Use
+   * - ``ftq_ucache_early_valid``
+     - in
+     - Look up ``ftq_squash.target`` early, with the squash
+   * - ``ucache_fetch_early_ready``
+     - out
+     - An early lookup waits in U2 and the uop register is free
+   * - ``fetch_ucache_early_take``, ``fetch_ucache_early_block``
+     - in
+     - Route the early result with this block
+   * - ``fetch_ucache_early_drop``
+     - in
+     - Discard the early lookup
+
 Line format
 -----------
 
@@ -335,7 +379,9 @@ Checker
 ``kh_uop_cache_checker`` is bound by ``kh_uop_cache_bind``. It asserts that the outputs are quiet in
 reset and known afterwards, that the result and the uop lanes hold until taken, that results come
 in lookup order, that lanes are contiguous and carry ``segment_last`` on the last lane only, that
-uops follow only an accepted hit and none follow a miss or ``accept`` low, that a squash empties the
+uops follow only an accepted hit, taken as a result or by an early routing, and none follow a miss
+or ``accept`` low, that an early result is shown only after a squash that asked for it, for that
+squash's target, and never together with a result, that a squash empties the
 pipeline, that every line used by a hit had both valid flops set, that a flush leaves every valid
 flop clear, that no fill is written into a blocked set, that a fill never leaves two valid lines
 with one tag in a set, that a line with a detected error is invalid in the next cycle, and that the
@@ -392,34 +438,10 @@ Known limits
   another way. The copy with the flipped tag misses and is reported and cleared by the next lookup
   of its set.
 
-Proposed changes
-----------------
+Open proposals
+--------------
 
-This section is a proposal for review, part of the shorter redirect refill described in
-``doc/units/bpu_ftq.rst`` (Proposed changes). No RTL implements it yet.
-
-Early lookup
-~~~~~~~~~~~~
-
-In the redirect cycle R the cache registers ``ftq_ucache_early_pc`` when
-``ftq_ucache_early_valid`` is high. The squash empties the pipeline at the same edge, so U0 is free
-in R+1 and the early lookup takes it there, ahead of any lookup from fetch. U1 runs in R+2 as today.
-U2 runs in R+3 without a block: it checks the codes and valid flops and builds the uops of both lines
-up to their own end, and writes them into an early result register of 12 lanes, each with its
-halfword position relative to the window base of the lookup PC (0 to 33). The result also keeps
-``lookup_pc``, the straddle state of the last line and ``hit``.
-
-When fetch routes the early entry (``ftq_fetch_early``, in R+4 or later), the cache compares each
-lane's position with the block end, drops the lanes at or past it, sets ``block_done``,
-``segment_last`` and ``last_in_block`` from that compare, and loads the uop register when the
-router accepts. The lane positions are precomputed in U2 so that R+4 holds only 12 compares of 6
-bits and the lane select. ``ucache_fetch_early_ready`` is high while the early result is held and
-the uop register is free.
-
-The early result is dropped by any squash, by a flush and by an eviction notice for its sets,
-exactly as a result in U2 is today. A second early lookup replaces the first. Fetch's own lookup of
-the early entry is not made, so the result stream stays aligned with the flight queue. The early
-lookup touches the NRU bits only when its result is accepted.
+The proposal below is not built.
 
 Known limits behind the cache share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
