@@ -52,6 +52,7 @@ help:
 	@echo "make throughput     the four kernels at a fixed commit latency and a sweep, report in build/throughput"
 	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
+	@echo "make bist-pass      a full BIST pass at the reset interval under kernel load (long, not in CI)"
 	@echo "make clean          remove what these targets built"
 
 # Every file that a shipped list names must exist
@@ -186,10 +187,23 @@ $(THROUGHPUT_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
 	scripts/run_test.sh $* $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=throughput +kernel=$$kernel +commit_latency=$$latency)
 
-throughput: $(THROUGHPUT_RUNS)
+# Degraded throughput: each kernel replayed for about 160,000 instructions at the fixed commit latency,
+# healthy and with two BTB ways retired through RETIRE and one upset every 10,000 cycles
+THROUGHPUT_DEGRADED := $(foreach kernel,$(THROUGHPUT_KERNELS),$(THROUGHPUT_DIR)/$(kernel)_healthy.result \
+                         $(THROUGHPUT_DIR)/$(kernel)_degraded.result)
+
+$(THROUGHPUT_DIR)/%_healthy.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh $*_healthy $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_healthy +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
+$(THROUGHPUT_DIR)/%_degraded.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh $*_degraded $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
+throughput: $(THROUGHPUT_RUNS) $(THROUGHPUT_DEGRADED)
 	@status=0; \
 	python3 scripts/throughput_report.py --dir $(THROUGHPUT_DIR) --kernels '$(THROUGHPUT_KERNELS)' \
-	  --latency $(THROUGHPUT_LATENCY) --sweep '$(THROUGHPUT_SWEEP)' > $(THROUGHPUT_DIR)/report.txt || status=$$?; \
+	  --latency $(THROUGHPUT_LATENCY) --sweep '$(THROUGHPUT_SWEEP)' --degraded > $(THROUGHPUT_DIR)/report.txt || status=$$?; \
 	cat $(THROUGHPUT_DIR)/report.txt; exit $$status
 
 # Mutants: deliberate test bugs applied to copies of rtl/ in build/mutants
@@ -225,6 +239,34 @@ synth:
 	@tree=$$(cd $(SYNTH_TREE) && git rev-parse --short HEAD); \
 	if [ -n "$$(cd $(SYNTH_TREE) && git status --porcelain -- rtl)" ]; then tree="$$tree with local changes in rtl/"; fi; \
 	$(call synth_summary,$(SYNTH_DIR),$(SYNTH_UNITS),$$tree)
+
+# Full BIST pass at the reset interval under kernel load, kept out of CI for its length: the pass
+# length against 4,194,304 cycles, then a run without BIST to the same committed uop, for the
+# throughput loss against 2 %
+BIST_PASS_DIR    := $(BUILD)/bist_pass
+BIST_PASS_KERNEL ?= fir
+
+.PHONY: bist-pass
+
+bist-pass: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
+	@scripts/run_test.sh bist_pass_reset $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_reset +kernel=$(BIST_PASS_KERNEL))
+	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_reset.result || { echo "bist-pass: the run with BIST failed"; exit 1; }
+	@set -- $$(sed -n 's/^BIST pass at the reset interval: \([0-9]*\) uops committed in \([0-9]*\) cycles.*/\1 \2/p' \
+	  $(BIST_PASS_DIR)/bist_pass_reset.log); \
+	test $$# -eq 2 || { echo "bist-pass: no committed count in the log"; exit 1; }; \
+	echo "$$1 $$2" > $(BIST_PASS_DIR)/with_bist.txt
+	@scripts/run_test.sh bist_pass_baseline $(BIST_PASS_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_baseline +kernel=$(BIST_PASS_KERNEL) \
+	  +pass_position=$$(cut -d' ' -f1 $(BIST_PASS_DIR)/with_bist.txt))
+	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_baseline.result || { echo "bist-pass: the baseline run failed"; exit 1; }
+	@set -- $$(cat $(BIST_PASS_DIR)/with_bist.txt) \
+	  $$(sed -n 's/^BIST baseline: [0-9]* uops committed in \([0-9]*\) cycles.*/\1/p' $(BIST_PASS_DIR)/bist_pass_baseline.log); \
+	test $$# -eq 3 || { echo "bist-pass: no cycle count in the baseline log"; exit 1; }; \
+	grep '^BIST pass:' $(BIST_PASS_DIR)/bist_pass_reset.log; \
+	awk -v uops=$$1 -v with_bist=$$2 -v baseline=$$3 'BEGIN { loss = (with_bist - baseline) / baseline; \
+	  printf "BIST loss at the reset interval: %d uops in %d cycles with BIST, %d without, loss %.3f %% against 2 %%\n", \
+	  uops, with_bist, baseline, 100 * loss; exit (loss > 0.02) }'
 
 clean:
 	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants

@@ -35,8 +35,10 @@ later fetch.
      - L1I and iTLB models
    * - ``dv/tb/kh_backend_bfm.sv``
      - Back-end model and scoreboard
-   * - ``dv/tb/kh_apb_bfm.sv``, ``kh_sm_stub.sv``
-     - APB master and safety-manager stub
+   * - ``dv/tb/kh_apb_bfm.sv``, ``kh_reg_map_pkg.sv``
+     - APB master, and the register map read from ``rtl/regs/kh_regs.csv``
+   * - ``dv/tb/kh_sm_stub.sv``
+     - Safety-manager model
    * - ``dv/tb/kh_port_monitor.sv``
      - Port protocol monitor
    * - ``dv/tb/kh_uop_cache_probe.sv``
@@ -45,6 +47,8 @@ later fetch.
      - Programs, mid-run events and end checks of the micro-op cache tests
    * - ``dv/tb/kh_predict_tests.sv``
      - Programs, planted BTB entries, measurements and end checks of the prediction tests
+   * - ``dv/tb/kh_safety_tests.sv``, ``kh_reg_tests.sv``
+     - Safe-state, BIST and fault-event tests, and the register tests
    * - ``dv/tb/kh_ram_registry.sv``
      - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_tb.f``
@@ -155,11 +159,26 @@ only one counter rises while the other rose last.
 APB master and safety manager
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The APB master runs APB4 reads and writes with tasks and in the background. It expects the answer the
-interface specification gives for the registers that are not built yet: ``PREADY`` high within 16 wait
-states, ``PSLVERR`` high and read data zero. The safety-manager stub drives a random
-``sm_ifu_fault_ready``, toggles ``sm_ifu_safe_request_async`` between clock edges, and fails whenever
-``ifu_sm_fault_valid``, ``ifu_sm_fault_pending`` or ``ifu_sm_safe_state`` is not low.
+The APB master runs APB4 reads and writes with tasks and in the background. The register map comes
+from ``rtl/regs/kh_regs.csv``, which ``kh_reg_map_pkg`` parses at the start of the run (``+regs_csv``
+names another file), and a line that it cannot parse fails the test. Every answer is checked against
+the map: no wait state, ``PSLVERR`` exactly as the error rules of the register specification give it,
+zero read data on an error and zero in every bit that no field names. Background writes use a full
+strobe half of the time and a random one otherwise.
+
+The safety-manager model drives ``sm_ifu_fault_ready`` high in a set share of cycles (50 % unless a
+test or ``+sm_ready_percent`` changes it) and can hold it low. It toggles
+``sm_ifu_safe_request_async`` between clock edges at the knob's rate, or holds the level a test
+gives it. It checks that an event holds valid and payload until ready, that the levels and a valid
+payload are never unknown, and that every event pairs its source and severity as the fault table
+allows (corrected and retired only from the BTB, detected from an array or a late run, fatal from
+any source but a late run). It records every event taken and every rise and fall of
+``ifu_sm_safe_state``. At the end of a test it requires a fatal event if the unit entered safe state
+while fatal events were enabled. The order of events is checked where a test knows what is queued
+(``sm_order``): events raised while ready is held low must drain in falling rank, highest severity
+first and then lowest source.
+The APB master's tasks ``read_register`` and ``write_register`` send every strobe, wait for any
+access in progress, and return the read data and ``PSLVERR`` to the caller without judging them.
 
 Port protocol monitor
 ~~~~~~~~~~~~~~~~~~~~~
@@ -413,6 +432,77 @@ cycles, far longer than the commit latency and the training path.
 Row 22 of the mutant table (the bimodal direction with ``||`` for ``&&``) runs this test: seed 1
 gives 261 of 300 mispredicts at the branch taken 1 time in 8, against 38 for the design.
 
+Array protection
+~~~~~~~~~~~~~~~~
+
+The array protection tests (``dv/tb/kh_ecc_tests.sv``) upset the predictor arrays and the micro-op
+cache through the backdoors that the unit documents give, and read the results through APB. The RAM
+arrays are reached through ``kh_ram_registry.sv`` at their documented places, and the uBTB and return
+stack entries (``u_bpu.u_ubtb.entry_q[i]`` and ``u_bpu.u_ras.entry_q[i]``) are read, changed in one
+bit and written back whole from the testbench, without ``force``. Every upset is made at a falling
+clock edge. The register offsets, array numbers, fault sources and severities are written into the
+test module from the register map and the safety specification, not taken from the design's
+package. The register accesses use ``read_register`` and ``write_register`` of the APB master, which
+send every strobe and return ``PSLVERR``, and a test fails on any ``PSLVERR``. Each test reads ``ID``
+first and then waits for ``STATUS.INIT_DONE``. ``WAY_COUNT`` loses one every 32,768 cycles, so its
+fields are compared exactly only between two readings in the same period, and ``ecc_retire_count``
+requires its rounds to end before the first decay.
+
+Every array protection test runs with seed 1, as ``dv/tests/top_tests.txt`` lists it. The tests
+watch the safety-manager port from their own module: every event taken (valid and ready
+high) is counted by source and severity, and the cycle in which ``ifu_sm_safe_state`` rises is
+recorded.
+
+The four BTB tests run a loop of five windows (158 bytes at 0x00_8003_4420) closed by a backward
+branch, whose BTB set (549, bank 1, row 137) lies in a slice that BIST reaches only after 40,000
+cycles. A loop of more than two windows makes every pass read the branch's set from its bank, because
+the reuse buffer holds only the two sets of the last lookup. The trace is extended by 100 passes at
+a time while the test's steps run, and ends once they are done. After 3,000 committed uops and 4,000
+cycles, the test finds the way that holds a clean entry for the branch (tag, offset and kind) and
+upsets it. It then samples the way every cycle and takes the first value that differs from the upset
+one as the scrub's write. ``SETTLE_CYCLES`` (600) later it reads the counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Upset
+     - Bits of the way
+   * - Double-bit error
+     - Target bits 3 and 10 (way bits 24 and 31)
+   * - Single-bit error
+     - A target bit (way bit 24 + round in ``ecc_retire_count``), Hamming check bit 59, and the
+       overall parity bit 63
+
+The upset tests run a kernel and replay it, with a flush after each pass, until their episodes end.
+An episode upsets one unit of one array where a recent block looked, chosen from the last 64 blocks
+that P3 wrote (``bpu_ftq_write_valid_p3``, with the start PC of ``bpu_ftq_block_p3`` and
+``bpu_ftq_meta_p3.ghist``) through the package hashes: the BTB set of the start PC, its bimodal row,
+the tagged-table rows and the ITC row of the start PC and history, a valid uBTB entry whose tag a
+recent block start carries (a bit below the tag, so the entry still matches), the return-stack entry
+at ``pointer_q``, and a valid micro-op cache line of a recent block start (``kh_uop_cache_probe``).
+The episode then reads ``ERROR_COUNT`` every 32 cycles for up to 3,000 cycles. An upset that is
+counted is found. An upset that is not counted in that time is taken back if its unit still holds
+it. ``SETTLE_CYCLES`` later the total of ``ERROR_COUNT`` must have grown by at most one, a found
+upset must be counted as corrected for the BTB and as detected for every other array, and the sticky
+bit of its array and severity must be set.
+
+For the two flop arrays the test also decides from the documented ports when a report is due, sampled
+at every falling edge while the upset is in place: for the return stack, the corrupted entry is at
+``pointer_q`` while ``bpu_ras_update_valid_p2`` is high and ``bpu_ras_repair_valid`` low (a valid P2
+block moves into P3), and for the uBTB, a launched lookup (``bpu_ubtb_lookup_valid_p0``) carries the
+corrupted entry's tag in ``bpu_ubtb_lookup_pc_p0[20:1]`` in a cycle without a P3 write. An upset whose
+report was due must be counted. The other arrays' reads depend on the reuse buffer, the port priority
+and the offline rows, so their upsets are only measured.
+
+The degraded-throughput test writes ``RETIRE`` with 0101 (ways 0 and 2) right after reset and
+reads it back, and from then on upsets one random unit every 10,000 cycles, taking the arrays in turn
+from a start that differs per kernel (0 for the convolution, 3 for FIR, 6 for quicksort and 9 for
+Kalman), so that the four kernels together reach all eleven arrays. Its healthy twin (``ecc_healthy``)
+runs the same passes with neither. Both replay the kernel for about 160,000 instructions at a commit
+latency of 6, with the knobs of ``throughput_*``, and print a ``measure: ecc`` line over the passes after
+the first.
+
 Program generator
 -----------------
 
@@ -645,6 +735,53 @@ Test plan
    * - Commit latency
      - ``commit_sweep_*``
      - As ``throughput_quicksort`` at a commit latency of 2, 4, 7, 10, 14 and 20 cycles
+   * - Double-bit BTB error
+     - ``ecc_btb_double``
+     - Two target bits of the way that holds the loop branch are flipped. The first write to the way
+       must be the scrub's zero, within 4,000 cycles. ``ERROR_COUNT`` must read corrected 0 and
+       detected 1, ``ERROR_STATUS_0`` exactly its BTB detected bit and ``ERROR_STATUS_1`` zero,
+       ``WAY_COUNT`` zero, the way's ``UNCORRECTABLE`` record valid with the set, ``RETIRE`` zero,
+       exactly one event (BTB, detected) and ``ifu_sm_fault_pending`` high. The unit must not enter
+       safe state, and every uop must match the reference, so no corrupt target reaches rename
+   * - Single-bit BTB error
+     - ``ecc_btb_single``
+     - Three single-bit errors in the way of the loop branch: a target bit, a Hamming check bit and
+       the overall parity bit. After each, the first write to the way must restore the original code,
+       ``ERROR_COUNT.CORRECTED`` must grow by one and ``DETECTED`` hold, and only the way's
+       ``WAY_COUNT`` field must grow, by one. At the end only the BTB corrected bit is sticky, one
+       event (BTB, corrected) was sent, ``ifu_sm_fault_pending`` is low (corrected errors are not in
+       ``PENDING_ENABLE``'s reset value) and no way is retired
+   * - Retirement by count
+     - ``ecc_retire_count``
+     - ``WAY_LIMIT`` is written with 3, and three corrected errors are made in the way of the loop
+       branch. ``RETIRE`` must stay zero after the first two and read that way alone after the third,
+       with one event (BTB, retired) and the sticky bit. The branch must then be trained into another
+       way within 20,000 cycles, and an upset in the retired way must leave ``ERROR_COUNT`` and
+       ``WAY_COUNT`` unchanged. No safe state
+   * - Retirement by repeated uncorrectable errors and the limit
+     - ``ecc_retire_repeat``
+     - ``RETIRE_LIMIT`` is written with 1. A double-bit error in the branch's way records the set in
+       ``UNCORRECTABLE`` and retires nothing. A second one in the same way and set retires it (one
+       event (BTB, retired), no safe state). A double-bit error in the next way at the same set
+       records it, and a second one there is a retirement beyond the limit: ``ifu_sm_safe_state`` must
+       rise within 4,000 cycles, ``SAFE_STATUS`` must show safe state, source 12 (retirement limit)
+       and one entry, ``STATUS.SAFE_STATE`` must be set, ``RETIRE`` must still name the first way
+       only, ``DETECTED`` must be 4, and the retirement-limit fatal bit and one event (retirement
+       limit, fatal) must be seen. The run goes on for 3,000 uops in safe state, each checked
+   * - Upsets in every array
+     - ``ecc_upsets_*``
+     - Each kernel, replayed, with three rounds of one upset episode in each of the eleven arrays
+       (see Array protection). Every uop must match the reference, no upset may be counted twice, a
+       found upset must be counted with its severity and sticky bit, every upset in the uBTB or the
+       return stack whose report the port rules make due must be counted, an upset in each array must be found at least once, the final
+       ``ERROR_COUNT`` total must equal the number of upsets found, every sticky bit that is set must
+       have sent exactly one event and no event may come without its sticky bit, and the unit must
+       stay out of safe state
+   * - Degraded throughput
+     - ``ecc_degraded_*``
+     - Each kernel with two BTB ways retired and one upset every 10,000 cycles (see Array protection).
+       The test fails only on a wrong uop, the watchdog or the cycle limit, and its throughput is
+       compared in ``make throughput``
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.
@@ -701,6 +838,12 @@ also fails when that copy loses track. The log adds the redirects, overrides and
 cycles in the measured span (``cycle events:``) and the router's decision for every block
 (``routed blocks:``), which the report tabulates over the sweep.
 
+The report also runs ``ecc_healthy`` and ``ecc_degraded`` on each kernel and gives their uops per
+cycle, the ratio of degraded to healthy, the number of upsets and the arrays they hit. The
+requirements allow the degraded figure to be at most 15 % below the healthy one, and the report says
+whether each kernel met that. A degraded run whose log does not show ``RETIRE`` read back as 0101, or
+that made no upset, fails the report, because its figure would not be a degraded one.
+
 Test list
 ~~~~~~~~~
 
@@ -708,38 +851,133 @@ Test list
 field. Lines starting with ``#`` are comments. The plusarg ``+random_start`` tells the runner to start
 ``kh_ifu`` from a random two-state register state seeded from the test's seed.
 
-Tests planned with the safety controller
-----------------------------------------
+Safety controller and register tests
+------------------------------------
 
-These cases come from the design review (``doc/design_review.rst``) and wait for the safety
-controller, whose rules are in ``doc/units/safety.rst``. Each will run at the top level with every uop
-checked by the reference model.
+These tests run the safety controller and the register block at the top level through the ports,
+with every uop checked by the scoreboard. They write ``SLICE_INTERVAL`` as 1,024 cycles after reset
+so that a BIST pass takes about 94,000 cycles, except where the table says otherwise. Triggers and
+slice starts are placed by cycle: the APB master can start an access in the current cycle, the
+back-end model's state tells in which cycle its next mispredict redirect comes, and
+``STATUS.BIST_RUNNING`` is read in back-to-back accesses to find the cycle a slice goes offline
+within one cycle, slots being ``SLICE_INTERVAL`` apart.
+
+A port observer in ``kh_safety_tests`` follows every safe-state entry. It takes the first iTLB
+request that is not held over from before the entry as the first safe-state request and records its
+latency from the trigger. From then until the exit it fails a request made while the previous
+window has no L1I answer and no back-end redirect has come since (unless it goes to a jump target of
+the window before), a request that is neither the same
+window again, the next window nor the target window of a direct jump in the previous window or the
+one before it (the decoder redirects while the next window is out), and any uop from the micro-op
+cache after the first 30 cycles. At the exit it fails unless ``REENABLE`` was written since the
+entry, the pin has been low for the two synchronizer cycles, and at least 57,280 cycles (the
+operations of one pass) have passed since the entry, and two cycles later no micro-op cache line may
+be valid. For diagnosis, ``+safe_fetch_notes`` prints the request faults as notes instead of
+failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
+list never sets it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 24 20 56
 
-   * - Case
-     - Planned test
+   * - Feature
+     - Test
+     - What it checks
+   * - Register reset values
+     - ``reg_reset``
+     - Every register read from the first cycle after reset, with fetch held so the uop counters stay
+       at zero, against the table's reset values
+   * - Register access types
+     - ``reg_access``
+     - Every RW field with all-ones, zero, alternating and random data; a refused write to ``ID``;
+       ``UNCORRECTABLE_0.WAY0_VALID`` set by double-bit errors in BTB way 0 and cleared by a write of
+       1 only; ``REENABLE`` latched by W1S and cleared by the entry; ``REQUEST`` reads 0 and enters
+       safe state with source ``REQUEST``; the request's fatal status bit cleared by a write of 1 only
+   * - Error responses
+     - ``reg_errors``
+     - Reads of all 1,024 word addresses and writes of every unmapped one, three misaligned offsets
+       of every register, the 15 partial strobes of every writable register (its value unchanged),
+       writes to every read-only register, ``DECODE_UOPS`` counting through a refused write, and a
+       write of ``BIST_FAULT``'s RO fields taken without error or change
+   * - Reset in mid-traffic
+     - ``reg_reset_mid``
+     - Reset asserted in the setup phase, the access phase and after an access, three times, each
+       followed by every reset value read from the first cycle after reset
+   * - Writes meeting hardware updates
+     - ``reg_races``
+     - A ``REQUEST`` write whose access phase is 3 cycles before to 3 cycles after the synchronized
+       pin rise: one entry, source ``PIN`` up to the same cycle and ``REQUEST`` after it. A W1C of
+       the pin's sticky bit placed 2 cycles before to 2 cycles after a pin pulse sets it in safe
+       state (the update cycle is first measured by reads in both phases): the bit stays set, with
+       one more event, up to the same cycle, and is clear with no event after it. ``ERROR_COUNT``
+       and ``WAY_COUNT`` written to all ones under corrected errors stay saturated
+   * - Re-enable meeting the exit
+     - ``reg_reenable_exit``
+     - In safe state by the pin after a clean pass and with ``REENABLE`` latched, the pin's fall
+       decides the exit, whose cycle is first measured on ``ifu_sm_safe_state``. A ``REENABLE``
+       write one cycle before, in and after the exit's cycle leaves the permission clear, clear and
+       set
+   * - Fault events
+     - ``sm_order``
+     - Parity upsets in every bimodal row and single-bit upsets in every BTB way, a request and a pin
+       pulse, all with ready held low; the drain after release in rank order with one event of each
+       fatal source; ``STATUS.EVENT_QUEUED`` and the pending level while held; pending low once
+       every sticky bit is cleared; an unsent event dropped when its bit is cleared
+   * - Entry by register
+     - ``safe_request``
+     - A ``REENABLE`` before the entry does not count. Two passes in safe state with no exit,
+       ``CLEAN_PASS`` set, then the exit within 10 cycles of ``REENABLE``, and cache hits again after
+       it
+   * - Entry by pin
+     - ``safe_pin``
+     - Source ``PIN`` and ``STATUS.PIN``; no exit after ``REENABLE`` and two clean passes while the
+       pin is high, then the exit within 10 cycles of its fall
+   * - Entry by BIST hard fault
+     - ``safe_bist_fault``
+     - Bimodal bank 0, row 5, bit 1 stuck at zero: safe state with the bimodal table as source,
+       ``BIST_FAULT`` naming the bit, the fatal status bit; held in safe state over two passes with
+       ``CLEAN_PASS`` and the permission clear; released, ``BIST_FAULT.VALID`` cleared by W1C and
+       the exit after a clean pass
+   * - Entry by error limit
+     - ``safe_error_limit``
+     - ``DETECTED_LIMIT`` of 4 and one bit flipped in every bimodal row: safe state with source
+       ``ERROR_LIMIT`` and ``DETECTED`` at 4 or more
    * - R3
-     - Safe-state request in each of the 20 cycles after a back-end redirect, including during
-       return-stack repair: no lost, duplicated or old-path uop, restart at the resume PC
-   * - R8
-     - Stuck-at fault in one BTB way: the way retires, later BIST passes are clean and safe state is
-       not entered; a stuck-at fault in another array: safe state is entered and held
-   * - R9
-     - Upset injected into a slice under test, and a scrub racing a slice start: no safe-state entry
+     - ``safe_r3_redirect``
+     - A request in each of the cycles 1 to 20 after a mispredict redirect, the even ones after a
+       mispredicted return, whose redirect repairs the return stack; each trial starts from reset
    * - R10
-     - Safe-state request with a full FTQ, commit stalled and the L1I holding every fetch slot with a
-       long latency: the first safe-state iTLB request within 64 cycles
-   * - R14, D5
-     - A full BIST pass at SLICE_INTERVAL's reset value, outside CI, measuring the cycles against
-       4,194,304 and the throughput loss against 2%
-   * - D3
-     - A hot loop served from the micro-op cache while a BIST slice tests the rows of its lines: the
-       lines miss from the slice's start, fills wait for its end, and no zeroed uop reaches rename
-   * - Corner
-     - A redirect in the cycle a BIST slice starts, and safe-state entry during return-stack repair
+     - ``safe_r10_full``
+     - Commit stalled for 400 cycles and the L1I answering in up to 600 cycles before the request
+   * - R8
+     - ``bist_r8_btb_way``, ``safe_bist_fault``
+     - BTB bank 0, row 7, way 2 stuck at zero: way 2 retired by BIST with one retired event and
+       ``BIST_FAULT`` naming the bit, then two passes with no entry, no new transient and the mask
+       unchanged. ``safe_bist_fault`` covers the stuck bit in another array
+   * - R9
+     - ``bist_r9_upset``
+     - A bit flipped in every row of slice 16 while it runs: a rerun, one transient and the bimodal
+       detected status. Bits flipped in every row of slice 17 shortly before it starts, so that
+       scrubs race its start: no entry and no hard fault
+   * - Slice start and redirect
+     - ``bist_slice_redirect``
+     - A directed flush at each offset from 3 cycles before to 3 after a slice's offline rise, twice:
+       no wrong uop, no late run, no transient, no hard fault, no entry
+   * - R14
+     - ``bist_full_pass``; ``make bist-pass``
+     - One full pass: every slice from 0 to 91 in order, within 102 slots, no late run and no
+       transient. ``make bist-pass`` runs the pass at the reset interval under the FIR kernel
+       replayed (``BIST_PASS_KERNEL`` names another), compares its length with 4,194,304 cycles,
+       and then runs the same trace without BIST to the same committed uop for the loss against 2 %
+   * - BIST throughput loss
+     - ``bist_loss_*``
+     - Each kernel to 90 % of its trace without BIST and, after a reset, with a slot every 1,024
+       cycles. The extra cycles per slot over 40,960 bound the loss at the reset interval from above
+       and must be within 2 %
+
+Every latency is printed as it is measured, and the end of a test prints the longest against the
+requirement of 64 cycles. The BIST hard fault and the error limit have no trigger visible at the
+ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
 
 What the testbench does not check
 ---------------------------------
@@ -785,5 +1023,26 @@ What the testbench does not check
   ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
   and stalls, so their figures are not the unit's throughput.
-- Safety-manager events, the safe-state entry and the APB registers are checked only for the values
-  the specification gives until those units exist.
+- Not every rule of a write meeting a hardware update is tested. ``REQUEST`` against the pin and
+  the sticky bits are, and the saturation of the counters is. The rules of ``RETIRE``, of
+  ``BIST_FAULT`` and ``UNCORRECTABLE_*``, of ``REENABLE`` against a hard fault, and the sum
+  of a counter write and its increment in one cycle are not, because the ports do not show the cycle
+  of those hardware updates.
+- The ``REQUEST`` against pin race assumes the two synchronizer cycles of the entry budget. The
+  sticky-bit race measures its own update cycle first, and the exit race takes the exit's cycle
+  from ``ifu_sm_safe_state``, which comes from a flop of the safe-state level.
+- The order of fault events is checked only in ``sm_order``, where nothing new is raised during the
+  drain. Elsewhere the model checks the handshake and the source and severity pairs.
+- The safe-state fetch checks accept any jump target of the previous window after a request, so a
+  window fetched early from a wrong jump in the same window would pass.
+- The throughput loss in CI is a bound derived from the compressed interval, assuming a slot costs no
+  more at the reset interval. Only ``make bist-pass`` measures the loss at the reset interval, and it
+  is not in CI.
+- The upset tests decide whether a lookup read an upset only for the uBTB and the return stack, so an
+  upset in another array that no lookup finds in 3,000 cycles is taken back and only reported.
+  An upset that a lookup finds while it is taken back is counted after the episode's first reading
+  and is then accepted as found.
+- The scrub's write is seen in the backdoor as the first change of the way, so a training write that
+  reached the way first would be taken for the scrub and fail the test.
+- The degraded test's upsets are random units, which a lookup may never read, and their counts are
+  not checked.
