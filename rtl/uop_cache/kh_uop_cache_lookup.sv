@@ -96,24 +96,28 @@ module kh_uop_cache_lookup
     logic [WAYS-1:0]                 second_set_present;
   } match_t;
 
-  logic                    running_q;
-  logic                    u1_valid_q;
-  logic                    u1_read_q;
-  request_t                u1_request_q;
-  logic                    u1_advance;
-  logic                    u2_valid_q;
-  logic                    u2_read_q;
-  request_t                u2_request_q;
-  match_t                  u2_match_q;
-  logic                    u2_advance;
-  logic                    lookup_take_u0;
-  request_t                request_u0;
-  logic                    early_pending_q;
-  logic     [PC_WIDTH-1:0] early_pc_q;
-  logic                    early_u1_q;
-  logic                    early_u2_q;
-  logic                    kill_u1;
-  logic                    kill_u2;
+  logic                             running_q;
+  logic                             u1_valid_q;
+  logic                             u1_read_q;
+  request_t                         u1_request_q;
+  logic                             u1_advance;
+  logic                             u2_valid_q;
+  logic                             u2_read_q;
+  request_t                         u2_request_q;
+  match_t                           u2_match_q;
+  logic                             u2_advance;
+  logic                             u2_result_advance;
+  logic                             lookup_take_u0;
+  request_t                         request_u0;
+  logic                             early_pending_q;
+  logic       [       PC_WIDTH-1:0] early_pc_q;
+  logic                             early_u1_q;
+  logic                             early_u2_q;
+  logic                             kill_u1;
+  logic                             kill_u2;
+  ftq_block_t                       block_u2;
+  logic       [BLOCK_END_WIDTH-1:0] block_end_u2;
+  logic       [FTQ_INDEX_WIDTH-1:0] ftq_index_u2;
 
   // Block end in halfwords from the start window base
   function automatic logic [BLOCK_END_WIDTH-1:0] block_end_of(
@@ -400,19 +404,36 @@ module kh_uop_cache_lookup
   end
 
   // Remember a straddling end for the next lookup
-  always_comb begin
+  function automatic logic straddle_end_of(input logic [END_WIDTH-1:0] first_end_halfword,
+                                           input logic first_straddle, input logic second_read,
+                                           input logic second_next, input logic second_straddle,
+                                           input logic [BLOCK_END_WIDTH-1:0] block_end);
     logic [BLOCK_END_WIDTH-1:0] first_end;
     logic                       second_needed;
 
-    first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
-    second_needed = match_u1.second_read && (first_end < u1_request_q.block_end);
+    first_end = BLOCK_END_WIDTH'(first_end_halfword);
+    second_needed = second_read && (first_end < block_end);
     if (second_needed) begin
-      straddle_end_u1 = second_straddle_u1 && !second_next_u1 &&
-          (LAST_HALFWORD < u1_request_q.block_end);
-    end else begin
-      straddle_end_u1 = match_u1.first_entry.straddle && (LAST_HALFWORD < u1_request_q.block_end);
+      return second_straddle && !second_next && (LAST_HALFWORD < block_end);
     end
-  end
+    return first_straddle && (LAST_HALFWORD < block_end);
+  endfunction
+
+  assign straddle_end_u1 = straddle_end_of(
+      match_u1.first_entry.end_halfword,
+      match_u1.first_entry.straddle,
+      match_u1.second_read,
+      match_u1.second_next,
+      second_straddle_u1,
+      u1_request_q.block_end
+  );
+
+  // An early lookup knows its block end only when it is routed, so it sets the straddle state
+  // then. No other lookup passes U1 while it waits in U2.
+  logic second_straddle_u2_q;
+  logic early_routed;
+
+  assign early_routed = early_ready && early_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -421,6 +442,15 @@ module kh_uop_cache_lookup
       straddle_valid_q <= 1'b0;
     end else if (u1_advance) begin
       straddle_valid_q <= match_u1.first_hit && straddle_end_u1 && !early_u1_q;
+    end else if (early_routed) begin
+      straddle_valid_q <= u2_match_q.first_hit && straddle_end_of(
+          u2_match_q.first_entry.end_halfword,
+          u2_match_q.first_entry.straddle,
+          u2_match_q.second_read,
+          u2_match_q.second_next,
+          second_straddle_u2_q,
+          block_end_u2
+      );
     end
   end
 
@@ -430,7 +460,9 @@ module kh_uop_cache_lookup
     end
   end
 
-  assign u1_advance  = u1_valid_q && (!u2_valid_q || u2_advance);
+  // U1 and the port holds follow only a result taken on the result port. An early result keeps
+  // its banks through the cycle it is routed, so the router's decision stays off the fill's path.
+  assign u1_advance  = u1_valid_q && (!u2_valid_q || u2_result_advance);
   assign tag_hold_u1 = u1_valid_q && !u1_advance;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,6 +492,7 @@ module kh_uop_cache_lookup
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
       u2_match_q <= match_u1;
+      second_straddle_u2_q <= second_straddle_u1;
       lane_first_u2_q <= lane_first_u1;
       lane_in_line_u2_q <= lane_in_line_u1;
       lane_second_u2_q <= lane_second_u1;
@@ -486,6 +519,8 @@ module kh_uop_cache_lookup
   logic                           second_ok_u2;
   logic                           checked_q;
   logic                           first_ok_q;
+  logic                           enable_q;
+  logic                           enable_u2;
   logic                           second_ok_q;
   logic        [        WAYS-1:0] first_line_u2;
   logic        [        WAYS-1:0] second_line_u2;
@@ -558,6 +593,7 @@ module kh_uop_cache_lookup
     if (u2_valid_q && !checked_q) begin
       first_ok_q  <= first_ok_live_u2;
       second_ok_q <= second_ok_live_u2;
+      enable_q    <= enable;
     end
   end
 
@@ -605,10 +641,6 @@ module kh_uop_cache_lookup
   assign window_base_u2 = {window_u2, {WINDOW_OFFSET_WIDTH{1'b0}}};
 
   // Take the block from the router for an early lookup
-  ftq_block_t                       block_u2;
-  logic       [BLOCK_END_WIDTH-1:0] block_end_u2;
-  logic       [FTQ_INDEX_WIDTH-1:0] ftq_index_u2;
-
   always_comb begin
     block_u2     = u2_request_q.block;
     block_end_u2 = u2_request_q.block_end;
@@ -744,7 +776,10 @@ module kh_uop_cache_lookup
     end
   end
 
-  assign hit_u2 = enable && lane_valid_u2[0] && (block_u2.target_fault == TARGET_FAULT_NONE);
+  // Keep the enable of the first U2 cycle too, so that a register write leaves a held result as it
+  // was shown
+  assign enable_u2 = checked_q ? enable_q : enable;
+  assign hit_u2 = enable_u2 && lane_valid_u2[0] && (block_u2.target_fault == TARGET_FAULT_NONE);
 
   // Result to the router
   logic                    out_busy;
@@ -755,7 +790,8 @@ module kh_uop_cache_lookup
   assign out_busy = (|out_valid_q) && !deliver_ready;
   assign result_valid = u2_valid_q && !early_u2_q && !out_busy;
   assign early_ready = u2_valid_q && early_u2_q && !out_busy;
-  assign u2_advance = (result_valid && result_ready) || (early_ready && early_take);
+  assign u2_result_advance = result_valid && result_ready;
+  assign u2_advance = u2_result_advance || early_routed;
 
   always_comb begin
     result.hit = hit_u2;
@@ -768,10 +804,10 @@ module kh_uop_cache_lookup
     end
   end
 
-  assign data_hold_u2[0] = u2_valid_q && !u2_advance &&
+  assign data_hold_u2[0] = u2_valid_q && !u2_result_advance &&
       ((u2_match_q.first_hit && !u2_match_q.first_way[0]) ||
        (u2_match_q.second_read && !u2_match_q.second_way[0]));
-  assign data_hold_u2[1] = u2_valid_q && !u2_advance &&
+  assign data_hold_u2[1] = u2_valid_q && !u2_result_advance &&
       ((u2_match_q.first_hit && u2_match_q.first_way[0]) ||
        (u2_match_q.second_read && u2_match_q.second_way[0]));
 
