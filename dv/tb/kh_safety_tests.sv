@@ -370,6 +370,13 @@ module kh_safety_tests
     end
   endtask
 
+  // Wait for the monitor to see the safe-state rise that a register read already showed, so that
+  // its cycle is known before it is passed on as the trigger
+  task automatic wait_safe_rise();
+    for (int wait_cycle = 0; wait_cycle < 8 && !in_safe_fetch; wait_cycle++) @(posedge clk);
+    #0.1;
+  endtask
+
   task automatic enter_by_request(string trigger);
     wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
     #0.1;
@@ -483,6 +490,7 @@ module kh_safety_tests
       fail("no safe state after a stuck bit in the bimodal table");
       return;
     end
+    wait_safe_rise();
     measure_entry("BIST hard fault, from the safe-state output", safe_rise_cycle);
     field("SAFE_STATUS", "SOURCE", value);
     expect_value("SAFE_STATUS.SOURCE after the bimodal hard fault", value, SOURCE_BIMODAL);
@@ -543,6 +551,7 @@ module kh_safety_tests
       fail("no safe state with DETECTED_LIMIT 4 after parity upsets");
       return;
     end
+    wait_safe_rise();
     measure_entry("error limit, from the safe-state output", safe_rise_cycle);
     field("SAFE_STATUS", "SOURCE", value);
     expect_value("SAFE_STATUS.SOURCE at the error limit", value, SOURCE_ERROR_LIMIT);

@@ -405,7 +405,9 @@ module tb;
       expect_equal("enqueue pointer", u_ftq.enqueue_ptr, model_enqueue & POINTER_MASK);
       expect_equal("route pointer", u_ftq.route_ptr, model_route & POINTER_MASK);
       expect_equal("commit pointer", u_ftq.commit_ptr, model_commit & POINTER_MASK);
-      expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue);
+      expect_equal("fetch valid", ftq_fetch_valid,
+                   model_route != model_enqueue || (bpu_ftq_write_valid_p3 && ftq_bpu_ready &&
+                   model_route == model_enqueue && !safety_ftq_safe_state));
     end
 
     $display("ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, %0d none, %0d with a target fault", restarts, restart_keeps,
