@@ -402,8 +402,8 @@ the reference model and every bound checker.
      - Medium
      - No early write. A cancel replays the block from P0 as before, and the router routes the
        replay, which starts at the restart PC, against the early result.
-     - No directed test. ``btb_ecc_replay`` drives replays but fails from the safety-manager stub,
-       on the base commit as well
+     - No directed test. ``btb_ecc_replay`` drives replays but fails on the base commit as well
+       (too few bit flips in hit ways)
    * - L7
      - With the uBTB direction bit, P2 agrees with the guess while the early-written block, P1's,
        differs.

@@ -110,8 +110,8 @@ anyway, only the first is read and the lookup ends at that line's end.
 
 The pipeline holds while the router does not take the result or the uop register is full and
 delivery does not take it. A held stage keeps its array outputs: no fill touches an array whose
-read data a held stage still needs. The verdict of the U2 checks is kept from the first U2 cycle,
-so a held result never changes.
+read data a held stage still needs. The verdict of the U2 checks and the enable are kept from the
+first U2 cycle, so a held result never changes, also when the enable register is written.
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
 set. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended with a
@@ -133,8 +133,8 @@ When ``ftq_ucache_early_valid`` is high in a squash cycle, the cache registers `
 and looks it up in the next cycle without a block. The squash has emptied U1 and U2, so U0 is free.
 The early lookup takes U0 ahead of the router, also while the fill asks for the ports, and reads the
 tags as any lookup does. While an array is offline it is taken without a read and misses. Because no
-block end is known, U1 reads the continuation line whenever the tags name one, and the early lookup
-leaves no straddle state for the lookup after it.
+block end is known, U1 reads the continuation line whenever the tags name one, and the straddle state
+for the lookup after it is set only when the early lookup is routed, from the block end.
 
 The early lookup waits in U2 and raises ``ucache_fetch_early_ready`` while the uop register is free.
 It never appears on ``ucache_fetch_result_valid``. When the router raises ``fetch_ucache_early_take``,
@@ -142,7 +142,9 @@ U2 takes the block, its end and its FTQ index from ``fetch_ucache_early_block`` 
 request, so the lanes are cut at the block end and carry the block's predictions and index as for
 any lookup, and ``fetch_ucache_result_accept`` loads the uop register. The lines of a taken hit are
 reported for replacement in that cycle. The checks of U2 and their error reports work as for any
-lookup.
+lookup. U1 and the holds of the array ports follow only results taken on the result port, so an
+early lookup keeps its data banks through the cycle it is routed and the router's decision stays off
+the fill's path.
 
 The early lookup is dropped, in U1 or U2, by a squash, by ``fetch_ucache_early_drop``, by an
 eviction notice, by a flush and while an array is offline, so that neither a line that may change
