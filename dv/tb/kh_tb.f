@@ -17,6 +17,7 @@ dv/tb/kh_quality_tests.sv
 dv/tb/kh_bimodal_tests.sv
 dv/tb/kh_ecc_tests.sv
 dv/tb/kh_latency_tests.sv
+dv/tb/kh_restart_tests.sv
 dv/tb/kh_train_tests.sv
 dv/tb/kh_safety_tests.sv
 dv/tb/kh_reg_tests.sv

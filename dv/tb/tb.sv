@@ -298,6 +298,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_restart_tests restart_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -507,7 +512,8 @@ module tb;
             && !quality_tests.set_knobs(test_name) && !bimodal_tests.set_knobs(test_name)
             && !ecc_tests.set_knobs(test_name)
             && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name)
-            && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name))
+            && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name)
+            && !restart_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -549,6 +555,8 @@ module tb;
       "predict_bimodal": bimodal_tests.build(test_name);
       "train_short_loop": train_tests.build(test_name);
       "redirect_latency": latency_tests.build(test_name);
+      "restart_ftq_full", "restart_target_fault", "restart_cached_loop", "restart_rename_stall":
+        restart_tests.build(test_name);
       default:
         if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
         else if (!safety_tests.build(test_name) && !reg_tests.build(test_name))
@@ -610,6 +618,7 @@ module tb;
         train_tests.final_checks(test_name);
         safety_tests.final_checks(test_name);
         reg_tests.final_checks(test_name);
+        restart_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -686,6 +695,7 @@ module tb;
         train_tests.run_events(test_name);
         safety_tests.run_events(test_name);
         reg_tests.run_events(test_name);
+        restart_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy) && error_count < max_errors) begin
         @(posedge clk);

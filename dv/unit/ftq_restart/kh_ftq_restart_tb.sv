@@ -217,7 +217,7 @@ module tb;
   // Check the combinational outputs and step the model over the clock edge
   task automatic check_and_step();
     bit squash, flush, mispredict, restart, decoder, write, pop, commit_accept, restart_taken;
-    bit ready, keep_known, keep;
+    bit ready, keep_known, keep, bypass;
     int unsigned occupied, routed, keep_index, keep_offset, truncate_offset, commit_offset;
     int unsigned next_enqueue, next_route, next_commit;
 
@@ -240,7 +240,10 @@ module tb;
     else ready = occupied < FTQ_DEPTH - 1;
     expect_equal("ready", ftq_bpu_ready, ready);
     write = bpu_ftq_write_valid_p3 && ready && !squash;
-    pop   = model_route != model_enqueue && fetch_ftq_ready && !squash;
+    // The router also takes a block in its write cycle when nothing else waits, outside safe state
+    bypass = bpu_ftq_write_valid_p3 && ready && model_route == model_enqueue && !safety_ftq_safe_state;
+    expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue || bypass);
+    pop   = (model_route != model_enqueue || bypass) && fetch_ftq_ready && !squash;
     if (write && occupied == FTQ_DEPTH - 1) reserved_writes++;
 
     // Squash and restart outputs
@@ -402,7 +405,9 @@ module tb;
       expect_equal("enqueue pointer", u_ftq.enqueue_ptr, model_enqueue & POINTER_MASK);
       expect_equal("route pointer", u_ftq.route_ptr, model_route & POINTER_MASK);
       expect_equal("commit pointer", u_ftq.commit_ptr, model_commit & POINTER_MASK);
-      expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue);
+      expect_equal("fetch valid", ftq_fetch_valid,
+                   model_route != model_enqueue || (bpu_ftq_write_valid_p3 && ftq_bpu_ready &&
+                   model_route == model_enqueue && !safety_ftq_safe_state));
     end
 
     $display("ftq_restart: %0d restarts: %0d keep the delivered entry, %0d the mispredict's, %0d none, %0d with a target fault", restarts, restart_keeps,
