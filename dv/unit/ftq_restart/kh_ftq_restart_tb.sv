@@ -172,13 +172,17 @@ module tb;
     deliver_ftq_redirect = '0;
     safety_ftq_restart_valid = 1'b0;
 
-    // Resume point: an entry in the routed range, one already committed, or none
+    // Resume point: an entry in the routed range, the youngest routed entry, one already committed,
+    // or none. The youngest keeps every entry, which lets a full queue meet a restart.
     deliver_ftq_resume = '0;
     deliver_ftq_resume.pc = random_pc();
-    choice = $urandom_range(3);
+    choice = $urandom_range(4);
     if (choice == 0 && routed > 0) begin
       deliver_ftq_resume.entry_valid = 1'b1;
       deliver_ftq_resume.entry = FTQ_INDEX_WIDTH'(model_commit + $urandom_range(routed - 1));
+    end else if (choice == 4 && routed > 0) begin
+      deliver_ftq_resume.entry_valid = 1'b1;
+      deliver_ftq_resume.entry = FTQ_INDEX_WIDTH'(model_commit + routed - 1);
     end else if (choice == 1 && model_commit > 0) begin
       deliver_ftq_resume.entry_valid = 1'b1;
       deliver_ftq_resume.entry = FTQ_INDEX_WIDTH'(model_commit - 1);
