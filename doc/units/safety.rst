@@ -283,9 +283,9 @@ rows a cycle enter its queue. The uBTB, the return stack and the micro-op cache 
 entries and have no queue.
 
 The head of a queue is offered as ``MAINT_SCRUB`` whenever the array gets no forced request in that
-cycle. It leaves the queue when it is taken, and its row stays in progress until its response. Rows
-are mapped from the reported index by bank bits: set bits 1:0 for the BTB and index bit 0 for the
-others.
+cycle. It leaves the queue in the cycle after it is taken, from a flop, so the array's ready never
+reaches the queue's shift, and its row stays in progress until its response. Rows are mapped from
+the reported index by bank bits: set bits 1:0 for the BTB and index bit 0 for the others.
 
 A report enters the queue at the end of the cycle in which it is shown, and ``safety_bpu_hold_p0``
 is computed from the queue flops. The hold is high, so that no lookup is launched, in two cases:

@@ -149,7 +149,19 @@ module kh_safety_scrub
   scrub_row_t [SCRUB_QUEUE_DEPTH-1:0] entry_d;
   logic       [SCRUB_QUEUE_DEPTH-1:0] valid_d;
 
-  assign head_drop = valid_q[0] && (scrub_taken || head_offline);
+  // The taken head leaves the queue one cycle later, from a flop, which keeps the array's ready off
+  // the queue shift. Its bank shows the scrub in progress meanwhile, so the head is not offered again.
+  logic taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= scrub_taken;
+    end
+  end
+
+  assign head_drop = valid_q[0] && (taken_q || head_offline);
 
   always_comb begin
     for (int unsigned i = 0; i < SCRUB_QUEUE_DEPTH; i++) begin

@@ -170,6 +170,7 @@ module tb;
   int unsigned r_detected_limit;
   int unsigned r_way_count[4];
   int unsigned m_decay_timer;
+  bit          m_taken_q[ARRAYS];
   int unsigned r_way_limit;
   logic [3:0]  r_retired;
   int unsigned r_retire_limit;
@@ -265,6 +266,7 @@ module tb;
     m_pending = 1'b0;
     m_pin_q = 1'b0;
     m_decay_timer = 0;
+    foreach (m_taken_q[a]) m_taken_q[a] = 1'b0;
     m_safe = 1'b0;
     m_restart = 1'b0;
     m_flush = 1'b0;
@@ -550,17 +552,18 @@ module tb;
         end
       end
     end
-    // Next queue: the head leaves when taken, offline rows go, then the new rows
+    // Next queue: the head leaves in the cycle after it was taken, or when it is offline, then the
+    // new rows
     for (int unsigned a = BTB; a <= ITC; a++) begin
-      if (taken[a]) void'(m_queue[a].pop_front());
-      if (bist_maint[a].offline.valid) begin
-        for (int i = m_queue[a].size() - 1; i >= 0; i--) begin
-          if (in_rows(m_queue[a][i], bist_maint[a].offline.bank, bist_maint[a].offline.slice)) begin
-            m_queue[a].delete(i);
-            m_offline_drop_seen++;
-          end
+      if (m_queue[a].size() > 0) begin
+        if (m_taken_q[a]) void'(m_queue[a].pop_front());
+        else if (bist_maint[a].offline.valid &&
+                 in_rows(m_queue[a][0], bist_maint[a].offline.bank, bist_maint[a].offline.slice)) begin
+          void'(m_queue[a].pop_front());
+          m_offline_drop_seen++;
         end
       end
+      m_taken_q[a] = taken[a];
     end
     // Pushes after the drops (rows were counted against the old queue above)
     for (int unsigned a = BTB; a <= ITC; a++) begin
