@@ -117,10 +117,6 @@ to ``itc_bpu_update_ready`` and 514.1 ps to a register (ideal clocks, wires by f
 Known limits
 ------------
 
-- The safety controller is not built, so at the top level the maintenance port stays idle: the
-  banks hold random contents after reset, and an entry with random contents can hit and give a
-  random target, which the back end corrects as a misprediction. An entry with a parity error reads
-  as a miss but stays in the table until a training write replaces it.
 - ``itc_bpu_update_ready`` is unknown when ``bpu_itc_update.index`` is unknown, even while
   ``bpu_itc_update_valid`` is low.
 - ``make test-tage_maint`` covers the ITC shape of the bank port with random traffic and the ITC's

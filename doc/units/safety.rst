@@ -13,7 +13,7 @@ other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``,
 ``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
 mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
 (``regs_status_t``) and keeps the event queue and the safe-state sequence itself. The port changes
-that the existing units need are listed, unit by unit, in section Changes to the existing units.
+that the existing units need are listed, unit by unit, in section Unit ports.
 
 Arrays
 ------
@@ -748,12 +748,11 @@ bit. The choice of the next event reads the queue flops alone, so an event whose
 in the cycle it is chosen is still presented.
 ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
-Changes to the existing units
------------------------------
+Unit ports
+----------
 
 Each unit below keeps its behaviour while the controller's inputs are idle (no request, no offline
-rows, prediction enabled, not in safe state), so that the units can take the ports before
-``kh_safety`` exists.
+rows, prediction enabled, not in safe state).
 
 Prediction arrays
 ~~~~~~~~~~~~~~~~~
@@ -823,46 +822,40 @@ Top level
 ~~~~~~~~~
 
 ``kh_ifu`` instantiates ``kh_safety`` with the APB port, the safety-manager port and the synchronized
-pin, connects the array vectors (entries 0 to 8 to ``kh_bpu``, 9 and 10 to ``kh_uop_cache``), and
-removes the APB and safety-manager tie-offs. ``doc/interface.rst`` then drops its note that these
-ports are served by units not built yet.
+pin, and connects the array vectors (entries 0 to 8 to ``kh_bpu``, 9 and 10 to ``kh_uop_cache``).
 
 Tests
 -----
 
-The tests below come with the controller. Each names the case it covers.
+The controller is tested by the unit testbenches ``unit_safety``, ``unit_bist`` and ``unit_regs``
+and at the top level by the tests below. ``doc/testplan.rst`` gives what each test checks.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Case
-     - Check
-   * - BTB hit with a double-bit error in its target
-     - The block is cancelled and replayed, the way is written as zero, no wrong uop reaches rename
-   * - Single-bit BTB error
-     - Corrected prediction after the replay, one scrub, ``WAY_COUNT`` grows by one
-   * - Retirement
-     - Repeated corrected errors, and a repeated uncorrectable error at one set, retire the way. A
-       retirement at the limit enters safe state
-   * - Stuck bit in one BTB way
-     - BIST retires the way, later passes are clean and the unit stays out of safe state. A stuck bit
-       in another array holds the unit in safe state
+     - Tests
+   * - BTB hit with a double-bit error, single-bit error with its scrub
+     - ``ecc_btb_double``, ``ecc_btb_single``, ``btb_ecc_replay``
+   * - Retirement by count, by a repeated uncorrectable set, and at the limit
+     - ``ecc_retire_count``, ``ecc_retire_repeat``
+   * - Stuck bit in one BTB way and in another array
+     - ``bist_r8_btb_way``, ``safe_bist_fault``
    * - Upset in a slice under test, scrub racing a slice start
-     - Rerun, transient count, no safe state
+     - ``bist_r9_upset``
    * - Upsets in every array while the kernels run
-     - Reference model matches, every upset counted once
+     - ``ecc_upsets_*``
    * - Degraded throughput
-     - Two BTB ways retired and one upset every 10,000 cycles: within 15 % of the healthy figure
-   * - Full pass at the reset interval
-     - Ends within 4,194,304 cycles under kernel load, with the loss within 2 %
-   * - Safe-state entry
-     - Within 64 cycles with the FTQ full, commit stalled and every fetch slot held, in each of the
-       20 cycles after a back-end redirect and during return-stack repair
+     - ``ecc_degraded_*`` and ``make throughput``
+   * - Full pass and its throughput loss
+     - ``bist_full_pass``, ``bist_loss_*`` and ``make bist-pass``
+   * - Safe-state entry from each cause, and in each of the 20 cycles after a back-end redirect
+     - ``safe_request``, ``safe_pin``, ``safe_bist_fault``, ``safe_error_limit``,
+       ``safe_r3_redirect``, ``safe_r10_full``
    * - Safe-state exit
-     - Only after a clean pass that started after entry and a re-enable, with the cache flushed
+     - ``reg_reenable_exit`` and the exit checks of every safe-state test
    * - Redirect in the cycle a slice starts
-     - No wrong uop, the run completes
+     - ``bist_slice_redirect``
    * - Registers
-     - Every field's reset value and access, ``PSLVERR`` cases, and each rule of a write meeting a
-       hardware update
+     - ``reg_reset``, ``reg_access``, ``reg_errors``, ``reg_reset_mid``, ``reg_races``, ``sm_order``
