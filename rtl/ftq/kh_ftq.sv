@@ -280,7 +280,7 @@ module kh_ftq
       first_after_restart_q <= 1'b0;
     end else if (squash_valid) begin
       first_after_restart_q <= 1'b1;
-    end else if (bpu_ftq_write_valid_p3 && ftq_bpu_ready) begin
+    end else if (write_fire) begin
       first_after_restart_q <= 1'b0;
     end
   end
