@@ -4,8 +4,7 @@ Registers
 The register block (``kh_regs``) is an APB4 slave with a 12-bit address and 32-bit data, clocked by
 ``clk`` and reset by ``rst_n`` like the rest of the unit. It holds the control, status, error and BIST
 registers of the safety controller (``doc/units/safety.rst``) and the two uop counters of delivery.
-``kh_safety`` instantiates the block, and until ``kh_ifu`` instantiates ``kh_safety`` the APB port of
-the unit answers as ``doc/interface.rst`` states under Ports.
+``kh_safety`` instantiates the block, and its port is the APB port of ``kh_ifu``.
 
 Every register is 32 bits wide at a word-aligned offset. Bits that the map does not name read as
 zero and ignore writes.
@@ -13,12 +12,16 @@ zero and ignore writes.
 Access
 ------
 
-Every access takes one access phase: ``PREADY`` is high in every cycle in which ``PSEL`` and
-``PENABLE`` are both high, so the block adds no wait state. Read data and ``PSLVERR`` are valid in
-that cycle. A write takes effect at the clock edge that ends its access phase, and a read returns the
-values held at the start of that cycle. ``PPROT`` is ignored. ``PREADY`` is low while ``rst_n`` is low
-and rises at the first clock edge after reset, so an access whose setup phase falls in the first
-cycle after reset is answered normally. A reset in the middle of an access ends it without effect.
+Every access takes one access phase, because ``PREADY`` is high in every cycle after the first
+cycle after reset, and the block adds no wait state. ``PRDATA`` and ``PSLVERR`` are decoded from
+``PADDR``, ``PWRITE`` and ``PSTRB`` in the access phase and are valid in that cycle. ``PRDATA`` is zero
+outside a read access phase and for a read that answers an error. A write takes effect at the clock
+edge that ends its access phase, and a read returns the values held at the start of that cycle.
+``PPROT`` is ignored.
+
+``PREADY`` is low while ``rst_n`` is low and in the first cycle after reset (the first cycle in which
+``rst_n`` is high), and rises at the end of that cycle. An access whose setup phase falls in that
+cycle is therefore answered normally. A reset in the middle of an access ends it without effect.
 
 .. list-table:: Access types
    :header-rows: 1
@@ -447,28 +450,28 @@ retired and 3 fatal.
      - 7:0
      - RW
      - 0x00
-     - Corrected errors of BTB way 0 (saturating)
+     - Recent corrected errors of BTB way 0 (saturating and one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY1``
      - 15:8
      - RW
      - 0x00
-     - Corrected errors of BTB way 1 (saturating)
+     - Recent corrected errors of BTB way 1 (saturating and one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY2``
      - 23:16
      - RW
      - 0x00
-     - Corrected errors of BTB way 2 (saturating)
+     - Recent corrected errors of BTB way 2 (saturating and one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY3``
      - 31:24
      - RW
      - 0x00
-     - Corrected errors of BTB way 3 (saturating)
+     - Recent corrected errors of BTB way 3 (saturating and one less every 32768 cycles)
    * - 0x03C
      - ``WAY_LIMIT``
      - ``LIMIT``
@@ -489,7 +492,7 @@ retired and 3 fatal.
      - 2:0
      - RW
      - 0x2
-     - Most ways that hardware may retire
+     - Hardware retires a way only while RETIRE holds fewer ways
    * - 0x048
      - ``UNCORRECTABLE_0``
      - ``WAY0_SET``
@@ -580,9 +583,10 @@ update records a fault, so that no fault is lost to a write.
    * - ``SAFE_CONTROL``
      - ``REQUEST`` meets a hardware entry cause: the unit enters safe state once, and the entry
        records the source of highest priority (BIST hard fault, retirement limit, error limit, pin,
-       register request, in this order). ``REENABLE`` meets a hard fault found in safe state: the
-       fault wins and the permission stays clear. ``REENABLE`` meets the exit: the exit clears the
-       permission, and the write is lost
+       register request, in this order). ``REENABLE`` meets any safe-state cause in safe state, a
+       request in the same write included: the cause wins and the permission stays clear.
+       ``REENABLE`` meets the exit: the exit clears the permission, and the write is lost. Outside
+       safe state ``REENABLE`` is ignored
    * - ``ERROR_STATUS_0``, ``ERROR_STATUS_1``
      - A bit that hardware sets in the cycle that software clears it stays set, and its event is
        queued again. Other bits clear as written
@@ -590,7 +594,8 @@ update records a fault, so that no fault is lost to a write.
      - The written value plus the hardware increment of that cycle is stored, saturating, so an
        error counted in the cycle of a write that clears the counter leaves it at the increment.
        The decay of ``WAY_COUNT`` every 32,768 cycles skips a way that is written or counts in that
-       cycle
+       cycle. The error limit and the way limit of that cycle are checked against the count held
+       before the write plus the increment, so such an error can still reach a limit
    * - ``RETIRE``
      - The written mask OR the ways that hardware retires in that cycle is stored, so a retirement
        is never undone by a write in the same cycle
@@ -621,8 +626,11 @@ corrected errors (``doc/units/safety.rst``, section Retirement).
 ``BIST_STATUS.PASSES`` and the uop counters wrap. ``SAFE_STATUS.ENTRIES``, ``BIST_STATUS.TRANSIENTS`` and
 ``BIST_SLICE.LATE`` saturate.
 
-``RETIRE.MASK`` can be written freely by software, which retires a way with a 1 and brings it back
-with a 0. ``RETIRE_LIMIT`` bounds only the retirements that hardware makes.
+Software can write ``RETIRE.MASK`` freely, retiring a way with a 1 and bringing it back with a 0, and
+such a write is never refused. Hardware retires a way only while fewer than ``RETIRE_LIMIT.LIMIT``
+ways are set in ``RETIRE.MASK``, counting the ways that software retired. When several ways reach
+retirement in one cycle, they are taken in way order until the limit, and each refused way is a
+safe-state cause (``doc/interface.rst``, section Safety manager and safe state).
 
 ``DECODE_UOPS`` and ``CACHE_UOPS`` show ``deliver_regs_decode_count`` and ``deliver_regs_cache_count``
 as described in ``doc/interface.rst`` (section Performance counters). The register block reads the

@@ -274,19 +274,19 @@
 /* WAY_COUNT */
 #define KH_IFU_WAY_COUNT_OFFSET 0x038u
 #define KH_IFU_WAY_COUNT_RESET 0x00000000u
-/* WAY0 (RW): Recent corrected errors of BTB way 0 (saturating; one less every 32768 cycles) */
+/* WAY0 (RW): Recent corrected errors of BTB way 0 (saturating and one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY0_SHIFT 0u
 #define KH_IFU_WAY_COUNT_WAY0_MASK 0x000000FFu
 #define KH_IFU_WAY_COUNT_WAY0_RESET 0x0u
-/* WAY1 (RW): Recent corrected errors of BTB way 1 (saturating; one less every 32768 cycles) */
+/* WAY1 (RW): Recent corrected errors of BTB way 1 (saturating and one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY1_SHIFT 8u
 #define KH_IFU_WAY_COUNT_WAY1_MASK 0x0000FF00u
 #define KH_IFU_WAY_COUNT_WAY1_RESET 0x0u
-/* WAY2 (RW): Recent corrected errors of BTB way 2 (saturating; one less every 32768 cycles) */
+/* WAY2 (RW): Recent corrected errors of BTB way 2 (saturating and one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY2_SHIFT 16u
 #define KH_IFU_WAY_COUNT_WAY2_MASK 0x00FF0000u
 #define KH_IFU_WAY_COUNT_WAY2_RESET 0x0u
-/* WAY3 (RW): Recent corrected errors of BTB way 3 (saturating; one less every 32768 cycles) */
+/* WAY3 (RW): Recent corrected errors of BTB way 3 (saturating and one less every 32768 cycles) */
 #define KH_IFU_WAY_COUNT_WAY3_SHIFT 24u
 #define KH_IFU_WAY_COUNT_WAY3_MASK 0xFF000000u
 #define KH_IFU_WAY_COUNT_WAY3_RESET 0x0u
@@ -310,7 +310,7 @@
 /* RETIRE_LIMIT */
 #define KH_IFU_RETIRE_LIMIT_OFFSET 0x044u
 #define KH_IFU_RETIRE_LIMIT_RESET 0x00000002u
-/* LIMIT (RW): Most ways that hardware may retire */
+/* LIMIT (RW): Hardware retires a way only while RETIRE holds fewer ways */
 #define KH_IFU_RETIRE_LIMIT_LIMIT_SHIFT 0u
 #define KH_IFU_RETIRE_LIMIT_LIMIT_MASK 0x00000007u
 #define KH_IFU_RETIRE_LIMIT_LIMIT_RESET 0x2u
