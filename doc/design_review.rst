@@ -244,7 +244,7 @@ but no RTL.
        never came.
      - Medium
      - None needed: the cancel clears the stop and its replay sets it again. The prediction document
-       now says so.
+       states this.
      - ``restart_cancel_fault`` (a BTB upset in the target's set of every redirect with a target
        fault, so that the faulting first block is cancelled in P2, and its trap uop still comes)
    * - S7
@@ -282,9 +282,9 @@ but no RTL.
 Review of the training change
 -----------------------------
 
-The proposal to merge training writes and forward rows into newer trainings (the training part of
-the proposed changes in ``doc/units/bpu_ftq.rst`` before it was built) was reviewed before any RTL
-was written. The built design is described in that document, section Training.
+The change that merges training writes and forwards rows into newer trainings was reviewed from its
+description before any of its RTL was written. The built design is described in
+``doc/units/bpu_ftq.rst``, section Training.
 
 .. list-table::
    :header-rows: 1
@@ -342,10 +342,10 @@ was written. The built design is described in that document, section Training.
 Review of the restart path
 --------------------------
 
-The proposal for a shorter redirect refill (the proposed changes in the prediction, FTQ, fetch,
-delivery and micro-op cache documents before it was built) was reviewed before any RTL was written.
-The built design is smaller than the proposal and is described in ``doc/units/bpu_ftq.rst``, section
-Redirect refill. It writes no block into the FTQ ahead of P3, shows no lookup in the acceptance cycle
+The change for a shorter redirect refill, which touched the prediction pipeline, the FTQ, fetch,
+delivery and the micro-op cache, was reviewed from its description before any of its RTL was
+written. The built design is smaller than the reviewed description and is described in
+``doc/units/bpu_ftq.rst``, section Redirect refill. It writes no block into the FTQ ahead of P3, shows no lookup in the acceptance cycle
 and builds no ``straddle_into``, so the cases that concern those parts have no mechanism left to
 fail. The router never waits for the early result. The tests named below run at the top level with
 the reference model and every bound checker.
@@ -394,8 +394,9 @@ the reference model and every bound checker.
    * - L4
      - A lookup shown in the acceptance cycle is lost when ``ucache_fetch_lookup_ready`` is low.
      - High
-     - Not built. Lookups are shown from the flight queue as before. The early routing has no lookup
-       handshake, and a block accepted without it is looked up from the flight queue.
+     - The lookup in the acceptance cycle was not built. Lookups are shown from the flight queue as
+       before. The early routing has no lookup handshake, and a block accepted without it is looked
+       up from the flight queue.
      - ``restart_rename_stall`` (rename stalls of 20 cycles or more while the FTQ streams, early
        routings during a stall)
    * - L5
@@ -429,8 +430,8 @@ the reference model and every bound checker.
    * - L14
      - A ``straddle_into`` lookup reads a tag bank that another lookup reads in the same cycle.
      - Low
-     - Not built (``doc/units/fetch.rst``, Open proposals). The early lookup reads the tags through
-       U0 like any lookup, one lookup a cycle.
+     - ``straddle_into`` was not built. The early lookup reads the tags through U0 like any lookup,
+       one lookup a cycle.
      - No test, nothing to cover
 
 Review of the BTB training forwarding
