@@ -457,25 +457,10 @@ Known limits
   so the lines that the slice cleared, and others, are refilled only after it.
 - A result that the router does not take keeps ``offline_ready`` low, so a slice cannot start
   while the router stalls the cache.
+- A hit ends at its first line when the line that continues it is missing, was dropped by the fill
+  queue, or sits in the same data bank, and the rest of the block goes to decode. The router counts
+  these blocks as ``cache_remainder`` in the cycle accounting of ``make throughput``.
 - The fill does not check the tag codes of the set it compares. A line whose tag has a flipped bit
   is not recognised as holding the entry PC, so the fill can write a second copy of it into
   another way. The copy with the flipped tag misses and is reported and cleared by the next lookup
   of its set.
-
-Open proposals
---------------
-
-The proposal below is not built.
-
-Known limits behind the cache share
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The cycle accounting of ``make throughput`` charges a path switch to the decode path to 3,939 of
-quicksort's 48,629 measured cycles at commit latency 6, after 4,445 blocks whose hit ended before
-the block end (``cache_remainder`` in the report). Such a hit ends at its first line when the line
-that continues it is missing, was dropped by the fill queue, or sits in the same data bank. A hit
-with ``block_done`` low whose ``end_pc`` lies in the block could instead hold U2 for one cycle and
-read the line at ``end_pc`` as a second pass of U0 to U2, before the router takes the result. A
-third line is never read, so the hold is at most three cycles against the seven or more of a switch
-to the decode path (see the refill timeline in ``doc/units/bpu_ftq.rst``). The proposal needs the
-cycle accounting again after the change, because a held U2 delays the younger lookups.
