@@ -486,68 +486,11 @@ fetch buffer from ``u_buffer``. It holds these assertions.
 The checker does not rebuild the required start of each block, so an accept given for a hit at the
 wrong start is caught by the testbench model, not by these assertions.
 
-Open proposals
---------------
+Known limits
+------------
 
-The proposal below is not built.
-
-Continuation streaks
-~~~~~~~~~~~~~~~~~~~~
-
-Quicksort's cache share is 79.3 % at commit latency 6 and 92 % to 97 % at 2, 4, 7, 10, 14 and 20
-(``make throughput``). The router decisions of the same runs show where the difference lies:
-
-.. list-table:: Quicksort blocks after the warm-up, by routing rule (``make throughput``)
-   :header-rows: 1
-   :widths: 16 21 21 21 21
-
-   * - Commit latency
-     - Hit, whole block
-     - Hit, remainder to decode
-     - Continuation, cache hit
-     - Continuation, cache miss
-   * - 2
-     - 15,887
-     - 2,651
-     - 12
-     - 26
-   * - 4
-     - 14,891
-     - 3,566
-     - 900
-     - 16
-   * - 6
-     - 13,873
-     - 4,445
-     - 583
-     - 1,170
-   * - 7
-     - 15,176
-     - 3,638
-     - 999
-     - 17
-   * - 14
-     - 16,608
-     - 1,979
-     - 8
-     - 23
-
-At latency 6 the router sends 1,753 blocks down the decode path as continuations (rule 2), 1,170
-of which the cache also misses, against at most 1,016 and 26 at the other latencies, and the cycle
-accounting charges 3,939 cycles to switches to the decode path against at most 2,264. Once a decode
-segment ends at a window end, rule 2 keeps every sequential block on the decode path until a taken
-transfer or a redirect. The runs do not show why commit latency 6 locks quicksort into such streaks,
-and the fill's drops, which would explain the misses, are not counted yet. Two changes are proposed:
-
-- Count the fill's dropped lines by cause (queue full, second line in a cycle, blocked set) and the
-  length of each continuation streak in the cycle accounting, to confirm the cause before the RTL is
-  changed.
-- End a streak at a hit whose ``lookup_pc`` equals a ``start_pc`` at a window base, when the cache
-  reports that no valid line of the window before it straddles into it. In U1 the cache reads the
-  tag entries and the ``line_straddle_q`` flags of the set before the entry set, which are flops and
-  need no array port, finds a valid line of the previous window that ends at halfword 17, and
-  returns the answer as ``straddle_into`` with the result. A continuation with ``straddle_into`` high stays on the
-  decode path, because only the aligner holds the first half of the straddler. When the flags are
-  wrong (the straddling line was evicted), the straddler is lost, the continuity check raises a
-  decoder redirect at the straddler's PC, and the unit refetches it through the decode path, so the
-  error costs one refill and no wrong uop.
+Once a decode segment ends at a window end, rule 2 keeps every sequential block on the decode path
+until a taken transfer or a redirect, even when the cache holds the blocks that follow. Such
+continuations are counted as ``continuation_hit`` and ``continuation_miss`` in the cycle accounting
+of ``make throughput``, and they lower quicksort's micro-op cache share most. The fill's dropped lines
+are not counted by cause, so the runs do not show how many of the continuation misses they explain.
