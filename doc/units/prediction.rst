@@ -924,17 +924,9 @@ position. The SECDED check runs in parallel and is used only in P2. In P2 every 
 flops, the provider selection is a priority pick over four hit bits, and the FTQ write is a stage of
 its own.
 
-Open proposals
---------------
+Known limits
+------------
 
-The proposal below is not built. The redirect refill (``doc/units/bpu_ftq.rst``, section Redirect
-refill) leaves the prediction pipeline as it is, because the first block after a restart reaches the
-router through the FTQ's write bypass in the cycle P3 writes it.
-
-Supply between mispredicts
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Between mispredicts, conv_int8 delivers 3.5 uops in each cycle that rename gets any (16,350 uops in
-1,720 full and 2,944 partial cycles), because the pipeline forms one block a cycle and its blocks
-hold about 3.9 uops. With the override pairs removed and the refill shortened, the remaining limit
-is the block rate, which only a second block a cycle would lift. That change is not proposed here.
+The pipeline forms at most one block a cycle, and a block holds at most one taken transfer and 32
+bytes. Between mispredicts, code whose blocks hold fewer than 6 uops is therefore limited by the
+block rate rather than by delivery.
