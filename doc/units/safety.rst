@@ -3,17 +3,19 @@ Safety controller
 
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
-contained. It has three modules. ``kh_safety`` takes the error reports of the arrays, keeps the scrub
-queues, the retirement state and the safe-state sequence, and sends fault events to the safety
-manager. ``kh_bist`` runs the init sweep after reset and the BIST slices. ``kh_regs`` is the APB
-register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``, which instantiates the
-other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``, compiled after
-``kh_bpu_pkg``).
+contained. ``kh_safety`` takes the error reports of the arrays, keeps the retirement state and the
+safe-state sequence, and sends fault events to the safety manager. It holds one scrub queue
+(``kh_safety_scrub``) for each RAM array of the prediction pipeline. ``kh_bist`` runs the init sweep
+after reset and the BIST slices, and its March C- sequencer of one run is ``kh_bist_march``.
+``kh_regs`` is the APB register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``,
+which instantiates the others, and passes the safe-state pin through a two-flop synchronizer
+(``kh_sync``, reset to 0). Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``,
+compiled after ``kh_bpu_pkg``).
 
 ``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
 mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
-(``regs_status_t``) and keeps the event queue and the safe-state sequence itself. The port changes
-that the existing units need are listed, unit by unit, in section Unit ports.
+(``regs_status_t``) and keeps the event queue and the safe-state sequence itself. The ports by which
+the controller reaches the other units are listed, unit by unit, in section Unit ports.
 
 Arrays
 ------
@@ -485,8 +487,8 @@ Throughput loss
 Only forced operations cost prediction cycles, one each, because P0 holds for them. A slot has at
 most 640 of them, so the loss is at most 640 / 40,960 = 1.56 % at the reset interval, against the
 2 % that the requirements allow. The contents that a slice clears are relearned, and a micro-op cache
-slice sends every block through decode while it runs. The whole loss on the kernels is measured by a
-BIST throughput test, which comes with the controller.
+slice sends every block through decode while it runs. The whole loss on the kernels is measured by
+the ``bist_loss_*`` tests and by ``make bist-pass``.
 
 Miscompares and hard faults
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -780,7 +782,7 @@ Prediction pipeline
 - ``safety_bpu_enable``: while low, blocks are formed as in safe state. P0 samples it when it
   launches a block, and the block carries the result to P3 as ``bpu_ftq_trainable_p3``.
 - ``safety_bpu_hold_p0``: P0 holds and launches nothing, as for a forced BTB write.
-- The BTB cancel and replay of section Main BTB, in place of the window-end block that P2 forms now.
+- The BTB cancel and replay of section Main BTB.
 
 Fetch target queue
 ~~~~~~~~~~~~~~~~~~
@@ -806,16 +808,16 @@ Delivery
 ``kh_deliver`` shows its resume point as ``deliver_ftq_resume`` (``resume_point_t``): ``halted``
 behind a trap uop, the FTQ entry of the last uop that entered the delivery queue since the last
 back-end squash with its valid bit, and the resume PC. A back-end squash clears the entry's valid
-bit, and a squash from inside the unit keeps it. The unit already writes no uop into the delivery
-queue in a squash cycle, and the restart relies on that, because the resume point it shows in that
-cycle is then final.
+bit, and a squash from inside the unit keeps it. The unit writes no uop into the delivery queue in a
+squash cycle, and the restart relies on that, because the resume point it shows in that cycle is
+then final.
 
 Micro-op cache
 ~~~~~~~~~~~~~~
 
 ``kh_uop_cache`` takes two maintenance ports (tags and lines) and reports its detected errors on them,
-split into tag and line errors, in place of ``ucache_safety_error_valid``. It adds the offline
-behaviour of section Micro-op cache rows under test. ``regs_ucache_enable`` is driven by
+split into tag and line errors. Its offline behaviour is given in section Micro-op cache rows under
+test. ``regs_ucache_enable`` is driven by
 ``kh_safety`` and is low in safe state. The flush on exit reaches the cache on the flush input that a
 back-end flush uses.
 
