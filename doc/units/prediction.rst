@@ -758,11 +758,11 @@ every ``valid`` bit and the pointer.
 Array ports
 -----------
 
-Every macro port serves, in this order: a forced BIST slice, a scrub or invalidate, a lookup, a
-training write and a BIST operation on an idle cycle. The arrays are built now with the lookup and
-the training write, and the other sources plug into the same per-bank priority chain later. A
-training write is taken (``ready`` high) when its bank has no lookup in this cycle, and, while P1
-holds, when its bank is not one whose read data P1 still needs. ``ready`` depends on the lookup and
+Every bank of a macro serves one user a cycle, in the order of ``doc/units/safety.rst`` (section
+Port priority): a scrub in progress, a forced request, a scrub or invalidate, a lookup, a training
+write and a BIST operation on an idle cycle. A training write is taken (``ready`` high) when its
+bank has no lookup and no maintenance user in this cycle, and, while P1 holds, when its bank is not
+one whose read data P1 still needs. ``ready`` depends on the lookup and
 the hold, never on ``valid``. A lookup that later loses its bank to a BIST slice or a scrub reads as a
 miss.
 
