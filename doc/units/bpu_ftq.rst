@@ -698,7 +698,7 @@ Hazards of the refill
 ~~~~~~~~~~~~~~~~~~~~~
 
 The router never waits for the early result. It uses the result only when the cache holds it in the
-cycle the first block arrives through the bypass, and otherwise looks the block up as before, so
+cycle the first block arrives through the bypass, and otherwise looks the block up as usual, so
 every case below falls back to the refill through the normal lookup.
 
 .. list-table::
@@ -721,7 +721,7 @@ every case below falls back to the refill through the normal lookup.
      - The first block waits in P3 and the early result waits in U2 until the block is written.
        Nothing else uses the lookup pipeline in between, because the router has no block
    * - Target fault, safe state, safe-state restart
-     - No early lookup is made. The block is routed as before, and safe state keeps its entry budget
+     - No early lookup is made. The block is routed as usual, and safe state keeps its entry budget
    * - Fill, eviction notice, flush, arrays offline
      - The early lookup takes U0 in R+1 also while the fill asks for the ports, which delays the
        fill by a cycle. A notice, a flush or an offline array drops the held result

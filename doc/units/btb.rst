@@ -15,7 +15,7 @@ A lookup reads the set of the start window (A) and the set of the next window (B
 ``btb_set`` with the lookup PC as the start. The start half moves only set bit 9 of set A, and set B
 is the next window's first-half set, so the bank bits of the two sets are those of consecutive
 windows. They always lie in different banks and are read in the same cycle. Set A takes one XOR on
-the P0 PC flops, and set B comes from the window-end increment as before.
+the P0 PC flops, and set B comes from the window-end increment.
 
 Every way is stored as a 64-bit SECDED (64,57) code. ``kh_btb`` encodes each way of a training write
 with ``secded_encode`` and checks every way it returns. The hit is taken from the raw entry, and the

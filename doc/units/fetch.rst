@@ -80,10 +80,10 @@ The router then raises ``fetch_ucache_early_take`` with the block, which the cac
 lookup's block to cut the lanes and attach the predictions. Routing follows the rules below
 unchanged. The block is not sequential, so the required start is its ``start_pc`` and a hit is
 accepted when ``lookup_pc`` equals it. A miss, or a hit that ends before the block end, writes a
-decode segment as before. The block enters the flight queue already looked up and routed.
+decode segment as usual. The block enters the flight queue already looked up and routed.
 
 A block accepted without the early result raises ``fetch_ucache_early_drop``, which makes the cache
-discard any early lookup still in U1 or U2, and is looked up as before. The router never waits for
+discard any early lookup still in U1 or U2, and is looked up as usual. The router never waits for
 the early result.
 
 .. list-table::

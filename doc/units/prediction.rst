@@ -238,14 +238,11 @@ Override pairs
 
 The cycle events of ``make throughput`` count the P2 overrides that come in the cycle after a P1
 override of the same block (``p2_after_p1``), and among them those whose P2 block equals the uBTB
-guess, for a hit and for a miss (``p2_after_p1_guess_hit``, ``p2_after_p1_guess_miss``). On the
-design without ``tagged_direction``, at commit latency 6, 126 of conv_int8's 132 pairs and 1,431 of
-quicksort's 1,566 pairs ended on the guess, which had hit, and no pair followed a miss. In these
-pairs P1 overrode a right guess with the bimodal direction and P2 restored TAGE's, which is the case
-that ``tagged_direction`` removes.
+guess, for a hit and for a miss (``p2_after_p1_guess_hit``, ``p2_after_p1_guess_miss``). In a pair
+that ends on a guess that hit, P1 overrode a right guess with the bimodal direction and P2 restored
+the tagged tables' direction, which is the case that ``tagged_direction`` removes.
 
-With the bit and the start-half BTB index, ``make throughput`` at commit latency 6 gives the figures
-below. Quicksort keeps about half of its pairs on data-dependent branches, whose wrong guesses clear
+``make throughput`` at commit latency 6 gives the figures below. Quicksort keeps about half of its pairs on data-dependent branches, whose wrong guesses clear
 the bit before the next right one can use it. The counts also include pairs that a return-stack or
 ITC target causes, which the bit cannot remove, and the probe does not tell them apart.
 
@@ -288,9 +285,6 @@ ITC target causes, which the bit cannot remove, and the probe does not tell them
      - 0
      - 0 of 1,840
      - 5.491
-
-Before the change the same target gave conv_int8 132 pairs, 604 override cycles of 7,191 and 2.275
-uops a cycle, and quicksort 1,566 pairs, 950 override cycles of 42,668 and 0.553 uops a cycle.
 
 To keep the next-PC multiplexer short, each stage precomputes its five possible history shifts from
 its own ``ghist`` flops, and the late decision only selects one. The P1 override is the last select
@@ -445,7 +439,7 @@ shares a set with another of its windows. The sets are split into four banks on 
 A lookup reads set A, ``btb_set(start_pc, start_pc)``, for the start window, and set B,
 ``btb_set(start_pc, window end)``, for the next window. Set B is the next window's first-half set,
 the set A of a block that starts at the window end, so a block learns a transfer in its next window
-from the block that follows it, as before the start half was added. Set B is ``btb_next_set(set A,
+from the block that follows it. Set B is ``btb_next_set(set A,
 start_pc[4])``, which is set A + 1 when the block starts in the first half. Its bank bits are those
 of the window after set A's, so the two sets lie in different banks and are read in the same cycle.
 The error report gives set A with the start half (see ``doc/units/btb.rst``), from which the safety
@@ -519,9 +513,8 @@ In fir, blocks start at halfwords 1, 5 and 8 of the window at 0x101c0, which hol
 always-taken branches. With one set for the window, that set needed three ways and lost one of them
 on every pass once two ways were retired. With the start half, the blocks at halfwords 1 and 5 share
 one set for two branches and the block at halfword 8 uses another. With BTB ways 0 and 2 retired
-and one upset every 10,000 cycles, the degraded runs of ``make throughput`` give the healthy figure
-for fir, conv_int8 and kalman (3.974, 2.495 and 5.403 uops a cycle), quicksort 7.8 % below healthy
-(0.609 against 0.661), and the four kernels together 5.2 % below (1.579 against 1.666).
+and one upset every 10,000 cycles, the degraded runs of ``make throughput`` give fir its healthy
+figure (``README.rst``, section Measured results).
 
 .. list-table:: ``kh_btb`` ports
    :header-rows: 1
