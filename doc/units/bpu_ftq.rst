@@ -444,18 +444,18 @@ arrive. The repair decodes the redirect's index one-hot. Every entry compares it
 position, for the back-end and the decoder PC apart, and shifts its own checkpoint by 0, 1 or 2
 bits. An AND-OR tree then selects X's entry, so the back-end valid and index reach the repair
 through one wide select each and never through a compare behind a select. The BPU registers the
-restart and the repair before P0 and the return stack use them. In ``make synth`` this path is no
-longer the BPU's worst, which meets the clock with 69.6 ps to spare, where the path into
-``repair_q`` missed it by up to 126.5 ps before. The margin is not known to exceed the run-to-run
-spread of about 150 ps (see the known issues). Training reads the entry and
-hashes and looks up its rows in one cycle, and forms the rows in the
+restart and the repair before P0 and the return stack use them. In ``make synth`` at commit
+``2157f91`` the worst path of ``u_bpu`` (+108.5 ps) lies elsewhere. The slack of the path into
+``repair_q`` is not reported, and it is not known to exceed the run-to-run spread of about 150 ps
+(known issue ``repair_path_margin``).
+
+Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
 next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
 update and the tag compares of the provider search. Each queue registers the row before storing
-it. The BTB row is formed over two cycles instead of one, so the
-search for the way at the block's end and the tag match with the row update are not in series. In
-one cycle they were the unit's worst path at the slow corner (``make synth``). The BTB write is decided by comparing only the fields of the
-way that a correction changes, because clearing a found way and allocating always change the row.
-The BTB look-up in stage 2 compares set indices from the registered start PC, and the end search
+it. The BTB row is formed over two cycles, so the search for the way at the block's end and the tag
+match with the row update are not in series. The BTB write is decided by comparing only the fields
+of the way that a correction changes, because clearing a found way and allocating always change the
+row. The BTB look-up in stage 2 compares set indices from the registered start PC, and the end search
 only registers the picked window, so no row select waits for it. Stage 3 selects the window's row
 and the follow copy with selects driven by flops.
 

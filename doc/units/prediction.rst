@@ -242,8 +242,9 @@ guess, for a hit and for a miss (``p2_after_p1_guess_hit``, ``p2_after_p1_guess_
 that ends on a guess that hit, P1 overrode a right guess with the bimodal direction and P2 restored
 the tagged tables' direction, which is the case that ``tagged_direction`` removes.
 
-``make throughput`` at commit latency 6 gives the figures below. Quicksort keeps about half of its pairs on data-dependent branches, whose wrong guesses clear
-the bit before the next right one can use it. The counts also include pairs that a return-stack or
+``make throughput`` at commit latency 6 gives the figures below. Quicksort keeps about half of its
+pairs on data-dependent branches, whose wrong guesses clear the bit before the next right one can
+use it. The counts also include pairs that a return-stack or
 ITC target causes, which the bit cannot remove, and the probe does not tell them apart.
 
 .. list-table::
