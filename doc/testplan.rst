@@ -255,8 +255,8 @@ Prediction tests
 ~~~~~~~~~~~~~~~~
 
 ``kh_ram_registry.sv`` binds a small module into every ``kh_ram_1rw``. It records the instance's
-path and shape and gives the tests ``peek`` and ``poke`` on it, so the testbench compiles whether or
-not an array exists yet, and a test that needs a missing array fails at run time with a list of the
+path and shape and gives the tests ``peek`` and ``poke`` on it, so the testbench names no array
+instance in its source, and a test whose array is not found fails at run time with a list of the
 arrays found. The prediction tests reach the BTB banks (``u_bpu.u_btb.g_bank[s % 4].u_ram``) and the
 bimodal banks (``u_bpu.u_tage.g_bimodal_bank[r % 2].u_ram``) at the places their backdoor maps give.
 
@@ -696,6 +696,13 @@ Test plan
    * - Bogus BTB entries in random code
      - ``btb_bogus_random_*``
      - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time
+   * - BTB cancel and replay
+     - ``btb_ecc_replay``
+     - The fir kernel runs while single-bit and double-bit flips are made in BTB ways that hit, with
+       no flip allowed to take a way to retirement. The trace is replayed until at least 10 flips of
+       each kind have run. Every uop must match the reference, P2 must cancel blocks for a BTB error
+       and write their replays into the FTQ, no way may retire and the unit must stay out of safe
+       state
    * - 2-byte jump at a straddle
      - ``btb_straddle_jump``
      - A loop of eight windows, each ending with a 32-bit instruction at halfword 15, 900 passes. Every
@@ -972,7 +979,7 @@ changes are not in the product and not in the mutant table.
      - Design run
      - What the test printed
    * - ``train_btb_cold_loop``
-     - The current RTL with BTB forwarding removed in ``kh_ftq_train``: each training is formed on
+     - The RTL of this tree with BTB forwarding removed in ``kh_ftq_train``: each training is formed on
        the row read at prediction, with neither the BTB queue's look-up nor the write ahead in
        stage 3
      - ``BTB write 2 to set 0 at cycle 1831 drops the CFI_JUMP at 0080060000``. Writes 3 and 4 each
@@ -983,14 +990,14 @@ changes are not in the product and not in the mutant table.
        4)``. ``TEST FAILED``. ``train_btb_cold_windows`` printed four drops for set 1, ended holding
        the first two jumps and failed the same two requirements
    * - ``train_short_loop``
-     - The current RTL with forwarding removed in ``kh_ftq_queue``: the push register is never
+     - The RTL of this tree with forwarding removed in ``kh_ftq_queue``: the push register is never
        offered for a follow and every look-up reports a miss, in all five training queues
      - ``train: mismatch: bimodal row 10 slot 0 holds 110, expected counter 3`` and ``4 bimodal, 532
        tagged (18 allocated) and 12 ITC entries compared, 1 mismatches``, so the requirement ``every
        array entry equals the model`` failed. No write was dropped and no recent write evicted.
        ``TEST FAILED``
 
-Against the current RTL both tests pass. ``train_short_loop`` found one wrong counter in that run,
+Against the RTL of this tree both tests pass. ``train_short_loop`` found one wrong counter in that run,
 so its margin against a design without forwarding is small.
 
 ``train_btb_set_b`` was run once in the same way against a copy of ``rtl/`` whose BTB training
@@ -1296,15 +1303,13 @@ What the testbench does not check
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
   directions the tables hold, so a planted branch is predicted taken or not taken as they say.
 - ``predict_quality`` does not catch a wrong bimodal direction, because the tagged tables override
-  it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are the test's
-  own, derived from the documented table sizes and history lengths, because the requirements give
-  no misprediction figure.
-- The bimodal table learns a biased branch slowly when the branch recurs within a few cycles. A
-  first version of ``predict_bimodal`` with a round of 29 instructions (about 13 cycles) saw the
-  branch taken 1 time in 8 mispredicted 112 times in 300 executions after the warm-up, three a
-  period, because each training write is computed from the counter read at prediction and a later
-  write overwrites an earlier one. The test now uses longer rounds, and no requirement covers the
-  short-loop case.
+  it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are
+  the test's own, derived from the documented table sizes and history lengths, because the
+  requirements give no misprediction figure.
+- ``predict_bimodal`` uses rounds long enough that its branch does not recur within a few cycles,
+  so it does not measure how fast the bimodal table learns a branch in a short loop. The training of
+  such loops is checked against a model by ``train_short_loop``, and no requirement gives a
+  misprediction figure for them.
 - The decoder redirects that ``predict_quality`` counts are read at the FTQ's inputs, because the
   ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
