@@ -25,7 +25,9 @@ While ``rst_n`` is low, every valid and ready output is low, ``ifu_sm_fault_pend
 ``ifu_sm_safe_state`` are low, and every response and request at the inputs is ignored. No port
 accepts a transfer while the block is in reset. A reset in the middle of any transfer ends it
 without effect, and all state that software sees returns to the reset values of
-``doc/registers.rst``.
+``doc/registers.rst``. Reset empties the FTQ, every queue and the micro-op cache. The RAM arrays of
+the predictors are not reset, and the block clears every predictor array after reset (section
+Back-end expectations).
 
 The first cycle after reset is the first cycle in which ``rst_n`` is high, while every flop still
 holds its reset value. In that cycle the block samples ``soc_ifu_boot_pc`` and starts fetching there, and
@@ -962,7 +964,7 @@ cycle, or states that the order is free.
    * - Back-end redirect and ``rename_ifu_ready`` with valid lanes
      - The lanes transfer and belong to the old path, and the back end drops them
    * - Mispredict and a commit update
-     - Both take effect, the commit only up to X's entry
+     - Both take effect. A commit update that names an entry younger than X's is ignored
    * - Flush and a commit update
      - The flush frees every entry, so the order is free
    * - Redirect with ``cache_flush`` and a micro-op cache fill
