@@ -337,7 +337,7 @@ Handshakes
      - Passes a two-flop synchronizer in the block. The block acts on the rising edge of the
        synchronized level, and its exit from safe state waits for a low level
    * - Level
-     - Changes at a clock edge, never while ``rst_n`` is low, where it is low
+     - Changes only at a clock edge, except that reset forces it low at once
 
 The iTLB and the L1I each see at most 8 requests without a response, because each request holds one
 of the 8 slots of the block's fetch buffer until its response is taken.
@@ -356,10 +356,10 @@ L1I
 
 For each window that translated without a fault, the block sends the physical window address
 ``{ppn, vaddr[11:5], 5'b0}`` with the iTLB request's ID. The L1I answers every request with the
-request's ID, after any number of cycles. IDs are ``{epoch, slot}`` (3 bits each), and a testbench
-needs nothing from them but their order. The block drops responses to requests that a redirect has
-squashed. The second window of a page straddle is translated on its own, so the second page's fault
-applies only to the halfwords in that page.
+request's ID, after any number of cycles. IDs are ``{epoch, slot}`` (3 bits each). A testbench only
+returns them and needs no meaning from them. The block drops responses to requests that a redirect
+has squashed. The second window of a page straddle is translated on its own, so the second page's
+fault applies only to the halfwords in that page.
 
 .. list-table:: Chunk status (``l1i_status_e``)
    :header-rows: 1
