@@ -30,8 +30,8 @@ the predictors are not reset, and the block clears every predictor array after r
 Back-end expectations).
 
 The first cycle after reset is the first cycle in which ``rst_n`` is high, while every flop still
-holds its reset value. In that cycle the block samples ``soc_ifu_boot_pc`` and starts fetching there, and
-every input may carry a request:
+holds its reset value. In that cycle the block samples ``soc_ifu_boot_pc`` and starts fetching
+there, and every input may carry a request:
 
 - a back-end redirect or a commit update is taken as in any other cycle,
 - ``ifu_l1i_evict_ready`` and ``PREADY`` rise at the end of that cycle, so an eviction notice shown
