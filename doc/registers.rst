@@ -634,4 +634,5 @@ safe-state cause (``doc/interface.rst``, section Safety manager and safe state).
 
 ``DECODE_UOPS`` and ``CACHE_UOPS`` show ``deliver_regs_decode_count`` and ``deliver_regs_cache_count``
 as described in ``doc/interface.rst`` (section Performance counters). The register block reads the
-counters directly, so a read lags the delivery queue by the two cycles of the counters themselves.
+counters directly. A uop is counted at the clock edge one cycle after the edge at which it enters the
+delivery queue, because delivery registers the count of each cycle before it adds it.
