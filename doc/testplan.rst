@@ -52,6 +52,15 @@ later fetch.
    * - ``dv/tb/kh_ecc_tests.sv``
      - Upsets in the predictor arrays and the micro-op cache, way retirement and the degraded
        throughput runs
+   * - ``dv/tb/kh_restart_tests.sv``, ``kh_latency_tests.sv``
+     - Redirect refill tests and the redirect-to-rename latency test
+   * - ``dv/tb/kh_train_tests.sv``
+     - Training tests of short loops and the BTB training tests
+   * - ``dv/tb/kh_review_tests.sv``, ``kh_review_predict_tests.sv``, ``kh_review_restart_tests.sv``
+     - Top-level tests of the design review's cases of the safety controller, prediction and the
+       restart path
+   * - ``dv/tb/kh_cycle_probe.sv``
+     - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
      - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_ram_backdoor.sv``
