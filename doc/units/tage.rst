@@ -60,8 +60,7 @@ Training writes
 Each of the five channels (``bpu_tage_bimodal_update_*`` and one ``bpu_tage_tagged_update_*`` per
 tagged table) writes one whole row. The unit adds the parity bit of every slot and writes every
 update that it accepts. It neither reads the row nor compares it. The FTQ decides the counters, the
-``useful`` bits and the allocation, and it skips a write whose row equals the row stored at
-prediction.
+``useful`` bits and the allocation, and it skips a write whose row equals the row it was formed on.
 
 ``ready`` of a channel is high when the bank that the update's row names (row bit 0, or index bit 0)
 has no lookup of a row that is online, no forced request, scrub or invalidate and no scrub in
@@ -155,7 +154,7 @@ users, never on ``request_valid``:
    * - ``MAINT_READ`` or ``MAINT_WRITE``, not forced
      - No scrub is in progress in the bank, and the bank has no lookup and no training write of an
        online row
-   * - Any request with ``bank`` 2 or 3
+   * - Any other request with ``bank`` 2 or 3
      - Never
 
 ``row`` bits above the bank depth are ignored (bank depth 1,024 for the bimodal table, 256 for a
@@ -190,7 +189,7 @@ Offline rows
 ~~~~~~~~~~~~
 
 While ``offline.valid`` is high, the rows of slice ``offline.slice`` (row bits above bit 5) in bank
-``offline.bank`` belong to BIST. A bank of fewer than 64 rows is offline as a whole.
+``offline.bank`` belong to BIST. A bank of 64 rows or fewer is offline as a whole.
 
 - A lookup of an offline row reads an all-zero row, uses no bank cycle and reports no error.
 - A training write to an offline row is taken at once and dropped.
@@ -355,5 +354,5 @@ Known limits
 - A write waits while lookups keep reading its bank. A loop of one block reads the same bimodal row
   and, once its history settles, the same tagged rows every cycle, so updates to those rows wait
   until the loop ends. The FTQ merges them into one queued write per row behind the waiting head
-  (``doc/units/bpu_ftq.rst``, Forwarding and merging), so they no longer fill the queue. Unlike the
-  BTB, these tables have no forced write.
+  (``doc/units/bpu_ftq.rst``, Forwarding and merging), so they do not fill the queue. These tables
+  have no forced write.
