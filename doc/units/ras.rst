@@ -39,11 +39,15 @@ by the March run.
 Error report
 ~~~~~~~~~~~~
 
-When ``bpu_ras_update_valid_p2`` is high (a P2 block moves into P3) and the top entry has odd
-parity, the top is reported in ``ras_safety_report.error`` in the next cycle, from flops: ``valid``,
-``detected`` with the bit of the entry at the pointer, ``index`` 0 and no ``corrected`` units. In the
-same cycle that entry is written as zero, unless a repair writes the stack then. A push by the same
-block writes the entry above it, so both writes can land together.
+When ``bpu_ras_update_valid_p2`` is high and the top entry has odd parity, the top is reported in
+``ras_safety_report.error`` in the next cycle, from flops: ``valid``, ``detected`` with the bit of
+the entry at the pointer, ``index`` 0 and no ``corrected`` units. In the same cycle that entry is
+written as zero, unless a repair writes the stack then. A push by the same block writes the entry
+above it, so both writes can land together.
+
+``kh_bpu`` raises ``bpu_ras_update_valid_p2`` for a block that moves from P2 into P3 with its
+predictions in use. A sequential block, a block with prediction off, a block cancelled for a BTB
+error and a block dropped by a restart in that cycle leave the stack alone.
 
 Ports
 -----
@@ -90,8 +94,8 @@ The return stack instance is ``u_bpu.u_ras`` in ``kh_ifu``. The names below are 
 To plant an entry, assign ``entry_q[i]`` from the testbench with the parity bit set to the XOR of
 bits 39:0, after a clock edge. It holds until a push or a repair writes that entry. To inject an
 error, invert one bit of ``entry_q[i]``. While that entry is the top, the checkpoint reads it as
-invalid, so a return is predicted from the BTB target instead. The next block that leaves P2 with it
-on top reports it and clears it.
+invalid, so a return is predicted from the BTB target instead. The next block that updates the
+stack with it on top reports it and clears it.
 
 Checker
 -------
@@ -119,10 +123,10 @@ Known limits
 - A wrong path that pops below the checkpoint and then pushes overwrites entries under the top,
   which a repair does not restore. Only the top entry is part of the checkpoint.
 - An entry with a parity error below the top stays in the stack until a push, a repair or BIST
-  writes it, or until it becomes the top of a block leaving P2.
-- A P2 block that the pipeline drops without moving it into P3 (a restart in that cycle) neither
-  reports nor clears a corrupt top.
-- The return checks against a program's call stack (one-block leaf functions, deep nesting,
-  recursion past 32 levels, repaired mispredicted calls) were run on a scratch testbench that is not
-  part of ``make test``. ``make test-flop_arrays`` checks the stack against a model, not against a
-  program.
+  writes it, or until it is the top when a block updates the stack.
+- A P2 block that does not update the stack neither reports nor clears a corrupt top.
+- ``make test-flop_arrays`` checks the stack against a model, not against a program. At the top
+  level, ``ras_leaf_calls`` runs one-block leaf functions and nested calls of depth 2 to 5 and
+  allows no mispredicted return after its warm-up. No test in ``make test`` runs recursion past 32
+  levels or compares the entries below the top after a repaired mispredicted call with a program's
+  call stack.
