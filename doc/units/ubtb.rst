@@ -133,15 +133,19 @@ tag (as stored, after the flip) reads a miss and clears it.
 Checker
 -------
 
-``kh_ubtb_checker`` is bound by ``kh_ubtb_bind``. It asserts that no entry hits after reset, that
-the valids and the tree are known, that a guess and a write are known when valid, that a hit comes
-from a clean valid entry with the lookup tag and carries its ``next_pc`` and ``tagged_direction``,
-that a clean valid match always hits, that exactly the corrupt matching entries of a launched
-lookup are cleared, that a write stores into exactly one entry (the valid tag holder when there is
-one) and clears the other holders, that the stored entry has the written fields and even parity,
-that no two clean valid entries share a tag, that a written entry holds the written value in the next cycle, that cleared
-entries are empty, that a clean valid entry changes only by a write, and that the tree changes only
-with a launched hit or a write.
+``kh_ubtb_checker`` is bound by ``kh_ubtb_bind``. It asserts the following.
+
+- No entry hits after reset, and the valids and the tree are known. A guess and a write are known
+  when valid.
+- A hit comes from a clean valid entry with the lookup tag and carries its ``next_pc`` and
+  ``tagged_direction``, and a clean valid match always hits.
+- Exactly the corrupt matching entries of a launched lookup are cleared.
+- A write stores into exactly one entry (the valid tag holder when there is one) and clears the
+  other holders. The stored entry has the written fields and even parity, and it holds the written
+  value in the next cycle.
+- No two clean valid entries share a tag, cleared entries are empty, and a clean valid entry changes
+  only by a write.
+- The tree changes only with a launched hit or a write.
 
 Injected single-bit errors leave odd parity, so every check of stored state looks only at entries
 with even parity. Two flips in one entry restore even parity and can fire the checks that a clean
@@ -176,8 +180,8 @@ Known limits
   of the write finds the entry even when the entry that hit in P0 has since been replaced, and it
   keeps a loop of one block, whose later lookups all miss before the first write, from storing its
   tag more than once.
-- A lookup whose launch is suppressed (``sequential``) neither touches the tree nor clears a
-  corrupt entry.
+- A lookup whose launch is suppressed (a ``sequential`` block, or prediction off) neither touches
+  the tree nor clears a corrupt entry.
 - A corrupt entry is found only by a lookup with its tag or by a scrub. The controller keeps no scrub
   queue for the uBTB, so a corrupt entry that no lookup matches stays until it is replaced or BIST
   rewrites it.
