@@ -171,21 +171,21 @@ second case it also takes the ``END_TAKEN`` prediction of the new window when ``
 A half is held only when a continuing window can follow, that is when the window is not
 ``block_last`` or its ``next_pc`` is the next window's base. Otherwise (a predicted taken end inside
 the straddler) the next segment may come from the micro-op cache, and no window would ever join or
-drop the half. The aligner then gives the straddler up at once: it goes out as an incomplete lane,
-in the straddler's place.
+drop the half. The aligner then gives the straddler up at once, and an incomplete lane goes out in
+its place.
 
 An incomplete lane has ``incomplete`` set, the PC and FTQ index of the first half, and the
 ``last_in_block`` and ``segment_last`` flags that the whole instruction would have had, so it closes
 the block. Every other field is zero. Decode turns it into a refetch lane, and delivery then either
 redirects to the expected PC, when the straddler is off the followed path, or refetches the
-straddler with ``retry`` set. The first block after that restart is formed sequentially, so it ends
+straddler without ``retry``. The first block after that restart is formed sequentially, so it ends
 at the window end, its straddler is held, and the next block continues into the next window, where
 the two halves are joined.
 
-Note that an end-only lane cannot stand in for the straddler. A stale BTB entry can predict a
-2-byte jump at halfword 15 whose target is the straddler itself, and then every block holds only the
-straddler's first half. With end-only lanes no uop would reach the continuity check, and fetch would
-loop for ever.
+The incomplete lane is what keeps a stale BTB entry from stalling fetch. Such an entry can predict a
+2-byte jump at halfword 15 whose target is the straddler itself, so that every block holds only the
+straddler's first half. The incomplete lane reaches the continuity check in delivery, and the
+refetch that follows joins the two halves.
 
 Segment closes
 --------------
