@@ -82,7 +82,8 @@ delivery takes it, so ``decode_align_ready`` is high whenever the register is em
      - The held ``decode_uop_t`` of each lane, loaded only for valid lanes
 
 A squash clears the valid lanes at the clock edge and the group presented by the aligner in that
-cycle is dropped. While ``rst_n`` is low no lane is valid.
+cycle is dropped. The held group stays on ``decode_deliver_valid`` during the squash cycle, and
+delivery drops it there. While ``rst_n`` is low no lane is valid.
 
 Lane processing
 ---------------
@@ -99,15 +100,17 @@ Each lane is handled by the first rule that applies.
      - Passed through undecoded. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags are
        copied, and every other field is zero
    * - ``incomplete``
-     - ``refetch`` set and no trap, whatever the fault fields say. ``pc``, ``ftq_index``,
-       ``last_in_block`` and the segment flags are copied, and every other field is zero
+     - ``refetch`` and ``incomplete`` set and no trap, whatever the fault fields say. ``pc``,
+       ``ftq_index``, ``last_in_block`` and the segment flags are copied, and every other field is
+       zero
    * - ``fault`` page, access or poison
      - Trap uop with cause 12, 1 or 19 and ``tval`` = ``fault_pc``
    * - ``fault`` uncorrectable, ``retried`` set
      - Trap uop with cause 19 and ``tval`` = ``fault_pc``
    * - ``fault`` uncorrectable, ``retried`` clear
-     - ``refetch`` set and no trap. Only ``pc``, ``ftq_index`` and ``last_in_block`` are filled in,
-       and delivery turns the lane into a refetch of its own PC
+     - ``refetch`` set and no trap. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags
+       are copied, every other field is zero, and delivery turns the lane into a refetch of its own
+       PC with ``retry`` set
    * - Reserved compressed encoding, or an encoding the decoder rejects
      - Trap uop with cause 2. ``inst`` and ``tval`` hold the raw bits, the upper halfword zero for a
        compressed instruction
@@ -115,10 +118,10 @@ Each lane is handled by the first rule that applies.
      - The decoded uop, with ``inst`` holding the expansion of a compressed instruction
 
 An incomplete lane stands for a straddling instruction whose second half the aligner gave up, so
-its bits cannot be decoded. Decode marks it as a refetch lane with ``incomplete`` set. Delivery
-refetches the instruction when the lane is on the followed path, without the ``retry`` mark, so an
-uncorrectable status met on that refetch still gets its one further fetch. Off the followed path it
-redirects to the expected PC. The micro-op cache never fills refetch lanes.
+its bits cannot be decoded. Delivery refetches the instruction when the lane is on the followed
+path, without the ``retry`` mark, so an uncorrectable status met on that refetch still gets its one
+further fetch. Off the followed path it redirects to the expected PC. The micro-op cache never
+fills refetch lanes.
 
 The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
 ``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
