@@ -90,6 +90,11 @@ Ports
    * - ``deliver_ftq_redirect_valid``, ``deliver_ftq_redirect``
      - out
      - Decoder redirect, from a register, held until the squash arrives
+   * - ``deliver_ftq_redirect_source_valid``, ``deliver_ftq_redirect_source``
+     - out
+     - Source of the decoder redirect (``decoder_redirect_source_t``), from registers loaded with
+       the redirect (see Branch and continuity check). These registers have no reset, so read them
+       only while ``deliver_ftq_redirect_valid`` is high
    * - ``deliver_ftq_resume``
      - out
      - Resume point for the safe-state restart (``resume_point_t``), from registers
@@ -97,7 +102,8 @@ Ports
      - out, out, in
      - Up to 6 lanes, contiguous from lane 0. Ready takes every valid lane.
 
-Every ready and valid output is low while ``rst_n`` is low and in the first cycle after it rises.
+Every ready and valid output other than ``deliver_ftq_redirect_source_valid`` is low while
+``rst_n`` is low and in the first cycle after it rises.
 
 Queue pointers
 --------------
@@ -243,11 +249,18 @@ the ``next_pc`` of lane *i*. Lanes are accepted in order until the first lane th
 * A lane whose PC does not match is not delivered. The decoder redirect names its ``ftq_index`` and
   ``pc``, with ``target`` set to the expected PC and ``retry`` low.
 * A ``refetch`` lane with a matching PC is not delivered. The redirect has ``target`` equal to its
-  own ``pc`` and ``retry`` high.
+  own ``pc``. ``retry`` is high, except for an ``incomplete`` lane, whose straddler is fetched again
+  without the mark so that an uncorrectable status on that fetch still gets its one refetch.
 * A trap uop with a matching PC is delivered, and the unit halts behind it.
 
 The lanes behind the stopping lane are dropped. The check stage advances only when the delivery
 queue has room for every lane in the check register, so an accepted lane is never lost.
+
+The redirect source gives the ``ftq_index``, ``pc``, ``compressed`` and ``cfi`` of the uop in front
+of the rejected lane, whose ``next_pc`` the lane failed. That uop is an earlier accepted lane of the
+same group, or else the last uop that entered the delivery queue since the last squash.
+``deliver_ftq_redirect_source_valid`` is high only for a PC mismatch that has such a uop. A refetch
+redirect, and a mismatch on the first uop after a squash, carry no source.
 
 The decoder redirect is raised from a register in the next cycle and held until ``ftq_squash``
 arrives. From the cycle the redirect is raised, and from the cycle after a trap uop is accepted,
@@ -358,6 +371,8 @@ Checker
      - ``halted`` equals the trap state. ``entry_valid`` is low after reset
        and after a back-end squash, and after a write it holds the FTQ index of the last accepted
        lane. Otherwise both are unchanged. No delivery queue write in a squash cycle
+
+No assertion covers ``deliver_ftq_redirect_source`` or its valid bit.
 
 ``kh_queue_pointers_checker`` is bound to every instance of ``kh_queue_pointers`` by
 ``kh_queue_pointers_bind``. It asserts that the queue is empty after reset and after a flush, that
