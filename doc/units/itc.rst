@@ -94,14 +94,19 @@ pokes every row first.
 Checker
 -------
 
-``kh_itc_checker`` is bound by ``kh_itc_bind``. It asserts that no hit is reported after reset, that
-the control inputs, ``ready`` and the hit are known, that a lookup, an offered write and a hit's
-target are known, that a P1 cycle without a lookup gives a miss, that the result holds while P1 does
-not advance, that no lookup is launched and P1 does not advance while it holds, and that a waiting
-write keeps its entry. For ``ready`` it asserts that, without maintenance, it is low exactly when the
-lookup reads the update's bank, that a lookup of an online row always blocks an online update of its
-bank, and that an update of an offline row is always ready. A taken update of an online row must
-write its own bank. The bank ports carry ``kh_maint_bank_checker`` as in the direction tables.
+``kh_itc_checker`` is bound by ``kh_itc_bind``. It asserts the following.
+
+- No hit is reported after reset. The control inputs, ``ready`` and the hit are known, and so are a
+  launched lookup, an offered write and the target of a hit.
+- A P1 cycle without a lookup gives a miss, and the result holds while P1 does not advance.
+- No lookup is launched and P1 does not advance while P1 holds.
+- A waiting write keeps its entry until ``ready``.
+- Without maintenance, ``ready`` is low exactly when the lookup reads the update's bank. A lookup of
+  an online row always blocks an online update of its bank, and an update of an offline row is
+  always ready.
+- A taken update of an online row writes its own bank.
+
+The bank ports carry ``kh_maint_bank_checker`` as in the direction tables.
 
 Timing
 ------
