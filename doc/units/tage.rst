@@ -260,17 +260,19 @@ different histories. The checkpoint history of a block is in ``bpu_ftq_meta_p3.g
 Checker
 -------
 
-``kh_tage_checker`` is bound by ``kh_tage_bind``. It asserts that the control inputs, the ready
-outputs and the directions are known after reset, that a lookup is launched only when P1 moves and a
-hold comes only with a lookup in P1, that the bimodal results stay stable through a hold without a
-write to the bimodal banks or offline rows, that the P2 outputs stay stable while P1 does not move,
-and that each training update stays on its channel, unchanged and known, until ``ready``. For each of
-the five tables it recomputes the lookup and update banks and offline rows from the ports and
-asserts that, without maintenance, ``ready`` is low exactly when the lookup reads the update's bank,
-that a lookup of an online row always blocks an online update of its bank, and that an update of an
-offline row is always ready. It also asserts that each slot's provider is at most 4, that the
-alternate lies below a tagged provider, and that a bimodal provider has a bimodal alternate that is
-not used.
+``kh_tage_checker`` is bound by ``kh_tage_bind``. It asserts the following.
+
+- The control inputs, the ready outputs and the directions are known after reset.
+- A lookup is launched only when P1 moves, and a hold comes only with a lookup in P1.
+- The bimodal results stay stable through a hold without a write to the bimodal banks or an offline
+  row, and the P2 outputs stay stable while P1 does not move.
+- Each training update stays on its channel, unchanged and known, until ``ready``.
+- For each of the five tables, with the lookup and update banks and the offline rows recomputed from
+  the ports: without maintenance, ``ready`` is low exactly when the lookup reads the update's bank,
+  a lookup of an online row always blocks an online update of its bank, and an update of an offline
+  row is always ready.
+- Each slot's provider is at most 4, the alternate lies below a tagged provider, and a bimodal
+  provider has a bimodal alternate that is not used.
 
 ``kh_maint_bank_checker`` is bound to every bank port by ``kh_maint_bank_bind``. It asserts the
 port priority (one user a cycle, the ready rule of each request type, a lookup losing its bank only
