@@ -100,16 +100,20 @@ stack with it on top reports it and clears it.
 Checker
 -------
 
-``kh_ras_checker`` is bound by ``kh_ras_bind``. It asserts that the stack is empty after reset, that
-the valids and the pointer are known, that an update and a repair are known when valid, that
-neither asks for a push and a pop together, that the checkpoint is the entry at the pointer with
-its parity checked, that the pointer follows a shadow pointer kept by the checker from the updates
-and repairs, and that an entry written by a push or restored by a repair holds the written value in
-the next cycle. The entry checks skip entries with odd parity, so an injected single-bit error does
-not fire them. It also asserts that the checkpoint is invalid while offline, that the error report
-names exactly the corrupt top of the last leaving block, and that this entry is zero in the next
-cycle unless a repair or maintenance wrote it. The port itself is checked by
-``kh_flop_maint_checker`` (see the uBTB page).
+``kh_ras_checker`` is bound by ``kh_ras_bind``. It asserts the following.
+
+- The stack is empty after reset, the valids and the pointer are known, and an update and a repair
+  are known when valid.
+- Neither an update nor a repair asks for a push and a pop together.
+- The checkpoint is the entry at the pointer with its parity checked, and it is invalid while
+  offline.
+- The pointer follows a shadow pointer that the checker keeps from the updates and repairs.
+- An entry written by a push or restored by a repair holds the written value in the next cycle.
+- The error report names exactly the corrupt top of the last block that updated the stack, and that
+  entry is zero in the next cycle unless a repair or maintenance wrote it.
+
+The entry checks skip entries with odd parity, so an injected single-bit error does not fire them.
+The port itself is checked by ``kh_flop_maint_checker`` (see the uBTB page).
 
 Unit test
 ---------
