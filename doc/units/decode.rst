@@ -253,3 +253,11 @@ Checker
 
 Note that the reset assertion needs reset to be applied with an edge (or from an unknown value), as
 with any asynchronous reset in simulation.
+
+Unit test
+---------
+
+``make test-decoder`` runs the expander and the decoder of one lane against the reference model's
+``decode()`` (see ``doc/verification.rst``, section Decoder unit testbench). No unit testbench
+drives ``kh_decode`` itself, so its lane rules, its target adder and its output register are tested
+only by the top-level tests, with the checker bound.
