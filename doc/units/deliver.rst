@@ -35,20 +35,26 @@ Parameters
      - Meaning
    * - ``DECODE_QUEUE_DEPTH``
      - 8
-     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 6.
+     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 4,
+       because ``deliver_decode_ready`` asks for room for a whole group
    * - ``CACHE_QUEUE_DEPTH``
      - 24
-     - Entries of the micro-op cache path queue. At least 24, so that a transfer of 12 can enter
-       while the merge still holds up to 12 of the one before.
+     - Entries of the micro-op cache path queue. At least 12, because ``deliver_ucache_ready`` asks
+       for room for a whole transfer. The default of 24 lets a transfer of 12 enter while the merge
+       still holds up to 12 of the one before
    * - ``ORDER_QUEUE_DEPTH``
      - 16
      - Segment tokens held, one or two per FTQ entry
    * - ``MERGE_SEGMENTS``
      - 4
-     - Segments that one merge step can close, across both paths. At most 6.
+     - Segments that one merge step can close, across both paths. At most 6
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
-     - Uops held for rename. At least 12, so that 6 uops a cycle can enter while 6 leave.
+     - Uops held for rename. At least 6, because the check advances only with room for every lane
+       of the check register. The default of 12 lets 6 uops a cycle enter while 6 leave
+
+The formal jobs run the unit at smaller sizes than the defaults (``doc/verification.rst``, section
+Jobs).
 
 The queue depths need not be powers of two. Where an index has more values than its array has
 entries (the cache-path and delivery queues, the cache input lanes, the check lanes and the merge's
