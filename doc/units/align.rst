@@ -137,6 +137,8 @@ Lane fields
    * - ``incomplete``
      - The lane stands for a 32-bit instruction whose second half will not be fetched. See
        `Straddling instructions`_
+   * - ``segment_end_only``
+     - The lane only closes its segment. See `Segment closes`_
 
 A halfword takes the window's page fault first, then its access fault, then its 8-byte chunk's
 status (poison before uncorrectable). A corrected chunk counts as no fault.
