@@ -105,8 +105,9 @@ First review
      - Lookups take the bimodal and tagged-table ports every cycle, so training updates are dropped and
        BIST finds no idle cycle.
      - Medium
-     - Two banks per table, training writes carry the stored row and are skipped when unchanged, the
-       BTB reuses a set read in the previous cycle, and a BTB write that waited 16 cycles takes the port.
+     - Two banks per table, training writes carry a whole row and are skipped when they equal the row
+       they were formed on (L10), the BTB reuses a set read in the previous cycle, and a BTB write that
+       waited 16 cycles takes the port.
      - Dropped training writes and forced BTB writes reported by ``make throughput``; BIST slices
        ending within their slots under kernel load in ``bist_loss_*`` and ``make bist-pass``
    * - R14
