@@ -161,6 +161,16 @@ Other unit testbenches
        writes, pops, commits and redirects, with phases in and out of safe state and with commits
        stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
        kept entry, the pointers after every cycle and which committed entries are trained
+   * - ``btb``
+     - The main BTB against a model of the table, its kept copies and its ECC stages, under random
+       lookups, training writes, maintenance, offline slices, retired ways and flipped bits
+       (``doc/units/btb.rst``, section Unit testbench)
+   * - ``flop_arrays``
+     - The uBTB and the return stack against a model of both, with maintenance, a March C- run and
+       flipped bits (``doc/units/ubtb.rst``, section Unit test)
+   * - ``uop_cache_offline``
+     - The micro-op cache with BIST slices taken offline, maintenance reads and writes, and flipped
+       bits, against a model of its lines (``doc/units/uop_cache.rst``, section Unit test)
 
 Kernel traces
 ~~~~~~~~~~~~~
