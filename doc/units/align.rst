@@ -5,8 +5,9 @@ The aligner (``kh_align``) cuts the head window of the fetch buffer into instruc
 to four of them a cycle to the decoders. It finds every instruction start of the window's segment
 at once, routes the first four starts to lanes 0 to 3 in program order, and pops the window in the
 cycle in which its last instruction leaves. A window with more than four instructions takes one
-cycle for every four. The lanes go through one output register, so decode sees them one cycle
-after the window was presented.
+cycle for every four, and a joined or given-up half from the window before takes lane 0 of its
+first cycle. The lanes go through one output register, so decode sees them one cycle after the
+window was presented.
 
 Ports
 -----
