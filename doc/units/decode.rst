@@ -4,7 +4,7 @@ Decode
 The decode unit (``kh_decode``) turns up to four aligned instructions a cycle into micro-ops. Each
 lane has its own compressed-instruction expander (``kh_rvc_expand``) and RV64G decoder
 (``kh_decoder``), both purely combinational, and the four results are captured in one output
-register. The group of lanes moves as a whole: a group is taken from the aligner only when the
+register. The group of lanes moves as a whole. A group is taken from the aligner only when the
 output register is empty or is being emptied in the same cycle, and it is handed to delivery in the
 next cycle.
 

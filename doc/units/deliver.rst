@@ -117,7 +117,7 @@ Queue pointers
 ``kh_queue_pointers`` steps the head by the pop count and, when ``push`` is high, the tail by the
 push count, both with ``ring_add`` of ``kh_pkg`` so that the depth need not be a power of two. The
 count moves by the pushes less the pops. ``flush`` empties the queue at the clock edge, whatever is
-pushed or popped in that cycle. The module does not check for room: the unit that drives it must
+pushed or popped in that cycle. The module does not check for room, so the unit that drives it must
 push no more than the free entries and pop no more than the count.
 
 .. list-table::
@@ -388,9 +388,9 @@ without a flush the count moves by the pushes less the pops. Entries popped in a
 as free for that cycle's push.
 
 ``kh_deliver_order_checker``, bound by ``kh_deliver_order_bind``, also asserts that the merge's head
-flops equal a read of the queues through the head pointers: every ``order_cache_q`` flag of a token
-present in the order queue matches that token's path, and every ``cache_window_q`` entry number is
-the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
+flops equal a read of the queues through the head pointers. Every ``order_cache_q`` flag of a token
+present in the order queue must match that token's path, and every ``cache_window_q`` entry number
+must be the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
 jobs do not include them.
 
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and

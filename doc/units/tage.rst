@@ -51,8 +51,8 @@ A few cases are settled here that the prediction document leaves open:
 - ``tage_bpu_slots_p2`` gives every slot as it was read, whether it hit or missed, except that a slot
   with a parity error shows as zero. The FTQ merges its training into these slots and writes the
   row back with fresh parity, so a corrupt slot must never reach it.
-- A lookup that loses its bank to maintenance, or whose row is offline, reads an all-zero row: every
-  tagged slot misses, and the bimodal slots show a zero counter, not taken, without ``error``.
+- A lookup that loses its bank to maintenance, or whose row is offline, reads an all-zero row. Every
+  tagged slot then misses, and the bimodal slots show a zero counter, not taken, without ``error``.
 
 Training writes
 ---------------
@@ -183,7 +183,7 @@ Operations
      - Writes the row as zero at the end of the cycle in which it is taken
 
 Even parity is kept per slot (each slot's bits, parity included, XOR to zero), so an all-zero row
-is a clean empty row: the tagged slots are invalid and the bimodal counters are strongly not taken.
+is a clean empty row. Its tagged slots are invalid, and its bimodal counters are strongly not taken.
 
 Offline rows
 ~~~~~~~~~~~~
@@ -267,10 +267,10 @@ Checker
 - The bimodal results stay stable through a hold without a write to the bimodal banks or an offline
   row, and the P2 outputs stay stable while P1 does not move.
 - Each training update stays on its channel, unchanged and known, until ``ready``.
-- For each of the five tables, with the lookup and update banks and the offline rows recomputed from
-  the ports: without maintenance, ``ready`` is low exactly when the lookup reads the update's bank,
-  a lookup of an online row always blocks an online update of its bank, and an update of an offline
-  row is always ready.
+- The checker recomputes the lookup and update banks and the offline rows of each of the five
+  tables from the ports. Without maintenance, ``ready`` is low exactly when the lookup reads the
+  update's bank. A lookup of an online row always blocks an online update of its bank, and an update
+  of an offline row is always ready.
 - Each slot's provider is at most 4, the alternate lies below a tagged provider, and a bimodal
   provider has a bimodal alternate that is not used.
 
