@@ -47,7 +47,8 @@ Parameters
      - Segment tokens held, one or two per FTQ entry
    * - ``MERGE_SEGMENTS``
      - 4
-     - Segments that one merge step can close, across both paths. At most 6
+     - Segments that one merge step can close, across both paths. At most 6, and at most
+       ``ORDER_QUEUE_DEPTH``, because the paths of that many tokens at the head are read
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
      - Uops held for rename. At least 6, because the check advances only with room for every lane
