@@ -161,6 +161,16 @@ Other unit testbenches
        writes, pops, commits and redirects, with phases in and out of safe state and with commits
        stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
        kept entry, the pointers after every cycle and which committed entries are trained
+   * - ``btb``
+     - The main BTB against a model of the table, its kept copies and its ECC stages, under random
+       lookups, training writes, maintenance, offline slices, retired ways and flipped bits
+       (``doc/units/btb.rst``, section Unit testbench)
+   * - ``flop_arrays``
+     - The uBTB and the return stack against a model of both, with maintenance, a March C- run and
+       flipped bits (``doc/units/ubtb.rst``, section Unit test)
+   * - ``uop_cache_offline``
+     - The micro-op cache with BIST slices taken offline, maintenance reads and writes, and flipped
+       bits, against a model of its lines (``doc/units/uop_cache.rst``, section Unit test)
 
 Kernel traces
 ~~~~~~~~~~~~~
@@ -280,9 +290,9 @@ Jobs
 
 Each job except ``deliver_power_of_two`` has a cover job on the same wrapper, at a depth of 6 to 24
 cycles. No cover of a slice start is given, because the init sweep takes 1,025 cycles before the
-first run. The last run of ``make formal`` proved all 51 properties unbounded and reached all 16
-covers, in 100 s of wall time with 8 jobs at once on a shared 8-core machine. The delivery jobs are
-the longest, at 99 s and 69 s, and each cover job takes 37 s at most.
+first run. A run of ``make formal FORMAL_JOBS=3`` proved all 53 properties unbounded and reached
+all 16 covers, in 119 s of wall time with 3 jobs at once on a shared 8-core machine. The delivery
+jobs are the longest, at 105 s and 65 s, and each cover job takes 33 s at most.
 
 The second delivery job runs the delivery queue at a power-of-two depth (8). The read of a queue
 entry compares its index with the depth, and at such a depth a compare with the depth cut to the

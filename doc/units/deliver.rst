@@ -35,20 +35,27 @@ Parameters
      - Meaning
    * - ``DECODE_QUEUE_DEPTH``
      - 8
-     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 6.
+     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 4,
+       because ``deliver_decode_ready`` asks for room for a whole group
    * - ``CACHE_QUEUE_DEPTH``
      - 24
-     - Entries of the micro-op cache path queue. At least 24, so that a transfer of 12 can enter
-       while the merge still holds up to 12 of the one before.
+     - Entries of the micro-op cache path queue. At least 12, because ``deliver_ucache_ready`` asks
+       for room for a whole transfer. The default of 24 lets a transfer of 12 enter while the merge
+       still holds up to 12 of the one before
    * - ``ORDER_QUEUE_DEPTH``
      - 16
      - Segment tokens held, one or two per FTQ entry
    * - ``MERGE_SEGMENTS``
      - 4
-     - Segments that one merge step can close, across both paths. At most 6.
+     - Segments that one merge step can close, across both paths. At most 6, and at most
+       ``ORDER_QUEUE_DEPTH``, because the paths of that many tokens at the head are read
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
-     - Uops held for rename. At least 12, so that 6 uops a cycle can enter while 6 leave.
+     - Uops held for rename. At least 6, because the check advances only with room for every lane
+       of the check register. The default of 12 lets 6 uops a cycle enter while 6 leave
+
+The formal jobs run the unit at smaller sizes than the defaults (``doc/verification.rst``, section
+Jobs).
 
 The queue depths need not be powers of two. Where an index has more values than its array has
 entries (the cache-path and delivery queues, the cache input lanes, the check lanes and the merge's
@@ -90,6 +97,11 @@ Ports
    * - ``deliver_ftq_redirect_valid``, ``deliver_ftq_redirect``
      - out
      - Decoder redirect, from a register, held until the squash arrives
+   * - ``deliver_ftq_redirect_source_valid``, ``deliver_ftq_redirect_source``
+     - out
+     - Source of the decoder redirect (``decoder_redirect_source_t``), from registers loaded with
+       the redirect (see Branch and continuity check). These registers have no reset, so read them
+       only while ``deliver_ftq_redirect_valid`` is high
    * - ``deliver_ftq_resume``
      - out
      - Resume point for the safe-state restart (``resume_point_t``), from registers
@@ -97,7 +109,8 @@ Ports
      - out, out, in
      - Up to 6 lanes, contiguous from lane 0. Ready takes every valid lane.
 
-Every ready and valid output is low while ``rst_n`` is low and in the first cycle after it rises.
+Every ready and valid output other than ``deliver_ftq_redirect_source_valid`` is low while
+``rst_n`` is low and in the first cycle after it rises.
 
 Queue pointers
 --------------
@@ -105,7 +118,7 @@ Queue pointers
 ``kh_queue_pointers`` steps the head by the pop count and, when ``push`` is high, the tail by the
 push count, both with ``ring_add`` of ``kh_pkg`` so that the depth need not be a power of two. The
 count moves by the pushes less the pops. ``flush`` empties the queue at the clock edge, whatever is
-pushed or popped in that cycle. The module does not check for room: the unit that drives it must
+pushed or popped in that cycle. The module does not check for room, so the unit that drives it must
 push no more than the free entries and pop no more than the count.
 
 .. list-table::
@@ -243,11 +256,18 @@ the ``next_pc`` of lane *i*. Lanes are accepted in order until the first lane th
 * A lane whose PC does not match is not delivered. The decoder redirect names its ``ftq_index`` and
   ``pc``, with ``target`` set to the expected PC and ``retry`` low.
 * A ``refetch`` lane with a matching PC is not delivered. The redirect has ``target`` equal to its
-  own ``pc`` and ``retry`` high.
+  own ``pc``. ``retry`` is high, except for an ``incomplete`` lane, whose straddler is fetched again
+  without the mark so that an uncorrectable status on that fetch still gets its one refetch.
 * A trap uop with a matching PC is delivered, and the unit halts behind it.
 
 The lanes behind the stopping lane are dropped. The check stage advances only when the delivery
 queue has room for every lane in the check register, so an accepted lane is never lost.
+
+The redirect source gives the ``ftq_index``, ``pc``, ``compressed`` and ``cfi`` of the uop in front
+of the rejected lane, whose ``next_pc`` the lane failed. That uop is an earlier accepted lane of the
+same group, or else the last uop that entered the delivery queue since the last squash.
+``deliver_ftq_redirect_source_valid`` is high only for a PC mismatch that has such a uop. A refetch
+redirect, and a mismatch on the first uop after a squash, carry no source.
 
 The decoder redirect is raised from a register in the next cycle and held until ``ftq_squash``
 arrives. From the cycle the redirect is raised, and from the cycle after a trap uop is accepted,
@@ -359,6 +379,8 @@ Checker
        and after a back-end squash, and after a write it holds the FTQ index of the last accepted
        lane. Otherwise both are unchanged. No delivery queue write in a squash cycle
 
+No assertion covers ``deliver_ftq_redirect_source`` or its valid bit.
+
 ``kh_queue_pointers_checker`` is bound to every instance of ``kh_queue_pointers`` by
 ``kh_queue_pointers_bind``. It asserts that the queue is empty after reset and after a flush, that
 the count stays within the depth and both pointers below it, that the tail lies the count past the
@@ -367,9 +389,9 @@ without a flush the count moves by the pushes less the pops. Entries popped in a
 as free for that cycle's push.
 
 ``kh_deliver_order_checker``, bound by ``kh_deliver_order_bind``, also asserts that the merge's head
-flops equal a read of the queues through the head pointers: every ``order_cache_q`` flag of a token
-present in the order queue matches that token's path, and every ``cache_window_q`` entry number is
-the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
+flops equal a read of the queues through the head pointers. Every ``order_cache_q`` flag of a token
+present in the order queue must match that token's path, and every ``cache_window_q`` entry number
+must be the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
 jobs do not include them.
 
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and
