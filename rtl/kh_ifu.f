@@ -17,7 +17,9 @@ rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq_queue.sv
 rtl/ftq/kh_ftq_train.sv
 rtl/ftq/kh_ftq.sv
+rtl/fetch/kh_fetch_pkg.sv
 rtl/fetch/kh_fetch_buffer.sv
+rtl/fetch/kh_fetch_window.sv
 rtl/fetch/kh_fetch.sv
 rtl/fetch/kh_align.sv
 rtl/decode/kh_rvc_expand.sv

@@ -8,10 +8,11 @@ decode path the rest. For every segment the router writes one token into the ord
 delivery, in program order. Decode segments are split into 32-byte windows, which are translated in
 the iTLB, read from the L1I and handed to the aligner in program order.
 
-The unit is split into two modules. ``kh_fetch`` holds the router and drives the micro-op cache ports
-and the iTLB request port, and ``kh_fetch_buffer`` holds the fetch buffer, the L1I request port and
-the aligner port. Both files must be listed in ``rtl/kh_ifu.f``, with ``kh_fetch_buffer.sv`` ahead of
-``kh_fetch.sv``.
+The unit is split into three modules and a package. ``kh_fetch`` holds the router and drives the
+micro-op cache ports, ``kh_fetch_window`` holds the decode segment queue and drives the iTLB request
+port, and ``kh_fetch_buffer`` holds the fetch buffer, the L1I request port and the aligner port. The
+segment type that the router and the segment queue share is in ``kh_fetch_pkg``. Every file must be
+listed in ``rtl/kh_ifu.f``, with ``kh_fetch_pkg.sv`` first and ``kh_fetch.sv`` last.
 
 Blocks and lookups
 ------------------
@@ -394,7 +395,8 @@ Checker
 -------
 
 ``kh_fetch_checker`` is bound to ``kh_fetch`` by ``kh_fetch_bind.sv`` and reads the occupancy of the
-fetch buffer from ``u_buffer``. It holds these assertions.
+fetch buffer from ``u_buffer`` and that of the segment queue from ``u_window``. It holds these
+assertions.
 
 .. list-table::
    :header-rows: 1

@@ -47,10 +47,10 @@ bind kh_fetch kh_fetch_checker #(
     .fetch_ftq_idle            (fetch_ftq_idle),
     .route_direct              (route_direct),
     .buffer_safe_state         (safe_state_q),
-    .buffer_alloc_valid        (route_buffer_alloc_valid),
-    .itlb_shown                (itlb_shown_q),
+    .buffer_alloc_valid        (window_buffer_alloc_valid),
+    .itlb_shown                (u_window.itlb_shown_q),
     .buffer_head               (u_buffer.head_q),
     .buffer_tail               (u_buffer.tail_q),
     .flight_count              (flight_write_q - flight_route_q),
-    .segment_count             (segment_count_q)
+    .segment_count             (u_window.segment_count_q)
 );

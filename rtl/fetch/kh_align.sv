@@ -132,23 +132,6 @@ module kh_align
     return padded[value] & ~padded[value+1];
   endfunction
 
-  // Next window tag after another, without an incrementer
-  // A tag plus one differs from the tag in bit 0 and in every higher bit that the carry reaches, so
-  // each bit is checked against its lower neighbour and the checks are ANDed. A plain +1 compare
-  // became a 35-stage carry chain behind the fetch buffer read.
-  function automatic logic window_follows(input logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] current,
-                                          input logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] next);
-    logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] flips;
-    logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] bit_ok;
-
-    flips = current ^ next;
-    bit_ok[0] = flips[0];
-    for (int unsigned i = 1; i < PC_WIDTH - WINDOW_OFFSET_WIDTH; i++) begin
-      bit_ok[i] = flips[i] == (current[i-1] & flips[i-1]);
-    end
-    return &bit_ok;
-  endfunction
-
   // Fault of one halfword of the head window
   function automatic fetch_fault_e halfword_fault(input logic page_fault, input logic access_fault,
                                                   input l1i_status_e status);

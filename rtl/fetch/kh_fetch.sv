@@ -2,6 +2,7 @@
 
 module kh_fetch
   import kh_pkg::*;
+  import kh_fetch_pkg::*;
 #(
     parameter int unsigned RESERVED_SLOTS = 1
 ) (
@@ -73,13 +74,9 @@ module kh_fetch
     output uop_cache_lookup_t fetch_ucache_early_block
 );
 
-  localparam int unsigned WINDOW_INDEX_WIDTH = PC_WIDTH - WINDOW_OFFSET_WIDTH;
   localparam int unsigned FLIGHT_DEPTH = 8;
   localparam int unsigned FLIGHT_INDEX_WIDTH = 3;
   localparam int unsigned FLIGHT_POINTER_WIDTH = FLIGHT_INDEX_WIDTH + 1;
-  localparam int unsigned SEGMENT_DEPTH = 2;
-  localparam int unsigned SEGMENT_INDEX_WIDTH = 1;
-  localparam int unsigned SEGMENT_COUNT_WIDTH = 2;
   localparam int unsigned TOKEN_DEPTH = 4;
   localparam int unsigned TOKEN_INDEX_WIDTH = 2;
   localparam int unsigned TOKEN_COUNT_WIDTH = 3;
@@ -96,120 +93,78 @@ module kh_fetch
     logic [PC_WIDTH-1:0]             follow_pc;
   } flight_block_t;
 
-  // Decode segment, split into windows
-  typedef struct packed {
-    logic [WINDOW_INDEX_WIDTH-1:0]        first_window;
-    logic [WINDOW_INDEX_WIDTH-1:0]        second_window;
-    logic                                 starts_in_second;
-    logic                                 two_windows;
-    logic [HALFWORD_INDEX_WIDTH-1:0]      start_halfword;
-    logic [HALFWORD_COUNT_WIDTH-1:0]      first_end_halfword;
-    logic [HALFWORD_COUNT_WIDTH-1:0]      second_end_halfword;
-    logic                                 continues;
-    logic                                 retry;
-    target_fault_e                        target_fault;
-    block_end_e                           end_kind;
-    cfi_kind_e                            end_cfi;
-    logic [PC_WIDTH-1:0]                  next_pc;
-    logic [1:0]                           branch_valid;
-    logic [1:0][BLOCK_HALFWORD_WIDTH-1:0] branch_offset;
-    logic [1:0]                           branch_taken;
-    logic [FTQ_INDEX_WIDTH-1:0]           ftq_index;
-  } segment_t;
-
   typedef logic [FLIGHT_POINTER_WIDTH-1:0] flight_pointer_t;
 
-  logic                                      squash_valid;
-  logic                                      out_of_reset_q;
+  logic                                    squash_valid;
+  logic                                    out_of_reset_q;
 
   // Incoming block, checked
-  flight_block_t                             incoming_block;
-  flight_block_t                             bypass_block;
+  flight_block_t                           incoming_block;
+  flight_block_t                           bypass_block;
 
   // End of the last accepted block
-  logic                                      previous_end_valid_q;
-  logic            [           PC_WIDTH-1:0] previous_end_q;
+  logic                                    previous_end_valid_q;
+  logic            [         PC_WIDTH-1:0] previous_end_q;
 
   // Blocks in flight: accepted, looked up, routed
-  flight_block_t                             flight_q                     [ FLIGHT_DEPTH];
-  flight_pointer_t                           flight_write_q;
-  flight_pointer_t                           flight_issue_q;
-  flight_pointer_t                           flight_route_q;
-  logic                                      flight_push;
-  logic                                      lookup_fire;
-  logic                                      lookup_held_q;
-  logic                                      issue_pending;
-  logic                                      route_direct;
-  logic                                      route_early;
-  logic                                      flight_empty;
-  logic                                      result_present;
-  logic                                      head_unlooked;
-  ftq_block_t                                issue_block;
-  logic            [    FTQ_INDEX_WIDTH-1:0] issue_index;
-  flight_block_t                             route_block;
+  flight_block_t                           flight_q                      [FLIGHT_DEPTH];
+  flight_pointer_t                         flight_write_q;
+  flight_pointer_t                         flight_issue_q;
+  flight_pointer_t                         flight_route_q;
+  logic                                    flight_push;
+  logic                                    lookup_fire;
+  logic                                    lookup_held_q;
+  logic                                    issue_pending;
+  logic                                    route_direct;
+  logic                                    route_early;
+  logic                                    flight_empty;
+  logic                                    result_present;
+  logic                                    head_unlooked;
+  ftq_block_t                              issue_block;
+  logic            [  FTQ_INDEX_WIDTH-1:0] issue_index;
+  flight_block_t                           route_block;
 
   // Routing state of the previous segment
-  logic                                      previous_decode_aligned_q;
-  logic                                      previous_cache_q;
-  logic            [           PC_WIDTH-1:0] previous_cache_end_q;
+  logic                                    previous_decode_aligned_q;
+  logic                                    previous_cache_q;
+  logic            [         PC_WIDTH-1:0] previous_cache_end_q;
 
   // Routing decision
-  logic                                      route_fire;
-  logic                                      route_room;
-  logic                                      route_continues;
-  logic                                      previous_end_inside;
-  logic            [           PC_WIDTH-1:0] required_start;
-  logic                                      take_cache;
-  logic                                      take_decode;
-  logic            [           PC_WIDTH-1:0] segment_start;
-  segment_t                                  routed_segment;
+  logic                                    route_fire;
+  logic                                    route_room;
+  logic                                    route_continues;
+  logic                                    previous_end_inside;
+  logic            [         PC_WIDTH-1:0] required_start;
+  logic                                    take_cache;
+  logic                                    take_decode;
+  logic            [         PC_WIDTH-1:0] segment_start;
+  segment_t                                routed_segment;
 
   // Decode segment queue
-  segment_t                                  segment_queue_q              [SEGMENT_DEPTH];
-  logic            [SEGMENT_INDEX_WIDTH-1:0] segment_read_q;
-  logic            [SEGMENT_INDEX_WIDTH-1:0] segment_write_q;
-  logic            [SEGMENT_COUNT_WIDTH-1:0] segment_count_q;
-  logic                                      segment_push;
-  logic                                      segment_slot_free;
-  logic                                      segment_pop;
-  segment_t                                  head_segment;
-  logic                                      head_valid;
-  logic                                      second_window_q;
+  logic                                    segment_push;
+  logic                                    segment_room;
+  logic                                    segment_empty_next;
 
   // Token queue
-  segment_token_t                            token_queue_q                [  TOKEN_DEPTH];
-  logic            [  TOKEN_INDEX_WIDTH-1:0] token_read_q;
-  logic            [  TOKEN_INDEX_WIDTH-1:0] token_write_q;
-  logic            [  TOKEN_COUNT_WIDTH-1:0] token_count_q;
-  logic            [  TOKEN_COUNT_WIDTH-1:0] token_push_count;
-  segment_token_t                            first_token;
-  logic                                      token_pop;
-
-  // Head window
-  fetch_window_t                             head_window;
-  logic                                      head_last;
-  logic                                      head_in_second;
-  logic                                      head_translate;
+  segment_token_t                          token_queue_q                 [ TOKEN_DEPTH];
+  logic            [TOKEN_INDEX_WIDTH-1:0] token_read_q;
+  logic            [TOKEN_INDEX_WIDTH-1:0] token_write_q;
+  logic            [TOKEN_COUNT_WIDTH-1:0] token_count_q;
+  logic            [TOKEN_COUNT_WIDTH-1:0] token_push_count;
+  segment_token_t                          first_token;
+  logic                                    token_pop;
 
   // Slot allocation
-  logic                                      route_buffer_alloc_valid;
-  logic                                      route_buffer_alloc_translate;
-  fetch_window_t                             route_buffer_alloc_window;
-  logic                                      buffer_route_credit;
-  logic            [     FETCH_ID_WIDTH-1:0] buffer_route_alloc_id;
-  logic                                      buffer_route_empty_next;
-  logic                                      window_advance;
+  logic                                    window_buffer_alloc_valid;
+  logic                                    window_buffer_alloc_translate;
+  fetch_window_t                           window_buffer_alloc_window;
+  logic                                    buffer_window_credit;
+  logic            [   FETCH_ID_WIDTH-1:0] buffer_window_alloc_id;
+  logic                                    buffer_route_empty_next;
 
   // Safe state
-  logic                                      safe_state_q;
-  logic                                      itlb_shown_q;
-  logic                                      idle_q;
-
-  // iTLB request
-  logic                                      itlb_fresh_valid;
-  logic                                      itlb_hold_q;
-  logic            [           PC_WIDTH-1:0] itlb_hold_vaddr_q;
-  logic            [     FETCH_ID_WIDTH-1:0] itlb_hold_id_q;
+  logic                                    safe_state_q;
+  logic                                    idle_q;
 
   assign squash_valid = ftq_squash.valid;
 
@@ -223,22 +178,6 @@ module kh_fetch
   end
 
   // Check a block from the FTQ
-  // Next window after another, without an incrementer
-  // A window plus one differs from the window in bit 0 and in every higher bit that the carry
-  // reaches, so each bit is checked against its lower neighbour and the checks are ANDed.
-  function automatic logic window_follows(input logic [WINDOW_INDEX_WIDTH-1:0] current,
-                                          input logic [WINDOW_INDEX_WIDTH-1:0] next);
-    logic [WINDOW_INDEX_WIDTH-1:0] flips;
-    logic [WINDOW_INDEX_WIDTH-1:0] bit_ok;
-
-    flips = current ^ next;
-    bit_ok[0] = flips[0];
-    for (int unsigned i = 1; i < WINDOW_INDEX_WIDTH; i++) begin
-      bit_ok[i] = flips[i] == (current[i-1] & flips[i-1]);
-    end
-    return &bit_ok;
-  endfunction
-
   // A block end outside the 32 bytes after its start is a bad prediction. It is
   // fetched and looked up as a plain window-end block, and the continuity check
   // repairs the path.
@@ -379,7 +318,7 @@ module kh_fetch
   // Ready looks only at registers: an outstanding lookup, two free token
   // entries and one free segment entry.
   assign route_room = out_of_reset_q && (token_count_q <= TOKEN_COUNT_WIDTH'(TOKEN_DEPTH - 2))
-      && (segment_count_q < SEGMENT_COUNT_WIDTH'(SEGMENT_DEPTH));
+      && segment_room;
   assign fetch_ucache_result_ready = route_room && (flight_route_q != flight_issue_q);
 
   // Route a block that was never looked up in safe state at once, without a result. The routing
@@ -471,45 +410,27 @@ module kh_fetch
     end
   end
 
-  // Segment queue pointers
+  // Decode segment queue and window requests
   assign segment_push = route_fire && take_decode;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      segment_read_q  <= '0;
-      segment_write_q <= '0;
-      segment_count_q <= '0;
-      second_window_q <= 1'b0;
-    end else if (squash_valid) begin
-      segment_read_q  <= '0;
-      segment_write_q <= '0;
-      segment_count_q <= '0;
-      second_window_q <= 1'b0;
-    end else begin
-      if (segment_push) begin
-        segment_write_q <= segment_write_q + 1'b1;
-      end
-      if (segment_pop) begin
-        segment_read_q <= segment_read_q + 1'b1;
-      end
-      segment_count_q <= segment_count_q + SEGMENT_COUNT_WIDTH'(segment_push)
-                         - SEGMENT_COUNT_WIDTH'(segment_pop);
-      if (window_advance) begin
-        second_window_q <= !head_last;
-      end
-    end
-  end
-
-  // Segment queue storage
-  // The free slot at the write pointer is written in every cycle with room, and only the push moves
-  // the pointer. This keeps the late cache decision off the wide write enable.
-  assign segment_slot_free = segment_count_q < SEGMENT_COUNT_WIDTH'(SEGMENT_DEPTH);
-
-  always_ff @(posedge clk) begin
-    if (segment_slot_free) begin
-      segment_queue_q[segment_write_q] <= routed_segment;
-    end
-  end
+  kh_fetch_window u_window (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .squash_valid                 (squash_valid),
+      .route_window_push            (segment_push),
+      .route_window_segment         (routed_segment),
+      .window_route_room            (segment_room),
+      .window_route_empty_next      (segment_empty_next),
+      .window_buffer_alloc_valid    (window_buffer_alloc_valid),
+      .window_buffer_alloc_translate(window_buffer_alloc_translate),
+      .window_buffer_alloc_window   (window_buffer_alloc_window),
+      .buffer_window_credit         (buffer_window_credit),
+      .buffer_window_alloc_id       (buffer_window_alloc_id),
+      .ifu_itlb_req_valid           (ifu_itlb_req_valid),
+      .itlb_ifu_req_ready           (itlb_ifu_req_ready),
+      .ifu_itlb_req_vaddr           (ifu_itlb_req_vaddr),
+      .ifu_itlb_req_id              (ifu_itlb_req_id)
+  );
 
   // Token queue pointers
   // A cache hit that leaves a remainder writes two tokens in one cycle, the
@@ -551,104 +472,6 @@ module kh_fetch
   assign fetch_deliver_token_valid = token_count_q != '0;
   assign fetch_deliver_token       = token_queue_q[token_read_q];
 
-  // Build the head window
-  assign head_valid                = segment_count_q != '0;
-  assign head_segment              = segment_queue_q[segment_read_q];
-  assign head_last                 = second_window_q || !head_segment.two_windows;
-  assign head_in_second            = second_window_q || head_segment.starts_in_second;
-  assign head_translate            = head_segment.target_fault == TARGET_FAULT_NONE;
-
-  always_comb begin
-    head_window              = '0;
-    head_window.ftq_index    = head_segment.ftq_index;
-    head_window.block_last   = head_last;
-    head_window.page_fault   = head_segment.target_fault == TARGET_FAULT_PAGE;
-    head_window.access_fault = head_segment.target_fault == TARGET_FAULT_ACCESS;
-
-    if (head_in_second) begin
-      head_window.base_pc      = {head_segment.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
-      head_window.end_halfword = head_segment.second_end_halfword;
-    end else begin
-      head_window.base_pc      = {head_segment.first_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
-      head_window.end_halfword = head_segment.first_end_halfword;
-    end
-
-    if (second_window_q) begin
-      head_window.start_halfword = '0;
-      head_window.continues      = 1'b1;
-      head_window.retry          = 1'b0;
-    end else begin
-      head_window.start_halfword = head_segment.start_halfword;
-      head_window.continues      = head_segment.continues;
-      head_window.retry          = head_segment.retry;
-    end
-
-    if (head_last) begin
-      head_window.end_kind = head_segment.end_kind;
-      head_window.end_cfi  = head_segment.end_cfi;
-      head_window.next_pc  = head_segment.next_pc;
-    end else begin
-      head_window.end_kind = END_WINDOW;
-      head_window.end_cfi  = CFI_NONE;
-      head_window.next_pc  = {head_segment.second_window, {WINDOW_OFFSET_WIDTH{1'b0}}};
-    end
-
-    // Keep the branches of this window only
-    for (int branch = 0; branch < 2; branch++) begin
-      head_window.branch_valid[branch] = head_segment.branch_valid[branch]
-          && (head_segment.branch_offset[branch][HALFWORD_INDEX_WIDTH] == head_in_second);
-      head_window.branch_halfword[branch] =
-          head_segment.branch_offset[branch][HALFWORD_INDEX_WIDTH-1:0];
-      head_window.branch_taken[branch] = head_segment.branch_taken[branch]
-          && head_window.branch_valid[branch];
-    end
-  end
-
-  // Allocate a slot per window
-  // A request still unaccepted when a squash arrives is kept valid and gets its
-  // slot now, so the iTLB sees no withdrawn request. Its response is dropped. A request already
-  // shown also keeps its slot credit when the safe-state level changes.
-  assign itlb_fresh_valid = !itlb_hold_q && head_valid && head_translate &&
-      (buffer_route_credit || itlb_shown_q);
-  assign route_buffer_alloc_translate = head_translate;
-  assign route_buffer_alloc_window = head_window;
-  assign route_buffer_alloc_valid = head_translate
-      ? (itlb_fresh_valid && (itlb_ifu_req_ready || squash_valid))
-      : (head_valid && buffer_route_credit && !squash_valid);
-  assign window_advance = route_buffer_alloc_valid && !squash_valid;
-  assign segment_pop = window_advance && head_last;
-
-  // Keep an unaccepted request across a squash
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      itlb_hold_q <= 1'b0;
-    end else if (squash_valid && itlb_fresh_valid && !itlb_ifu_req_ready) begin
-      itlb_hold_q <= 1'b1;
-    end else if (itlb_hold_q && itlb_ifu_req_ready) begin
-      itlb_hold_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (squash_valid && itlb_fresh_valid && !itlb_ifu_req_ready) begin
-      itlb_hold_vaddr_q <= head_window.base_pc;
-      itlb_hold_id_q    <= buffer_route_alloc_id;
-    end
-  end
-
-  assign ifu_itlb_req_valid = itlb_hold_q || itlb_fresh_valid;
-
-  // Note a fresh request left on the port
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      itlb_shown_q <= 1'b0;
-    end else begin
-      itlb_shown_q <= itlb_fresh_valid && !itlb_ifu_req_ready && !squash_valid;
-    end
-  end
-  assign ifu_itlb_req_vaddr = itlb_hold_q ? itlb_hold_vaddr_q : head_window.base_pc;
-  assign ifu_itlb_req_id    = itlb_hold_q ? itlb_hold_id_q : buffer_route_alloc_id;
-
   // Fetch buffer
   kh_fetch_buffer #(
       .RESERVED_SLOTS(RESERVED_SLOTS)
@@ -658,11 +481,11 @@ module kh_fetch
       .squash_valid                (squash_valid),
       .route_buffer_safe_state     (safe_state_q),
       .buffer_route_empty_next     (buffer_route_empty_next),
-      .route_buffer_alloc_valid    (route_buffer_alloc_valid),
-      .route_buffer_alloc_translate(route_buffer_alloc_translate),
-      .route_buffer_alloc_window   (route_buffer_alloc_window),
-      .buffer_route_credit         (buffer_route_credit),
-      .buffer_route_alloc_id       (buffer_route_alloc_id),
+      .route_buffer_alloc_valid    (window_buffer_alloc_valid),
+      .route_buffer_alloc_translate(window_buffer_alloc_translate),
+      .route_buffer_alloc_window   (window_buffer_alloc_window),
+      .buffer_route_credit         (buffer_window_credit),
+      .buffer_route_alloc_id       (buffer_window_alloc_id),
       .itlb_ifu_resp_valid         (itlb_ifu_resp_valid),
       .itlb_ifu_resp_id            (itlb_ifu_resp_id),
       .itlb_ifu_resp_ppn           (itlb_ifu_resp_ppn),
@@ -694,12 +517,9 @@ module kh_fetch
 
   // Report idle when no block, segment or live window will be left after this cycle
   logic flight_empty_next;
-  logic segment_empty_next;
 
   assign flight_empty_next = flight_write_q + FLIGHT_POINTER_WIDTH'(flight_push) ==
       flight_route_q + FLIGHT_POINTER_WIDTH'(route_fire);
-  assign segment_empty_next = segment_count_q + SEGMENT_COUNT_WIDTH'(segment_push) ==
-      SEGMENT_COUNT_WIDTH'(segment_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
