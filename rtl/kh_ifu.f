@@ -13,6 +13,7 @@ rtl/bpu/kh_tage.sv
 rtl/bpu/kh_itc.sv
 rtl/bpu/kh_ras.sv
 rtl/bpu/kh_bpu_select.sv
+rtl/bpu/kh_bpu_resolve.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq_queue.sv
 rtl/ftq/kh_ftq_train.sv

@@ -49,9 +49,11 @@ arrives in P1.
      - None
      - Writes the block, its checkpoint and its metadata into the FTQ, and trains the uBTB
 
-``kh_bpu`` holds P0, the stage registers, P2 and P3, and instantiates the five predictors.
+``kh_bpu`` holds P0, the stage registers and P3, and instantiates the five predictors.
 ``kh_bpu_select`` decodes the eight BTB ways in P1, orders them by position and picks the block's
 candidates, and ``form_block`` in ``kh_bpu_pkg`` builds the block from them, in P1 and again in P2.
+``kh_bpu_resolve`` replaces the transfer target in P2, decides the P2 override and the cancel of a
+block that read a way in error, and forms the final block.
 
 Each stage has a valid bit and carries the block's start PC, the end of its start window,
 ``retry``, ``target_fault``,

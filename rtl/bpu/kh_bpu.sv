@@ -413,84 +413,37 @@ module kh_bpu
   itc_result_t                                          itc_result_p2;
   ras_checkpoint_t                                      ras_checkpoint_p2;
 
-  // Replace the transfer target by the return stack or the ITC
-  logic                                                 first_taken_p2;
-  logic                                                 second_taken_p2;
-  logic                                                 use_return_p2;
-  logic                                                 use_indirect_p2;
-  logic            [    PC_WIDTH-1:0]                   transfer_target_p2;
-  bpu_candidate_t                                       transfer_final_p2;
+  // Final block, overrides and the cancel of a block that read a way in error
+  logic                                                 tagged_differs_p2;
+  logic                                                 btb_fallback_p2;
 
-  assign first_taken_p2 = tage_direction_p2[0].taken;
-  assign second_taken_p2 = tage_direction_p2[1].taken;
-
-  assign use_return_p2 = transfer_p2.cfi == CFI_RETURN && ras_checkpoint_p2.top.valid;
-  assign use_indirect_p2 = transfer_p2.cfi inside {CFI_INDIRECT, CFI_CALL_INDIRECT} &&
-      itc_result_p2.hit;
-
-  always_comb begin
-    transfer_target_p2 = transfer_p2.target;
-    if (use_return_p2) begin
-      transfer_target_p2 = {ras_checkpoint_p2.top.address, 1'b0};
-    end else if (use_indirect_p2) begin
-      transfer_target_p2 = itc_result_p2.target;
-    end
-    transfer_final_p2        = transfer_p2;
-    transfer_final_p2.target = transfer_target_p2;
-  end
-
-  // Override only on what P2 changes against the directions that P0 followed: the bimodal ones,
-  // or the guess's when P1 left the direction to P2
-  logic transfer_ends_p2;
-  logic direction_changed_p2;
-  logic tagged_differs_p2;
-  logic target_changed_p2;
-
-  assign transfer_ends_p2 = transfer_p2.valid && transfer_p2.fits &&
-      !(first_branch_p2.valid && first_taken_p2) && !second_branch_p2.valid;
-  assign direction_changed_p2 =
-      (first_branch_p2.valid && first_taken_p2 != first_followed_p2) ||
-      (second_branch_p2.valid && second_branch_p2.fits && !first_taken_p2 &&
-       second_taken_p2 != second_followed_p2);
-  assign tagged_differs_p2 =
-      (first_branch_p2.valid && first_taken_p2 != first_taken_bimodal_p2) ||
-      (second_branch_p2.valid && second_branch_p2.fits && !first_taken_p2 &&
-       second_taken_p2 != second_taken_bimodal_p2);
-  assign target_changed_p2 = transfer_ends_p2 && transfer_target_p2 != transfer_p2.target;
-
-  // Cancel a block whose lookup read a way in error, unless it is already a replay. A replay that
-  // meets an error in a way it did not mask takes the whole BTB as a miss.
-  logic btb_fallback_p2;
-
-  assign cancel_p2 = valid_p2 && predict_p2 && !marked_p2 && error_ways_p2 != '0;
-  assign btb_fallback_p2 = marked_p2 && (error_ways_p2 & ~ignore_ways_p2) != '0;
-
-  assign override_p2 = valid_p2 && !results_unused_p2 && !cancel_p2 &&
-      (btb_fallback_p2 || direction_changed_p2 || target_changed_p2);
-
-  // Form the final block, or the window-end block after a BTB error
-  bpu_candidate_t no_candidate;
-
-  assign no_candidate = '0;
-
-  always_comb begin
-    if (btb_fallback_p2) begin
-      formed_p2 =
-          form_block(pc_p2, window_end_p2, no_candidate, no_candidate, no_candidate, 1'b0, 1'b0);
-    end else begin
-      formed_p2 = form_block(
-        pc_p2,
-        window_end_p2,
-        first_branch_p2,
-        second_branch_p2,
-        transfer_final_p2,
-        first_taken_p2,
-        second_taken_p2
-      );
-    end
-    formed_p2.block.retry        = retry_p2;
-    formed_p2.block.target_fault = target_fault_p2;
-  end
+  kh_bpu_resolve u_resolve (
+      .bpu_resolve_valid_p2          (valid_p2),
+      .bpu_resolve_predict_p2        (predict_p2),
+      .bpu_resolve_sequential_p2     (results_unused_p2),
+      .bpu_resolve_marked_p2         (marked_p2),
+      .bpu_resolve_pc_p2             (pc_p2),
+      .bpu_resolve_window_end_p2     (window_end_p2),
+      .bpu_resolve_retry_p2          (retry_p2),
+      .bpu_resolve_target_fault_p2   (target_fault_p2),
+      .bpu_resolve_error_ways_p2     (error_ways_p2),
+      .bpu_resolve_ignore_ways_p2    (ignore_ways_p2),
+      .bpu_resolve_first_branch_p2   (first_branch_p2),
+      .bpu_resolve_second_branch_p2  (second_branch_p2),
+      .bpu_resolve_transfer_p2       (transfer_p2),
+      .bpu_resolve_bimodal_taken_p2  ({second_taken_bimodal_p2, first_taken_bimodal_p2}),
+      .bpu_resolve_followed_p2       ({second_followed_p2, first_followed_p2}),
+      .bpu_resolve_taken_p2          ({tage_direction_p2[1].taken, tage_direction_p2[0].taken}),
+      .bpu_resolve_return_valid_p2   (ras_checkpoint_p2.top.valid),
+      .bpu_resolve_return_address_p2 (ras_checkpoint_p2.top.address),
+      .bpu_resolve_indirect_hit_p2   (itc_result_p2.hit),
+      .bpu_resolve_indirect_target_p2(itc_result_p2.target),
+      .resolve_bpu_cancel_p2         (cancel_p2),
+      .resolve_bpu_override_p2       (override_p2),
+      .resolve_bpu_fallback_p2       (btb_fallback_p2),
+      .resolve_bpu_tagged_differs_p2 (tagged_differs_p2),
+      .resolve_bpu_formed_p2         (formed_p2)
+  );
 
   // Push or pop as the block moves into P3
   logic ras_update_p2;
