@@ -4,6 +4,7 @@ rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
+rtl/shared/kh_prefix_adder.sv
 rtl/bpu/kh_flop_maint.sv
 rtl/bpu/kh_ubtb.sv
 rtl/bpu/kh_btb.sv

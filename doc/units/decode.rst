@@ -157,8 +157,8 @@ the decoded instruction decides the transfer kind.
 The target adder runs beside the expander and the decoder. Each lane forms the offsets of JAL,
 the branches, C.J, and C.BEQZ and C.BNEZ straight from its raw bits, and picks one by
 ``compressed``, bit 3 (JAL against the branches) and bit 14 (C.J against the compressed branches).
-Only the low 21 bits of the PC, the width of the J-immediate, go through an adder. Its carries are
-written out as a parallel prefix of five levels, because synthesis builds a plain ``+`` at this
+Only the low 21 bits of the PC, the width of the J-immediate, go through an adder
+(``kh_prefix_adder``). Its carries are written out as a parallel prefix of five levels, because synthesis builds a plain ``+`` at this
 place as a ripple chain that does not fit the cycle behind the aligner register. Bits 39:21 are
 chosen from the PC's own upper bits, those bits plus one and those bits minus one, which are formed
 from the aligner's register in parallel, by the carry out of the low add and the offset's sign. The

@@ -31,6 +31,9 @@ The unit has five files and a package, compiled in this order:
    * - ``rtl/uop_cache/kh_uop_cache.sv``
      - Arrays, valid flops, replacement bits, notices, maintenance ports and the error reports
 
+The result stage sums each branch target in ``kh_prefix_adder`` (``rtl/shared/kh_prefix_adder.sv``),
+which the decode unit shares.
+
 Ports
 -----
 

@@ -28,42 +28,6 @@ module kh_decode
 
   decode_uop_t [DECODE_WIDTH-1:0] lane_uop_d0;
 
-  // Low target bits and their carry out, as a parallel prefix of carries
-  // Synthesis maps a plain + here to a ripple chain, which alone takes about half the cycle, so
-  // the carries are written out as five levels of generate and propagate pairs.
-  function automatic logic [OFFSET_WIDTH:0] offset_sum(input logic [OFFSET_WIDTH-1:0] left,
-                                                       input logic [OFFSET_WIDTH-1:0] right);
-    logic        [OFFSET_WIDTH-1:0] half_sum;
-    logic        [OFFSET_WIDTH-1:0] carry_generate;
-    logic        [OFFSET_WIDTH-1:0] carry_propagate;
-    logic        [OFFSET_WIDTH-1:0] next_generate;
-    logic        [OFFSET_WIDTH-1:0] next_propagate;
-    logic        [OFFSET_WIDTH-1:0] sum;
-    int unsigned                    span;
-
-    half_sum        = left ^ right;
-    carry_generate  = left & right;
-    carry_propagate = half_sum;
-    for (int unsigned level = 0; level < $clog2(OFFSET_WIDTH); level++) begin
-      span           = 1 << level;
-      next_generate  = carry_generate;
-      next_propagate = carry_propagate;
-      for (int unsigned bit_index = span; bit_index < OFFSET_WIDTH; bit_index++) begin
-        next_generate[bit_index] = carry_generate[bit_index] |
-            (carry_propagate[bit_index] & carry_generate[bit_index-span]);
-        next_propagate[bit_index] = carry_propagate[bit_index] & carry_propagate[bit_index-span];
-      end
-      carry_generate  = next_generate;
-      carry_propagate = next_propagate;
-    end
-
-    sum[0] = half_sum[0];
-    for (int unsigned bit_index = 1; bit_index < OFFSET_WIDTH; bit_index++) begin
-      sum[bit_index] = half_sum[bit_index] ^ carry_generate[bit_index-1];
-    end
-    return {carry_generate[OFFSET_WIDTH-1], sum};
-  endfunction
-
   // Only the squash strobe matters here
   logic unused_squash_fields;
   assign unused_squash_fields = ^{ftq_squash.from_backend, ftq_squash.target};
@@ -189,9 +153,16 @@ module kh_decode
     // A full 40-bit add behind the aligner register does not fit the cycle, so the
     // upper bits take only the carry and the offset's sign and pick one of three
     // values formed from the PC alone.
-    assign low_sum_d0 = offset_sum(lane_inst_d0.pc[OFFSET_WIDTH-1:0], transfer_offset_d0);
-    assign upper_pc_d0 = lane_inst_d0.pc[PC_WIDTH-1:OFFSET_WIDTH];
-    assign upper_up_d0 = upper_pc_d0 + 1'b1;
+    kh_prefix_adder #(
+        .WIDTH(OFFSET_WIDTH + 1)
+    ) u_low_adder (
+        .left ({1'b0, lane_inst_d0.pc[OFFSET_WIDTH-1:0]}),
+        .right({1'b0, transfer_offset_d0}),
+        .sum  (low_sum_d0)
+    );
+
+    assign upper_pc_d0   = lane_inst_d0.pc[PC_WIDTH-1:OFFSET_WIDTH];
+    assign upper_up_d0   = upper_pc_d0 + 1'b1;
     assign upper_down_d0 = upper_pc_d0 - 1'b1;
 
     // Select the upper bits as an AND-OR of one-hot terms

@@ -66,43 +66,6 @@ module kh_uop_cache_result
   localparam int unsigned WAY_WIDTH = UOP_CACHE_WAY_WIDTH;
   localparam int unsigned LANE_INDEX_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH);
 
-  // Sum of two PC-wide values, as a parallel prefix of carries
-  // Synthesis maps a plain + here to a ripple chain of about 40 full adders behind the slot select,
-  // which does not fit the cycle, so the carries are written out as six levels of generate and
-  // propagate pairs.
-  function automatic logic [PC_WIDTH-1:0] pc_sum(input logic [PC_WIDTH-1:0] left,
-                                                 input logic [PC_WIDTH-1:0] right);
-    logic        [PC_WIDTH-1:0] half_sum;
-    logic        [PC_WIDTH-1:0] carry_generate;
-    logic        [PC_WIDTH-1:0] carry_propagate;
-    logic        [PC_WIDTH-1:0] next_generate;
-    logic        [PC_WIDTH-1:0] next_propagate;
-    logic        [PC_WIDTH-1:0] sum;
-    int unsigned                span;
-
-    half_sum        = left ^ right;
-    carry_generate  = left & right;
-    carry_propagate = half_sum;
-    for (int unsigned level = 0; level < $clog2(PC_WIDTH); level++) begin
-      span           = 1 << level;
-      next_generate  = carry_generate;
-      next_propagate = carry_propagate;
-      for (int unsigned bit_index = span; bit_index < PC_WIDTH; bit_index++) begin
-        next_generate[bit_index] = carry_generate[bit_index] |
-            (carry_propagate[bit_index] & carry_generate[bit_index-span]);
-        next_propagate[bit_index] = carry_propagate[bit_index] & carry_propagate[bit_index-span];
-      end
-      carry_generate  = next_generate;
-      carry_propagate = next_propagate;
-    end
-
-    sum[0] = half_sum[0];
-    for (int unsigned bit_index = 1; bit_index < PC_WIDTH; bit_index++) begin
-      sum[bit_index] = half_sum[bit_index] ^ carry_generate[bit_index-1];
-    end
-    return sum;
-  endfunction
-
   ftq_block_t                       block_u2;
   logic       [FTQ_INDEX_WIDTH-1:0] ftq_index_u2;
 
@@ -345,7 +308,14 @@ module kh_uop_cache_result
     assign fall_through = {
       offset_step[WINDOW_OFFSET_WIDTH] ? window_after : window, offset_step[WINDOW_OFFSET_WIDTH-1:0]
     };
-    assign target = pc_sum(pc, {{(PC_WIDTH - IMM_WIDTH) {slot.imm[IMM_WIDTH-1]}}, slot.imm});
+    kh_prefix_adder #(
+        .WIDTH(PC_WIDTH)
+    ) u_target_adder (
+        .left (pc),
+        .right({{(PC_WIDTH - IMM_WIDTH) {slot.imm[IMM_WIDTH-1]}}, slot.imm}),
+        .sum  (target)
+    );
+
     always_comb begin
       follow_taken = 1'b0;
       next_pc = target;

@@ -4,6 +4,7 @@ rtl/pkg/kh_bpu_pkg.sv
 rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
+rtl/shared/kh_prefix_adder.sv
 rtl/uop_cache/kh_uop_cache_pkg.sv
 rtl/uop_cache/kh_uop_cache_compare.sv
 rtl/uop_cache/kh_uop_cache_result.sv
