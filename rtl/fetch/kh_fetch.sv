@@ -1,4 +1,4 @@
-// Fetch router and translation requests
+// Fetch router
 
 module kh_fetch
   import kh_pkg::*;
