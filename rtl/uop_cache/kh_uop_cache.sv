@@ -94,6 +94,8 @@ module kh_uop_cache
   logic                                            tag_port_free;
   logic                                            fill_port_request;
   logic       [DATA_BANKS-1:0]                     data_bank_free;
+  logic       [      SETS-1:0]                     blocked_set;
+  logic       [      SETS-1:0]                     blocked_straddle;
 
   // Notices
   logic                                            evict_ready_q;
@@ -182,30 +184,32 @@ module kh_uop_cache
   // Pass the fill lanes unmasked, because the fill already pushes nothing and drops its open line
   // in a squash cycle. A mask here would put the late squash in front of the line cutting.
   kh_uop_cache_fill u_fill (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .squash_valid   (ftq_squash.valid),
-      .flush_valid    (be_ucache_flush_valid),
-      .enable         (regs_ucache_enable),
-      .fill_valid     (decode_ucache_fill_valid),
-      .fill_uop       (decode_ucache_fill_uop),
-      .notice_valid   (notice_valid),
-      .notice_pair    (notice_pair),
-      .tag_port_free  (tag_port_free),
-      .data_bank_free (data_bank_free),
-      .port_request   (fill_port_request),
-      .tag_read       (fill_tag_read),
-      .tag_read_set   (fill_tag_read_set),
-      .tag_read_word  (tag_read_word),
-      .line_valid_a   (line_valid_a_q),
-      .line_valid_b   (line_valid_b_q),
-      .line_used      (line_used_q),
-      .write_valid    (fill_write),
-      .write_set      (fill_write_set),
-      .write_way      (fill_write_way),
-      .write_tag_word (fill_tag_word),
-      .write_line_word(fill_line_word),
-      .write_straddle (fill_write_straddle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .squash_valid    (ftq_squash.valid),
+      .flush_valid     (be_ucache_flush_valid),
+      .enable          (regs_ucache_enable),
+      .fill_valid      (decode_ucache_fill_valid),
+      .fill_uop        (decode_ucache_fill_uop),
+      .notice_valid    (notice_valid),
+      .notice_pair     (notice_pair),
+      .tag_port_free   (tag_port_free),
+      .data_bank_free  (data_bank_free),
+      .port_request    (fill_port_request),
+      .tag_read        (fill_tag_read),
+      .tag_read_set    (fill_tag_read_set),
+      .tag_read_word   (tag_read_word),
+      .line_valid_a    (line_valid_a_q),
+      .line_valid_b    (line_valid_b_q),
+      .line_used       (line_used_q),
+      .write_valid     (fill_write),
+      .write_set       (fill_write_set),
+      .write_way       (fill_write_way),
+      .write_tag_word  (fill_tag_word),
+      .write_line_word (fill_line_word),
+      .write_straddle  (fill_write_straddle),
+      .blocked_set     (blocked_set),
+      .blocked_straddle(blocked_straddle)
   );
 
   // Maintenance requests: only writes and reads, taken while the cache uses no array
@@ -544,11 +548,12 @@ module kh_uop_cache
     end
   end
 
-  // Only the squash strobe and target and the notice's set pair are used here
+  // Only the squash strobe and target, the notice's set pair and the blocking state of the fill are
+  // used here; the blocking state is read by the checker.
   logic unused_inputs;
   assign unused_inputs = ^{ftq_squash.from_backend,
                            l1i_ucache_evict_paddr[PA_WIDTH-1:PAIR_LSB+SET_WIDTH-1],
-                           l1i_ucache_evict_paddr[PAIR_LSB-1:0]};
+                           l1i_ucache_evict_paddr[PAIR_LSB-1:0], blocked_set, blocked_straddle};
 
   // Runs of the cache arrays are never forced, and banks and slices need only their low bits
   logic unused_maint;

@@ -41,7 +41,11 @@ module kh_uop_cache_fill
     output logic       [UOP_CACHE_WAY_WIDTH-1:0] write_way,
     output tag_word_t                            write_tag_word,
     output line_word_t                           write_line_word,
-    output logic                                 write_straddle
+    output logic                                 write_straddle,
+
+    // Sets closed to fills until the next squash
+    output logic [UOP_CACHE_SETS-1:0] blocked_set,
+    output logic [UOP_CACHE_SETS-1:0] blocked_straddle
 );
 
   localparam int unsigned WAYS = UOP_CACHE_WAYS;
@@ -89,9 +93,6 @@ module kh_uop_cache_fill
   end
 
   // Block the notice's sets until the next squash
-  logic [UOP_CACHE_SETS-1:0] blocked_set;
-  logic [UOP_CACHE_SETS-1:0] blocked_straddle;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_set      <= '0;
