@@ -4,6 +4,7 @@ rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv
 rtl/shared/kh_ram_1rw.sv
 rtl/shared/kh_sync.sv
+rtl/shared/kh_prefix_adder.sv
 rtl/bpu/kh_flop_maint.sv
 rtl/bpu/kh_ubtb.sv
 rtl/bpu/kh_btb.sv
@@ -13,11 +14,14 @@ rtl/bpu/kh_tage.sv
 rtl/bpu/kh_itc.sv
 rtl/bpu/kh_ras.sv
 rtl/bpu/kh_bpu_select.sv
+rtl/bpu/kh_bpu_resolve.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq_queue.sv
 rtl/ftq/kh_ftq_train.sv
 rtl/ftq/kh_ftq.sv
+rtl/fetch/kh_fetch_pkg.sv
 rtl/fetch/kh_fetch_buffer.sv
+rtl/fetch/kh_fetch_window.sv
 rtl/fetch/kh_fetch.sv
 rtl/fetch/kh_align.sv
 rtl/decode/kh_rvc_expand.sv
