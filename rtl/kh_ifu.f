@@ -15,7 +15,9 @@ rtl/bpu/kh_ras.sv
 rtl/bpu/kh_bpu_select.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq_queue.sv
+rtl/ftq/kh_ftq_train_btb.sv
 rtl/ftq/kh_ftq_train.sv
+rtl/ftq/kh_ftq_repair.sv
 rtl/ftq/kh_ftq.sv
 rtl/fetch/kh_fetch_buffer.sv
 rtl/fetch/kh_fetch.sv

@@ -194,10 +194,11 @@ Prediction then waits until commits bring the count below 15.
 Repair
 ~~~~~~
 
-The repaired history is the checkpoint of X's entry with bits shifted in, newest last: one zero for
-each valid slot of the entry whose position is below X's, and then, for a mispredict at a conditional
-branch, X's actual direction (``taken``). An entry with two slots before X is corrupt, and X's bit is
-then left out. A decoder redirect shifts only the zeros.
+The repair is formed in ``kh_ftq_repair``, which reads the history and return-stack checkpoints of
+every entry. The repaired history is the checkpoint of X's entry with bits shifted in, newest last:
+one zero for each valid slot of the entry whose position is below X's, and then, for a mispredict at
+a conditional branch, X's actual direction (``taken``). An entry with two slots before X is corrupt,
+and X's bit is then left out. A decoder redirect shifts only the zeros.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +297,8 @@ from the commit pointer, the entry at the train pointer is read into the trainin
 trainable, and the train pointer moves on by one in either case. An entry whose block P3 wrote without
 ``bpu_ftq_trainable_p3`` is never marked trainable. In the second, ``kh_ftq_train``
 forms every array's row from the registered entry and hands each row that differs from the row
-stored at prediction to that array's queue. For the BTB, the second stage only finds the transfer's
+stored at prediction to that array's queue. The BTB's part is placed in ``kh_ftq_train_btb``,
+an instance inside ``kh_ftq_train``. For the BTB, the second stage only finds the transfer's
 PC and registers it with the ways of its window, and the third matches the way, corrects the row and
 decides the write. Every stage takes a new entry each cycle and never stalls, so the third stage
 costs one cycle of BTB training latency and loses no training. The array rules are those of the
@@ -396,8 +398,8 @@ pointer equals the enqueue pointer of its write cycle plus 3, because at most th
 P3 have read the row without being written into the FTQ. When all eight copies are live, a write replaces one in turn and counts an eviction, which can
 lose the outcomes of that copy. A row enters its queue one cycle after training forms it, and the
 head is always the first slot, so no index select lies in front of the array. The BTB queue does not
-store ``force_write``. The FTQ counts the cycles the BTB head has waited and sets ``force_write`` in
-the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the write takes its bank in that
+store ``force_write``. ``kh_ftq_train_btb`` counts the cycles the BTB head has waited and sets
+``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the write takes its bank in that
 cycle.
 
 Maintenance and retirement meet the forwarded BTB rows as follows.

@@ -126,14 +126,14 @@ module kh_predict_tests
   function automatic training_counters_t read_training();
     /*verilator no_inline_task*/
     training_counters_t value;
-    value.btb_drop = tb.dut.u_ftq.btb_drop_count;
-    value.bimodal_drop = tb.dut.u_ftq.bimodal_drop_count;
-    value.tage_drop[0] = tb.dut.u_ftq.tage_drop_count[0];
-    value.tage_drop[1] = tb.dut.u_ftq.tage_drop_count[1];
-    value.tage_drop[2] = tb.dut.u_ftq.tage_drop_count[2];
-    value.tage_drop[3] = tb.dut.u_ftq.tage_drop_count[3];
-    value.itc_drop = tb.dut.u_ftq.itc_drop_count;
-    value.btb_force = tb.dut.u_ftq.btb_force_count;
+    value.btb_drop = tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count;
+    value.bimodal_drop = tb.dut.u_ftq.u_train.u_bimodal_queue.queue_drop_count;
+    value.tage_drop[0] = tb.dut.u_ftq.u_train.g_tage_queue[0].u_tage_queue.queue_drop_count;
+    value.tage_drop[1] = tb.dut.u_ftq.u_train.g_tage_queue[1].u_tage_queue.queue_drop_count;
+    value.tage_drop[2] = tb.dut.u_ftq.u_train.g_tage_queue[2].u_tage_queue.queue_drop_count;
+    value.tage_drop[3] = tb.dut.u_ftq.u_train.g_tage_queue[3].u_tage_queue.queue_drop_count;
+    value.itc_drop = tb.dut.u_ftq.u_train.u_itc_queue.queue_drop_count;
+    value.btb_force = tb.dut.u_ftq.u_train.u_btb.btb_force_count;
     return value;
   endfunction
 

@@ -688,7 +688,7 @@ module kh_review_predict_tests
     int unsigned saved;
     tb.apb.write_strobe(offset_of("BIST_CONTROL"), '0);
     while (!tb.dut.u_safety.bist_init_done) @(posedge clk);
-    drops_at_start = tb.dut.u_ftq.btb_drop_count;
+    drops_at_start = tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count;
     train_started = 1;
     $display("progress: periodic BIST off, init sweep done at trace position %0d", tb.backend.committed_position);
     saved = commit_latency;
@@ -812,7 +812,7 @@ module kh_review_predict_tests
                   $sformatf("at least 50 retired ways checked in BTB writes (%0d)", retired_checks));
           require(retired_changed == 0, $sformatf("no BTB write changed a retired way (%0d did)", retired_changed));
         end else begin
-          require(tb.dut.u_ftq.btb_drop_count != drops_at_start,
+          require(tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count != drops_at_start,
                   "the BTB training queue was full and dropped a write at least once");
         end
       end
@@ -836,7 +836,7 @@ module kh_review_predict_tests
     if (active_test inside {"review_train_retire", "review_train_queue_full"})
       $display("review training: %0d filler plants, %0d commit stalls, %0d RETIRE writes, %0d BTB writes, %0d retired ways checked (%0d changed), %0d allocations followed (%0d lost), %0d writes dropped on a full queue",
                filler_plants, stalls, retire_writes, train_writes, retired_checks, retired_changed, follow_checks, lost_allocations,
-               PERF_COUNTER_WIDTH'(tb.dut.u_ftq.btb_drop_count - drops_at_start));
+               PERF_COUNTER_WIDTH'(tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count - drops_at_start));
     if (active_test == "review_btb_alias")
       $display("review alias: %0d plants, window %h blocks %0d (%0d followed the way), window %h second-half blocks %0d (%0d followed it)",
                alias_plants, planted_window, planted_blocks, planted_followed, alias_window, alias_blocks,

@@ -431,11 +431,11 @@ module kh_train_tests
 
   // Count the writes to the set that a training formed through the second window of its block
   always @(posedge clk) begin
-    if (cold_active && rst_n && tb.dut.u_ftq.u_train.btb_write && tb.dut.u_ftq.u_train.btb_window_q
-        && tb.dut.u_ftq.u_train.btb_update.set == cold_set) begin
+    if (cold_active && rst_n && tb.dut.u_ftq.u_train.u_btb.btb_write && tb.dut.u_ftq.u_train.u_btb.btb_window_q
+        && tb.dut.u_ftq.u_train.u_btb.btb_update.set == cold_set) begin
       set_b_writes++;
       $display("progress: BTB training through set B writes set %0d at cycle %0d for %h", cold_set, run_cycles,
-               tb.dut.u_ftq.u_train.btb_event_pc_q);
+               tb.dut.u_ftq.u_train.u_btb.btb_event_pc_q);
     end
   end
 
@@ -471,7 +471,7 @@ module kh_train_tests
       $display("train: set %0d way %0d: valid %0d tag %h offset %0d kind %s target %h", cold_set, way,
                ways[way].valid, ways[way].tag, ways[way].offset, ways[way].cfi.name(), ways[way].target);
     $display("train: %0d BTB writes to the loop's set, %0d of them dropped a transfer, %0d BTB writes dropped on a full queue",
-             cold_writes, cold_losses, tb.dut.u_ftq.btb_drop_count);
+             cold_writes, cold_losses, tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count);
     require(cold_ready_position > 0 && cold_ready_position < loop_position,
             $sformatf("the init sweep was done before the loop started (trace position %0d, loop at %0d)",
                       cold_ready_position, loop_position));
@@ -645,12 +645,18 @@ module kh_train_tests
     if (!is_test(name)) return;
     drained = !tb.dut.u_ftq.ftq_bpu_bimodal_update_valid && !(|tb.dut.u_ftq.ftq_bpu_tage_update_valid)
         && !tb.dut.u_ftq.ftq_bpu_itc_update_valid;
-    drops = tb.dut.u_ftq.bimodal_drop_count + tb.dut.u_ftq.itc_drop_count;
-    evictions = tb.dut.u_ftq.bimodal_evict_count + tb.dut.u_ftq.itc_evict_count;
-    for (int t = 0; t < TAGE_TABLES; t++) begin
-      drops += tb.dut.u_ftq.tage_drop_count[t];
-      evictions += tb.dut.u_ftq.tage_evict_count[t];
-    end
+    drops = tb.dut.u_ftq.u_train.u_bimodal_queue.queue_drop_count
+        + tb.dut.u_ftq.u_train.u_itc_queue.queue_drop_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[0].u_tage_queue.queue_drop_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[1].u_tage_queue.queue_drop_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[2].u_tage_queue.queue_drop_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[3].u_tage_queue.queue_drop_count;
+    evictions = tb.dut.u_ftq.u_train.u_bimodal_queue.queue_evict_count
+        + tb.dut.u_ftq.u_train.u_itc_queue.queue_evict_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[0].u_tage_queue.queue_evict_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[1].u_tage_queue.queue_evict_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[2].u_tage_queue.queue_evict_count
+        + tb.dut.u_ftq.u_train.g_tage_queue[3].u_tage_queue.queue_evict_count;
     compare_arrays();
     $display("train: %0d bimodal, %0d tagged (%0d allocated) and %0d ITC entries compared, %0d mismatches",
              checked_bimodal, checked_tage, allocated_tage, checked_itc, mismatches);

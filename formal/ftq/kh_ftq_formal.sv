@@ -260,7 +260,7 @@ module kh_ftq_formal
                                      u_ftq.entry_ras[tracked_entry] == tracked_ras_q));
       ftq_checkpoint_named_entry :
       assert (!(truncate && tracked_written_q && u_ftq.truncate_index == tracked_entry) ||
-              (ftq_bpu_repair.ghist == ghist_shift(tracked_ghist_q, u_ftq.repair_shift) &&
+              (ftq_bpu_repair.ghist == ghist_shift(tracked_ghist_q, u_ftq.u_repair.repair_shift) &&
                (u_ftq.source_call || ftq_bpu_repair.ras.checkpoint == tracked_ras_q)));
     end
   end

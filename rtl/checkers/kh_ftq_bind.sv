@@ -55,11 +55,11 @@ bind kh_ftq kh_ftq_checker u_checker (
     .entry_block                      (entry_block),
     .entry_ghist                      (entry_ghist),
     .entry_ras                        (entry_ras),
-    .train_btb_write                  (u_train.btb_write),
-    .train_btb_ways                   (u_train.btb_update.ways),
-    .train_btb_row                    (u_train.btb_base),
-    .train_btb_found                  (u_train.event_found),
-    .train_btb_found_way              (u_train.event_way),
-    .train_btb_followed               (u_train.btb_follow && u_train.btb_push_valid),
-    .train_btb_lookup_hit             (u_train.btb_lookup_hit)
+    .train_btb_write                  (u_train.u_btb.btb_write),
+    .train_btb_ways                   (u_train.u_btb.btb_update.ways),
+    .train_btb_row                    (u_train.u_btb.btb_base),
+    .train_btb_found                  (u_train.u_btb.event_found),
+    .train_btb_found_way              (u_train.u_btb.event_way),
+    .train_btb_followed               (u_train.u_btb.btb_follow && u_train.u_btb.btb_push_valid),
+    .train_btb_lookup_hit             (u_train.u_btb.btb_lookup_hit)
 );

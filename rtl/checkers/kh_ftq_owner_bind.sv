@@ -24,6 +24,6 @@ bind kh_ftq kh_ftq_owner_checker u_owner_checker (
     .write_fire                (write_fire),
     .entry_ghist               (entry_ghist),
     .entry_ras                 (entry_ras),
-    .repair_shift              (repair_shift),
+    .repair_shift              (u_repair.repair_shift),
     .source_call               (source_call)
 );

@@ -78,9 +78,6 @@ module kh_ftq
   // A 32-bit instruction that starts here straddles into the next window
   localparam logic [HALFWORD_INDEX_WIDTH-1:0] LAST_HALFWORD = '1;
 
-  localparam int unsigned BTB_WAIT_WIDTH = 5;
-  localparam logic [BTB_WAIT_WIDTH-1:0] BTB_FORCE_WAIT = BTB_WAIT_WIDTH'(16);
-
   // Rows read at prediction that training merges into
   typedef struct packed {
     btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
@@ -128,24 +125,26 @@ module kh_ftq
   logic            [      FTQ_DEPTH-1:0] entry_trainable;
   logic            [      FTQ_DEPTH-1:0] entry_train_allowed;
 
-  assign enqueue_index  = enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
-  assign route_index    = route_ptr[FTQ_INDEX_WIDTH-1:0];
-  assign commit_index   = commit_ptr[FTQ_INDEX_WIDTH-1:0];
-  assign train_index    = train_ptr[FTQ_INDEX_WIDTH-1:0];
-  assign routed_count   = route_ptr - commit_ptr;
+  assign enqueue_index = enqueue_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign route_index   = route_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign commit_index  = commit_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign train_index   = train_ptr[FTQ_INDEX_WIDTH-1:0];
+  assign routed_count  = route_ptr - commit_ptr;
 
   // Predict the first block after a decoder redirect when the decoder took a transfer to it. Only
   // a restart that continues after a non-transfer, or one at halfword 15, where a straddling first
   // instruction can be dropped before anything is delivered, can meet the entry that caused the
   // redirect again, so only those ignore the predictors.
-  logic source_transfer_taken;
-  logic restart_predicted;
+  decoder_redirect_source_t                source;
+  logic                     [PC_WIDTH-1:0] source_end;
+  logic                                    source_taken;
+  logic                                    restart_predicted;
 
-  assign source_transfer_taken = deliver_ftq_redirect.target != instruction_end(
-      deliver_ftq_redirect_source.pc, deliver_ftq_redirect_source.compressed
-  );
+  assign source = deliver_ftq_redirect_source;
+  assign source_end = instruction_end(source.pc, source.compressed);
+  assign source_taken = deliver_ftq_redirect.target != source_end;
   assign restart_predicted = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
-      deliver_ftq_redirect_source.cfi != CFI_NONE && source_transfer_taken &&
+      source.cfi != CFI_NONE && source_taken &&
       deliver_ftq_redirect.target[WINDOW_OFFSET_WIDTH-1:1] != LAST_HALFWORD;
 
   // Take a restart only while delivery is not halted behind a trap uop. The controller samples the
@@ -159,11 +158,9 @@ module kh_ftq
   logic restart_win;
   logic decoder_win;
 
-  assign restart_win = restart_valid && !be_ftq_redirect_valid;
-  assign decoder_win = deliver_ftq_redirect_valid && !be_ftq_redirect_valid &&
-      !restart_valid;
-  assign squash_valid = be_ftq_redirect_valid || restart_valid ||
-      deliver_ftq_redirect_valid;
+  assign restart_win  = restart_valid && !be_ftq_redirect_valid;
+  assign decoder_win  = deliver_ftq_redirect_valid && !be_ftq_redirect_valid && !restart_valid;
+  assign squash_valid = be_ftq_redirect_valid || restart_valid || deliver_ftq_redirect_valid;
 
   // Keep the target fault of the last back-end redirect. A restart before any uop has entered the
   // delivery queue since then continues at that target, so it must carry the fault, or the unit
@@ -450,135 +447,19 @@ module kh_ftq
   };
   assign truncate_branch = truncate_backend && be_ftq_redirect.cfi == CFI_BRANCH;
 
-  // Decode the redirect entries one-hot
-  logic [FTQ_DEPTH-1:0] backend_entry;
-  logic [FTQ_DEPTH-1:0] decoder_entry;
-  logic [FTQ_DEPTH-1:0] source_entry;
-  logic [FTQ_DEPTH-1:0] truncate_entry;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      backend_entry[entry] = be_ftq_redirect.ftq_index == FTQ_INDEX_WIDTH'(entry);
-      decoder_entry[entry] = deliver_ftq_redirect.ftq_index == FTQ_INDEX_WIDTH'(entry);
-      source_entry[entry]  = deliver_ftq_redirect_source.ftq_index == FTQ_INDEX_WIDTH'(entry);
-    end
-  end
-
-  assign truncate_entry = be_ftq_redirect_valid ? backend_entry : decoder_entry;
-
-  // Count the branch slots before X in every entry, for both redirect PCs. The back-end port
-  // arrives late in the cycle, so the compares run in parallel with the index decode and the
-  // valid picks between the two counts only after the entry select.
-  logic [FTQ_DEPTH-1:0] backend_none_before;
-  logic [FTQ_DEPTH-1:0] backend_one_before;
-  logic [FTQ_DEPTH-1:0] backend_both_before;
-  logic [FTQ_DEPTH-1:0] decoder_none_before;
-  logic [FTQ_DEPTH-1:0] decoder_one_before;
-  logic [FTQ_DEPTH-1:0] decoder_both_before;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      logic [BLOCK_HALFWORD_WIDTH-1:0] backend_position;
-      logic [BLOCK_HALFWORD_WIDTH-1:0] decoder_position;
-      logic [        BRANCH_SLOTS-1:0] backend_before;
-      logic [        BRANCH_SLOTS-1:0] decoder_before;
-      backend_position = {
-        be_ftq_redirect.pc[WINDOW_OFFSET_WIDTH] ^ entry_block[entry].start_pc[WINDOW_OFFSET_WIDTH],
-        be_ftq_redirect.pc[WINDOW_OFFSET_WIDTH-1:1]
-      };
-      decoder_position = {
-        deliver_ftq_redirect.pc[WINDOW_OFFSET_WIDTH] ^
-            entry_block[entry].start_pc[WINDOW_OFFSET_WIDTH],
-        deliver_ftq_redirect.pc[WINDOW_OFFSET_WIDTH-1:1]
-      };
-      for (int unsigned slot = 0; slot < BRANCH_SLOTS; slot++) begin
-        backend_before[slot] = entry_block[entry].branch_valid[slot] &&
-            entry_block[entry].branch_offset[slot] < backend_position;
-        decoder_before[slot] = entry_block[entry].branch_valid[slot] &&
-            entry_block[entry].branch_offset[slot] < decoder_position;
-      end
-      backend_none_before[entry] = backend_before == 2'b00;
-      backend_one_before[entry]  = ^backend_before;
-      backend_both_before[entry] = backend_before == 2'b11;
-      decoder_none_before[entry] = decoder_before == 2'b00;
-      decoder_one_before[entry]  = ^decoder_before;
-      decoder_both_before[entry] = decoder_before == 2'b11;
-    end
-  end
-
-  // Shift a zero per slot before X, then X's direction; two slots before X leave X out. Every
-  // entry shifts its own checkpoint by 0, 1 or 2 positions, and the one-hot entry select comes
-  // last. The counts start at the late back-end port, and this puts their wide shift select in
-  // parallel with the wide entry select instead of after it.
-  logic [FTQ_DEPTH-1:0] entry_shift_none;
-  logic [FTQ_DEPTH-1:0] entry_shift_one;
-  logic [FTQ_DEPTH-1:0] entry_shift_two;
-  logic [FTQ_DEPTH-1:0] entry_shift_bit;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      logic none_before;
-      logic one_before;
-      logic both_before;
-      none_before = be_ftq_redirect_valid ? backend_none_before[entry] : decoder_none_before[entry];
-      one_before = be_ftq_redirect_valid ? backend_one_before[entry] : decoder_one_before[entry];
-      both_before = be_ftq_redirect_valid ? backend_both_before[entry] : decoder_both_before[entry];
-      entry_shift_none[entry] = none_before && !truncate_branch;
-      entry_shift_one[entry] = (none_before && truncate_branch) || (one_before && !truncate_branch);
-      entry_shift_two[entry] = both_before || (one_before && truncate_branch);
-      entry_shift_bit[entry] = truncate_branch && be_ftq_redirect.taken && !both_before;
-    end
-  end
-
-  // Select the shifted checkpoint with an AND-OR tree
-  ghist_t repair_ghist;
-
-  always_comb begin
-    repair_ghist = '0;
-    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      ghist_t shifted;
-      shifted = ({GHIST_LENGTH{entry_shift_none[entry]}} & entry_ghist[entry]) |
-          ({GHIST_LENGTH{entry_shift_one[entry]}} & {entry_ghist[entry][GHIST_LENGTH-2:0], 1'b0}) |
-          ({GHIST_LENGTH{entry_shift_two[entry]}} & {entry_ghist[entry][GHIST_LENGTH-3:0], 2'b00});
-      shifted[0] = shifted[0] || entry_shift_bit[entry];
-      repair_ghist |= shifted & {GHIST_LENGTH{truncate_entry[entry]}};
-    end
-  end
-
-  // Name the shift of X's entry for the checkers
-  /* verilator lint_off UNUSEDSIGNAL */
-  history_shift_e repair_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    if (|(truncate_entry & entry_shift_two)) begin
-      repair_shift = |(truncate_entry & entry_shift_bit) ? HISTORY_ZERO_ONE : HISTORY_ZERO_ZERO;
-    end else if (|(truncate_entry & entry_shift_one)) begin
-      repair_shift = |(truncate_entry & entry_shift_bit) ? HISTORY_ONE : HISTORY_ZERO;
-    end else begin
-      repair_shift = HISTORY_NONE;
-    end
-  end
-
   // Take a decoder redirect's source when it names a routed entry no younger than X's
-  decoder_redirect_source_t                       source;
-  logic                     [FTQ_INDEX_WIDTH-1:0] source_offset;
-  logic                     [FTQ_INDEX_WIDTH-1:0] decoder_offset;
-  logic                                           source_taken;
-  logic                                           source_kind;
-  logic                                           source_listed;
-  logic                                           source_valid;
-  logic                                           source_accept;
-  logic                                           source_call_taken;
-  logic                                           source_call;
-  event_t                                         source_event;
+  logic   [FTQ_INDEX_WIDTH-1:0] source_offset;
+  logic   [FTQ_INDEX_WIDTH-1:0] decoder_offset;
+  logic                         source_kind;
+  logic                         source_listed;
+  logic                         source_valid;
+  logic                         source_accept;
+  logic                         source_call_taken;
+  logic                         source_call;
+  event_t                       source_event;
 
-  assign source = deliver_ftq_redirect_source;
   assign source_offset = source.ftq_index - commit_index;
   assign decoder_offset = deliver_ftq_redirect.ftq_index - commit_index;
-  assign source_taken = deliver_ftq_redirect.target != instruction_end(
-      source.pc, source.compressed
-  );
   assign source_listed = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
       POINTER_WIDTH'(source_offset) < routed_count && source_offset <= decoder_offset;
   assign source_valid = decoder_win && source_listed;
@@ -593,67 +474,42 @@ module kh_ftq
       source_taken && source.cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
   assign source_call = !be_ftq_redirect_valid && source_call_taken;
 
-  // Select the stack checkpoint, with the back-end valid last
-  logic            [FTQ_DEPTH-1:0] repair_ras_entry;
-  ras_checkpoint_t                 repair_ras;
-
-  assign repair_ras_entry = be_ftq_redirect_valid ? backend_entry :
-      source_call_taken ? source_entry : decoder_entry;
+  // Repair the history and the return stack
+  logic                                              entry_start_window [FTQ_DEPTH];
+  logic [BRANCH_SLOTS-1:0]                           entry_branch_valid [FTQ_DEPTH];
+  logic [BRANCH_SLOTS-1:0][BLOCK_HALFWORD_WIDTH-1:0] entry_branch_offset[FTQ_DEPTH];
 
   always_comb begin
-    repair_ras = '0;
     for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
-      repair_ras |= entry_ras[entry] & {$bits(ras_checkpoint_t) {repair_ras_entry[entry]}};
+      entry_start_window[entry]  = entry_block[entry].start_pc[WINDOW_OFFSET_WIDTH];
+      entry_branch_valid[entry]  = entry_block[entry].branch_valid;
+      entry_branch_offset[entry] = entry_block[entry].branch_offset;
     end
   end
 
-  // Add the back-end instruction length with a parallel-prefix carry. A plain increment of the
-  // window number maps to a ripple chain that starts at the late port.
-  localparam int unsigned WINDOW_NUMBER_WIDTH = PC_WIDTH - WINDOW_OFFSET_WIDTH;
-
-  logic [  WINDOW_OFFSET_WIDTH:0] backend_low;
-  logic [WINDOW_NUMBER_WIDTH-1:0] backend_window;
-  logic [WINDOW_NUMBER_WIDTH-1:0] backend_ones;
-  logic [WINDOW_NUMBER_WIDTH-1:0] backend_carry;
-  logic [           PC_WIDTH-1:0] backend_end;
-
-  always_comb begin
-    backend_low = {1'b0, be_ftq_redirect.pc[WINDOW_OFFSET_WIDTH-1:0]} +
-        (be_ftq_redirect.compressed ? (WINDOW_OFFSET_WIDTH + 1)'(2) :
-                                      (WINDOW_OFFSET_WIDTH + 1)'(4));
-    backend_window = be_ftq_redirect.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
-
-    // Form the all-ones prefix of the window number, span doubling each level
-    backend_ones = backend_window;
-    for (int unsigned span = 1; span < WINDOW_NUMBER_WIDTH; span = span * 2) begin
-      logic [WINDOW_NUMBER_WIDTH-1:0] ones_next;
-      ones_next = backend_ones;
-      for (int unsigned bit_index = span; bit_index < WINDOW_NUMBER_WIDTH; bit_index++) begin
-        ones_next[bit_index] = backend_ones[bit_index] && backend_ones[bit_index-span];
-      end
-      backend_ones = ones_next;
-    end
-
-    backend_carry = {backend_ones[WINDOW_NUMBER_WIDTH-2:0], 1'b1} &
-        {WINDOW_NUMBER_WIDTH{backend_low[WINDOW_OFFSET_WIDTH]}};
-    backend_end = {backend_window ^ backend_carry, backend_low[WINDOW_OFFSET_WIDTH-1:0]};
-  end
-
-  // Restore the checkpoints, pushing for a mispredicted call or a call the decoder took, and
-  // popping for a mispredicted return
-  always_comb begin
-    ftq_bpu_repair.restore = truncate;
-    ftq_bpu_repair.ghist = repair_ghist;
-    ftq_bpu_repair.ras.checkpoint = repair_ras;
-    ftq_bpu_repair.ras.push = source_call ||
-        (truncate_backend && be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT});
-    ftq_bpu_repair.ras.pop = truncate_backend && be_ftq_redirect.cfi == CFI_RETURN;
-    if (source_call) begin
-      ftq_bpu_repair.ras.push_address = instruction_end(source.pc, source.compressed);
-    end else begin
-      ftq_bpu_repair.ras.push_address = backend_end;
-    end
-  end
+  kh_ftq_repair u_repair (
+      .backend_valid      (be_ftq_redirect_valid),
+      .backend_index      (be_ftq_redirect.ftq_index),
+      .backend_pc         (be_ftq_redirect.pc),
+      .backend_compressed (be_ftq_redirect.compressed),
+      .backend_cfi        (be_ftq_redirect.cfi),
+      .backend_taken      (be_ftq_redirect.taken),
+      .decoder_index      (deliver_ftq_redirect.ftq_index),
+      .decoder_pc         (deliver_ftq_redirect.pc),
+      .source_index       (source.ftq_index),
+      .source_end         (source_end),
+      .truncate           (truncate),
+      .truncate_backend   (truncate_backend),
+      .truncate_branch    (truncate_branch),
+      .source_call_taken  (source_call_taken),
+      .source_call        (source_call),
+      .entry_start_window (entry_start_window),
+      .entry_branch_valid (entry_branch_valid),
+      .entry_branch_offset(entry_branch_offset),
+      .entry_ghist        (entry_ghist),
+      .entry_ras          (entry_ras),
+      .ftq_bpu_repair     (ftq_bpu_repair)
+  );
 
   // Record the cut and the transfer that the BTB learns. The end of the cut block is never
   // formed here: the router has passed the entry, and training needs only X's position.
@@ -734,23 +590,6 @@ module kh_ftq
   end
 
   // Form the training rows and queue them
-  logic        [     BTB_WAY_WIDTH-1:0] btb_victim;
-  btb_update_t                          btb_queue_head;
-  logic                                 train_btb_allocate;
-
-  // Drop and eviction counters, read by the testbench
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [PERF_COUNTER_WIDTH-1:0] btb_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_drop_count     [TAGE_TABLES];
-  logic        [PERF_COUNTER_WIDTH-1:0] itc_drop_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] btb_force_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] btb_evict_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] bimodal_evict_count;
-  logic        [PERF_COUNTER_WIDTH-1:0] tage_evict_count    [TAGE_TABLES];
-  logic        [PERF_COUNTER_WIDTH-1:0] itc_evict_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   kh_ftq_train u_train (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -784,12 +623,10 @@ module kh_ftq
       .train_tage_slots          (train_meta.tage_slots),
       .train_tage_directions     (train_meta.tage_directions),
       .train_itc                 (train_meta.itc),
-      .train_btb_victim          (btb_victim),
       .train_btb_retired         (safety_ftq_retired_ways),
       .train_btb_update_valid    (ftq_bpu_btb_update_valid),
-      .train_btb_update_head     (btb_queue_head),
+      .train_btb_update          (ftq_bpu_btb_update),
       .btb_train_update_ready    (bpu_ftq_btb_update_ready),
-      .train_btb_allocate        (train_btb_allocate),
       .train_bimodal_update_valid(ftq_bpu_bimodal_update_valid),
       .train_bimodal_update_head (ftq_bpu_bimodal_update),
       .bimodal_train_update_ready(bpu_ftq_bimodal_update_ready),
@@ -798,60 +635,8 @@ module kh_ftq
       .tage_train_update_ready   (bpu_ftq_tage_update_ready),
       .train_itc_update_valid    (ftq_bpu_itc_update_valid),
       .train_itc_update_head     (ftq_bpu_itc_update),
-      .itc_train_update_ready    (bpu_ftq_itc_update_ready),
-      .train_btb_drop_count      (btb_drop_count),
-      .train_bimodal_drop_count  (bimodal_drop_count),
-      .train_tage_drop_count     (tage_drop_count),
-      .train_itc_drop_count      (itc_drop_count),
-      .train_btb_evict_count     (btb_evict_count),
-      .train_bimodal_evict_count (bimodal_evict_count),
-      .train_tage_evict_count    (tage_evict_count),
-      .train_itc_evict_count     (itc_evict_count)
+      .itc_train_update_ready    (bpu_ftq_itc_update_ready)
   );
-
-  // Replace BTB ways round robin when the set is full, stepping over retired ways
-  logic [BTB_WAY_WIDTH-1:0] btb_round_robin;
-
-  always_comb begin
-    btb_victim = btb_round_robin;
-    for (int unsigned step = BTB_WAYS; step > 0; step--) begin
-      logic [BTB_WAY_WIDTH-1:0] way;
-      way = btb_round_robin + BTB_WAY_WIDTH'(step - 1);
-      if (!safety_ftq_retired_ways[way]) btb_victim = way;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      btb_round_robin <= '0;
-    end else if (train_btb_allocate) begin
-      btb_round_robin <= btb_victim + 1'b1;
-    end
-  end
-
-  // Force the BTB head onto the port after 16 cycles of waiting
-  logic [BTB_WAIT_WIDTH-1:0] btb_wait_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      btb_wait_count  <= '0;
-      btb_force_count <= '0;
-    end else begin
-      if (!ftq_bpu_btb_update_valid || bpu_ftq_btb_update_ready) begin
-        btb_wait_count <= '0;
-      end else if (btb_wait_count != BTB_FORCE_WAIT) begin
-        btb_wait_count <= btb_wait_count + 1'b1;
-      end
-      if (ftq_bpu_btb_update.force_write && bpu_ftq_btb_update_ready) begin
-        btb_force_count <= btb_force_count + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    ftq_bpu_btb_update = btb_queue_head;
-    ftq_bpu_btb_update.force_write = ftq_bpu_btb_update_valid && btb_wait_count == BTB_FORCE_WAIT;
-  end
 
   // End of an instruction: a 6-bit add inside the window, the window number picked by its carry
   function automatic logic [PC_WIDTH-1:0] instruction_end(logic [PC_WIDTH-1:0] pc,

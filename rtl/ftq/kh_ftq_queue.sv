@@ -40,11 +40,7 @@ module kh_ftq_queue
     // FTQ pointers that bound the life of a recent write: the enqueue pointer, and the pointer
     // of the entry that looks its rows up
     input logic [POINTER_WIDTH-1:0] ftq_queue_enqueue_ptr,
-    input logic [POINTER_WIDTH-1:0] ftq_queue_train_ptr,
-
-    // Writes dropped on a full queue, and recent writes evicted while still needed
-    output logic [PERF_COUNTER_WIDTH-1:0] queue_drop_count,
-    output logic [PERF_COUNTER_WIDTH-1:0] queue_evict_count
+    input logic [POINTER_WIDTH-1:0] ftq_queue_train_ptr
 );
 
   logic                   stage_valid_q;
@@ -97,6 +93,13 @@ module kh_ftq_queue
   assign merge = push_valid_q && |merge_slot;
   assign push  = push_valid_q && !merge && !full;
   assign drop  = push_valid_q && !merge && full;
+
+  // Writes dropped on a full queue, and recent writes evicted while still needed, read by the
+  // testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PERF_COUNTER_WIDTH-1:0] queue_drop_count;
+  logic [PERF_COUNTER_WIDTH-1:0] queue_evict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
