@@ -26,6 +26,7 @@ rtl/decode/kh_rvc_expand.sv
 rtl/decode/kh_decoder.sv
 rtl/decode/kh_decode.sv
 rtl/deliver/kh_queue_pointers.sv
+rtl/deliver/kh_deliver_paths.sv
 rtl/deliver/kh_deliver_merge.sv
 rtl/deliver/kh_deliver.sv
 rtl/uop_cache/kh_uop_cache_pkg.sv

@@ -11,13 +11,14 @@ before it, and hands up to 6 uops a cycle to rename. It has three stages:
 3. The check stage compares the uops with the resume PC and writes those that pass into the
    delivery queue, which presents them to rename.
 
-The merge logic is placed in its own module, ``kh_deliver_merge``. It holds no state: it reads the
-queues that ``kh_deliver`` keeps and returns the lanes for the check register and the count to pop
-from each queue.
+The two path queues and the segment order queue are placed in ``kh_deliver_paths``, with the
+flops that present their heads to the merge. The merge logic is placed in its own module,
+``kh_deliver_merge``. It holds no state: it reads the queues that ``kh_deliver_paths`` keeps and
+returns the lanes for the check register and the count to pop from each queue. ``kh_deliver``
+holds the check register and the delivery queue.
 
 The head, tail and count of each of the four queues are kept by an instance of
-``kh_queue_pointers`` (see Queue pointers). ``kh_deliver`` holds the entries and decides what is
-pushed and popped.
+``kh_queue_pointers`` (see Queue pointers).
 
 A uop that either path hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
 its own stage so that the merge's selection and the check's compares are not in one cycle at
@@ -145,7 +146,7 @@ push no more than the free entries and pop no more than the count.
      - out
      - The pointer and count registers
 
-``kh_deliver`` connects the four instances as follows.
+``kh_deliver_paths`` connects the first three instances and ``kh_deliver`` the last, as follows.
 
 .. list-table::
    :header-rows: 1
@@ -200,12 +201,12 @@ and the entries of both paths that come before it in the step. A token starts wh
 of it is complete and leaves a slot free, and an entry is taken when its token has started and its
 slot is below 6. Every token and entry is decided in parallel from these counts.
 
-The path of each of the first ``MERGE_SEGMENTS`` tokens is also held in a flop of ``kh_deliver``
-(``order_cache_q``), so the merge starts from flops instead of reading the order queue through its
-head pointer. In every cycle these flops are loaded, for each pop count the merge can give, with
-the paths at the head that the pop leaves, including a token written in that cycle, and the pop
-count (or a flush) picks one set. They therefore always equal the queue entries at the head, and the
-merge's result is the same as with a read of the queue.
+The path of each of the first ``MERGE_SEGMENTS`` tokens is also held in a flop of
+``kh_deliver_paths`` (``order_cache_q``), so the merge starts from flops instead of reading the
+order queue through its head pointer. In every cycle these flops are loaded, for each pop count the
+merge can give, with the paths at the head that the pop leaves, including a token written in that
+cycle, and the pop count (or a flush) picks one set. They therefore always equal the queue entries
+at the head, and the merge's result is the same as with a read of the queue.
 
 For the same reason the entry numbers of the six cache-path slots at the head (the head plus 0 to 5,
 modulo ``CACHE_QUEUE_DEPTH``) are held in flops (``cache_window_q``). They are loaded for each pop

@@ -6,7 +6,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang kh_pkg.sv kh_bpu_pkg.sv kh_safety_pkg.sv kh_queue_pointers.sv kh_deliver_merge.sv kh_deliver.sv kh_deliver_formal.sv --top kh_deliver_formal
+read_slang kh_pkg.sv kh_bpu_pkg.sv kh_safety_pkg.sv kh_queue_pointers.sv kh_deliver_paths.sv kh_deliver_merge.sv kh_deliver.sv kh_deliver_formal.sv --top kh_deliver_formal
 prep -top kh_deliver_formal
 
 [files]
@@ -14,6 +14,7 @@ prep -top kh_deliver_formal
 ../../rtl/pkg/kh_bpu_pkg.sv
 ../../rtl/pkg/kh_safety_pkg.sv
 ../../rtl/deliver/kh_queue_pointers.sv
+../../rtl/deliver/kh_deliver_paths.sv
 ../../rtl/deliver/kh_deliver_merge.sv
 ../../rtl/deliver/kh_deliver.sv
 kh_deliver_formal.sv

@@ -225,7 +225,7 @@ module kh_deliver_formal
       end
     end
     for (int entry = 0; entry < CACHE_QUEUE_DEPTH; entry++) begin
-      if ((entry + CACHE_QUEUE_DEPTH - int'(u_deliver.cache_head_q)) % CACHE_QUEUE_DEPTH <
+      if ((entry + CACHE_QUEUE_DEPTH - int'(u_deliver.u_paths.cache_head_q)) % CACHE_QUEUE_DEPTH <
           int'(u_deliver.cache_count_q) &&
           u_deliver.cache_uop_q[entry].imm[EPOCH_WIDTH-1:0] != epoch_q) begin
         held_lanes_current = 1'b0;
@@ -245,11 +245,11 @@ module kh_deliver_formal
       deliver_queue_pointers :
       assert (pointers_agree(int'(u_deliver.delivery_head_q), int'(u_deliver.delivery_tail_q),
                              int'(u_deliver.delivery_count_q), DELIVERY_QUEUE_DEPTH) &&
-              pointers_agree(int'(u_deliver.decode_head_q), int'(u_deliver.decode_tail_q),
+              pointers_agree(int'(u_deliver.decode_head_q), int'(u_deliver.u_paths.decode_tail_q),
                              int'(u_deliver.decode_count_q), DECODE_QUEUE_DEPTH) &&
-              pointers_agree(int'(u_deliver.cache_head_q), int'(u_deliver.cache_tail_q),
+              pointers_agree(int'(u_deliver.u_paths.cache_head_q), int'(u_deliver.u_paths.cache_tail_q),
                              int'(u_deliver.cache_count_q), CACHE_QUEUE_DEPTH) &&
-              pointers_agree(int'(u_deliver.order_head_q), int'(u_deliver.order_tail_q),
+              pointers_agree(int'(u_deliver.u_paths.order_head_q), int'(u_deliver.u_paths.order_tail_q),
                              int'(u_deliver.order_count_q), ORDER_QUEUE_DEPTH));
       deliver_check_lanes_contiguous :
       assert ((u_deliver.check_valid_c & (u_deliver.check_valid_c + 1'b1)) == '0 &&
