@@ -29,6 +29,7 @@ module kh_deliver_checker
     input logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count,
     input logic              [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count,
     input logic                                         deliver_ftq_redirect_valid,
+    input logic                                         deliver_ftq_redirect_source_valid,
     input decoder_redirect_t                            deliver_ftq_redirect,
     input resume_point_t                                deliver_ftq_resume,
     input logic              [        RENAME_WIDTH-1:0] ifu_rename_valid,
@@ -307,7 +308,7 @@ module kh_deliver_checker
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !deliver_decode_ready && !deliver_ucache_ready && !deliver_fetch_token_ready
-      && !deliver_ftq_redirect_valid && ifu_rename_valid == '0);
+      && !deliver_ftq_redirect_valid && !deliver_ftq_redirect_source_valid && ifu_rename_valid == '0);
 
   // No X on valids and readies
   a_no_x :
@@ -317,6 +318,7 @@ module kh_deliver_checker
         deliver_ucache_ready,
         deliver_fetch_token_ready,
         deliver_ftq_redirect_valid,
+        deliver_ftq_redirect_source_valid,
         ifu_rename_valid
       }
   ));

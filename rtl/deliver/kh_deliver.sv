@@ -377,10 +377,17 @@ module kh_deliver
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deliver_ftq_redirect_source_valid <= 1'b0;
+    end else if (check_fire_c && check_redirect_c) begin
+      deliver_ftq_redirect_source_valid <= check_source_valid_c;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (check_fire_c && check_redirect_c) begin
       deliver_ftq_redirect <= check_redirect_payload_c;
-      deliver_ftq_redirect_source_valid <= check_source_valid_c;
       deliver_ftq_redirect_source <= check_source_c;
     end
   end
