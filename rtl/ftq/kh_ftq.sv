@@ -462,11 +462,38 @@ module kh_ftq
   assign decoder_offset = deliver_ftq_redirect.ftq_index - commit_index;
   assign source_listed = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
       POINTER_WIDTH'(source_offset) < routed_count && source_offset <= decoder_offset;
-  assign source_valid = decoder_win && source_listed;
-  assign source_kind   = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
+  assign source_kind = source.cfi inside {CFI_NONE, CFI_JUMP, CFI_CALL} ||
       (source.cfi == CFI_BRANCH && source_taken);
+
+  // Record the transfer also when the back end has already committed the source's entry, as long
+  // as training has not read it. The source is the last delivered uop, so the back end can commit
+  // it while X still waits for fetch.
+  logic [FTQ_INDEX_WIDTH-1:0] source_train_offset;
+  logic [FTQ_INDEX_WIDTH-1:0] decoder_train_offset;
+  logic                       source_untrained;
+
+  assign source_train_offset = source.ftq_index - train_index;
+  assign decoder_train_offset = deliver_ftq_redirect.ftq_index - train_index;
+  assign source_untrained = deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+      POINTER_WIDTH'(source_train_offset) < route_ptr - train_ptr &&
+      source_train_offset <= decoder_train_offset;
+  assign source_valid = decoder_win && source_untrained;
   assign source_accept = source_valid && source_kind &&
       !(entry_cut[source.ftq_index].valid && entry_cut[source.ftq_index].backend);
+
+  // Count the transfers that come after training has passed their entry, read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PERF_COUNTER_WIDTH-1:0] source_late_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_late_count <= '0;
+    end else if (decoder_win && deliver_ftq_redirect_source_valid && !deliver_ftq_redirect.retry &&
+                 source_kind && !source_untrained) begin
+      source_late_count <= source_late_count + 1'b1;
+    end
+  end
 
   // The restart follows a call that the decoder took. Its entry's checkpoint is restored, so a
   // push that P2 already made for a predicted call is not made twice.
@@ -583,9 +610,11 @@ module kh_ftq
   always_ff @(posedge clk) begin
     if (train_take) begin
       train_block <= entry_block[train_index];
-      train_meta  <= entry_meta[train_index];
-      train_cut   <= entry_cut[train_index];
-      train_event <= entry_event[train_index];
+      train_meta <= entry_meta[train_index];
+      train_cut <= entry_cut[train_index];
+      // Take a source transfer recorded in this cycle
+      train_event <= source_accept && source.ftq_index == train_index ? source_event :
+          entry_event[train_index];
     end
   end
 
