@@ -17,7 +17,9 @@ rtl/bpu/kh_bpu_select.sv
 rtl/bpu/kh_bpu_resolve.sv
 rtl/bpu/kh_bpu.sv
 rtl/ftq/kh_ftq_queue.sv
+rtl/ftq/kh_ftq_train_btb.sv
 rtl/ftq/kh_ftq_train.sv
+rtl/ftq/kh_ftq_repair.sv
 rtl/ftq/kh_ftq.sv
 rtl/fetch/kh_fetch_pkg.sv
 rtl/fetch/kh_fetch_buffer.sv
@@ -28,6 +30,7 @@ rtl/decode/kh_rvc_expand.sv
 rtl/decode/kh_decoder.sv
 rtl/decode/kh_decode.sv
 rtl/deliver/kh_queue_pointers.sv
+rtl/deliver/kh_deliver_paths.sv
 rtl/deliver/kh_deliver_merge.sv
 rtl/deliver/kh_deliver.sv
 rtl/uop_cache/kh_uop_cache_pkg.sv
