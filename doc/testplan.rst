@@ -988,7 +988,7 @@ changes are not in the product and not in the mutant table.
      - Design run
      - What the test printed
    * - ``train_btb_cold_loop``
-     - The RTL of this tree with BTB forwarding removed in ``kh_ftq_train``: each training is formed on
+     - The RTL of this tree with BTB forwarding removed in ``kh_ftq_train_btb``: each training is formed on
        the row read at prediction, with neither the BTB queue's look-up nor the write ahead in
        stage 3
      - ``BTB write 2 to set 0 at cycle 1831 drops the CFI_JUMP at 0080060000``. Writes 3 and 4 each

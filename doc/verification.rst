@@ -161,6 +161,10 @@ Other unit testbenches
        writes, pops, commits and redirects, with phases in and out of safe state and with commits
        stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
        kept entry, the pointers after every cycle and which committed entries are trained
+   * - ``ftq_source_train``
+     - The FTQ's training of a transfer that the decoder found, with the source's entry routed, read
+       by training in the redirect's cycle or already committed: the transfer record reaches the BTB
+       training, and a source that training has already read is counted and not learnt
    * - ``btb``
      - The main BTB against a model of the table, its kept copies and its ECC stages, under random
        lookups, training writes, maintenance, offline slices, retired ways and flipped bits

@@ -226,7 +226,9 @@ indirect call sets ``push`` with ``push_address`` = X's PC + 2 (compressed) or +
 at a return sets ``pop``. A decoder redirect whose source S is a call or an indirect call that the
 decoder took sets ``push`` with ``push_address`` = S's PC + 2 or + 4, and ``ras.checkpoint`` then
 carries the checkpoint of S's entry instead of X's. The source must be valid, not a retry and in a
-routed entry no younger than X's, as for training. Any other decoder redirect neither pushes nor pops.
+routed entry that is not yet committed and no younger than X's. Any other decoder redirect neither
+pushes nor pops, so a return after a call whose entry the back end had already committed can
+mispredict.
 
 The push address is formed by a 6-bit add of the low PC bits, whose carry increments the window
 number. For the back-end PC the increment is built from an all-ones prefix of the window number that
@@ -270,12 +272,16 @@ The source of a decoder redirect is the uop S whose successor failed the check. 
 idle. The FTQ writes the transfer record of S's entry when all of these hold:
 
 - the redirect is not a retry and no back-end redirect arrives in the same cycle,
-- S's entry is routed and no younger than X's entry,
+- S's entry lies from the train pointer up to the route pointer and is no younger than X's entry,
+  so it may already be committed as long as training has not read it,
 - S's entry has no cut from a mispredict, whose record takes precedence,
 - S is a jump or a call, a conditional branch whose redirect ``target`` differs from its fall-through
   (the decoder followed it taken), or not a transfer.
 
-For a transfer the record is taken, with the redirect's ``target``. For a non-transfer, training
+For a transfer the record is taken, with the redirect's ``target``. A record made in the cycle
+training reads S's entry goes straight into the training registers. A source whose entry training
+has already read is not learnt, and the FTQ counts it (``source_late_count``, which the testbench
+reads). For a non-transfer, training
 clears the way that predicted a taken end at S, because S is not a transfer. When S's block ends
 ``END_TAKEN`` after S's start and no later than S's end + 2, that way is the stored way that claims a
 2-byte transfer at the block's end - 2, or else a 4-byte transfer at the end - 4, at or after S. This

@@ -827,9 +827,9 @@ The FTQ trains each committed entry once, in order, from a train pointer that fo
 pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
 carries the whole row, merged from the row stored at prediction, so no array is read for training.
 A write whose row equals the stored row is skipped. Row indices and tags are recomputed from
-``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry: when P3
-writes an entry that the train pointer has not reached, the train pointer moves past it and that
-training is lost and counted, so training costs no FTQ capacity.
+``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
+never writes an entry that the train pointer has not read (``make formal``, property
+``ftq_write_to_free_entry``), so no training is lost to a reused entry.
 
 .. list-table::
    :header-rows: 1
