@@ -1,0 +1,929 @@
+// Requests that meet at the top level
+
+module kh_interface_tests
+  import kh_pkg::*;
+  import kh_tb_pkg::*;
+  import kh_prog_pkg::*;
+  import kh_reg_map_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  // Fault sources and severities of the interface specification
+  localparam int unsigned SOURCE_REQUEST = 13;
+  localparam int unsigned SOURCE_PIN = 14;
+  localparam int unsigned FATAL = 3;
+  localparam int unsigned ENTRY_LIMIT = 64;
+  localparam int unsigned EXIT_LIMIT = 10;
+  localparam int unsigned PASS_OPERATIONS = 57_280;
+  localparam logic [31:0] ERROR_LIMIT_PATTERN = 32'h0005_0007;
+
+  // Eviction notices against lookups: a lookup checked by the notice reaches rename well within
+  // this many cycles with rename always ready, and the line's first new uop must come within the other
+  localparam int unsigned OLD_UOP_LIMIT = 500;
+  localparam int unsigned NEW_UOP_LIMIT = 3000;
+  localparam int unsigned NOTICE_TRIALS = 12;
+  localparam logic [PC_WIDTH-1:0] NOTICE_LINE = 40'h00_8000_2000;
+  localparam int unsigned CORRECTED_PERMILLE = 300;
+  localparam int unsigned ENABLE_WINDOW = 4000;
+  localparam int unsigned INIT_CYCLES = 1025;
+
+  // Pin raised in cycle 0: synchronized in cycle 2, bit set at its end, event two cycles later
+  localparam int unsigned EARLIEST_PIN_EVENT = 4;
+
+  string active_test;
+  bit busy;
+  bit finished;
+  int unsigned checks;
+  int unsigned trials;
+
+  // Cycle count, as the safety tests count it
+  longint unsigned cycle;
+
+  // Fault events seen at the port
+  longint unsigned event_first_valid[int];
+  bit last_event_valid;
+
+  // First cycle after reset
+  bit first_cycle_watch;
+  int unsigned first_cycle_edges;
+
+  // iTLB requests that start after a cycle
+  longint unsigned watch_from;
+  bit watch_request;
+  bit request_seen;
+  logic [PC_WIDTH-1:0] request_vaddr;
+  longint unsigned request_cycle;
+  bit itlb_held;
+  bit itlb_new;
+  logic [PC_WIDTH-1:0] redirect_target;
+  longint unsigned redirect_cycle;
+  logic [PC_WIDTH-1:0] target_at_request;
+  longint unsigned redirect_cycle_at_request;
+
+  // Results of the event trials
+  int unsigned chosen_cycle_trials;
+  int unsigned dropped_trials;
+  int unsigned ready_trials;
+  int unsigned redirect_trials;
+
+  // Eviction notice trials
+  bit notice_armed;
+  bit notice_taken;
+  longint unsigned notice_cycle;
+  logic [31:0] old_inst[logic [PC_WIDTH-1:0]];
+  logic [31:0] new_inst[logic [PC_WIDTH-1:0]];
+  bit new_seen;
+  longint unsigned first_new_cycle;
+  int unsigned old_after_notice;
+  int unsigned notice_trials_done;
+  int unsigned trials_with_old_after;
+  int unsigned old_uops_total;
+  int unsigned new_uops_total;
+
+  // Cycles since the last reset, for the ready outputs
+  longint unsigned cycles_out_of_reset;
+
+  // Prediction and micro-op cache enables
+  bit enable_watch;
+  int unsigned branches_watched;
+  int unsigned branches_taken;
+  int unsigned jalr_watched;
+  bit init_watch;
+
+  // Fetch stopped behind a target fault
+  bit fault_stop;
+  longint unsigned fault_redirect_cycle;
+  logic [PC_WIDTH-1:0] fault_redirect_target;
+  int unsigned fault_redirects;
+  int unsigned requests_after_fault;
+  int unsigned requests_seen;
+
+  function automatic bit is_test(string name);
+    /*verilator no_inline_task*/
+    return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
+                        "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
+                        "target_fault_stop"};
+  endfunction
+
+  function automatic bit set_knobs(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return 0;
+    active_test = name;
+    busy = 1;
+    tb.trace_length = name == "meet_first_cycle" ? 6000 : 60000;
+    mispredict_max_delay = 8;
+    if (name == "l1i_corrected") tb.trace_length = 8000;
+    if (name == "target_fault_stop") begin
+      tb.trace_length = 8000;
+      target_fault_permille = 40;
+      busy = 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit build(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return 0;
+    load();
+    case (name)
+      "meet_redirect_entry": tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
+      "meet_evict_lookup": notice_program();
+      "l1i_corrected": begin
+        tb.random_program(tb.make_mix(30, 12, 0, 60), $urandom_range(1, 0));
+        corrected_chunks();
+      end
+      default: tb.random_program(tb.make_mix(30, 12, 0, 70), 0);
+    endcase
+    return 1;
+  endfunction
+
+  // One dense window and its closing branch in one 64-byte line, run in rounds
+  function automatic void notice_program();
+    /*verilator no_inline_task*/
+    logic [PC_WIDTH-1:0] start;
+    logic [PC_WIDTH-1:0] exit_jump;
+    int uops[$];
+    uops.push_back(8);
+    region_low = NOTICE_LINE;
+    exit_jump = build_dense_loop(NOTICE_LINE, uops, start);
+    patch_jump(exit_jump, start);
+    region_high = NOTICE_LINE + 64;
+    trace.delete();
+    while (trace.size() < 140000) void'(append_loop(start, pick(20, 40), '0));
+  endfunction
+
+  // Persistent and one-time corrected status on a share of the chunks
+  function automatic void corrected_chunks();
+    /*verilator no_inline_task*/
+    for (logic [PC_WIDTH-1:0] va = region_low; va < region_high; va += 8)
+      if (fetchable(va) && $urandom_range(999, 0) < CORRECTED_PERMILLE)
+        kh_ref_pkg::set_chunk_status(pa_of(va), L1I_CORRECTED, $urandom_range(1, 0));
+  endfunction
+
+  function automatic int event_key(int unsigned source, int unsigned severity);
+    /*verilator no_inline_task*/
+    return 4 * source + severity;
+  endfunction
+
+  // Port observation
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // First cycle of each event, keyed by source and severity
+      if (tb.ifu_sm_fault_valid === 1'b1 && !last_event_valid) begin
+        automatic int key = event_key(tb.ifu_sm_fault.source, tb.ifu_sm_fault.severity);
+        if (!event_first_valid.exists(key)) event_first_valid[key] = cycle - 1;
+      end
+      last_event_valid = tb.ifu_sm_fault_valid === 1'b1 && tb.sm_ifu_fault_ready !== 1'b1;
+
+      // First iTLB request that starts after the watched cycle
+      if (watch_request && !request_seen && tb.ifu_itlb_req_valid && !itlb_held && cycle - 1 > watch_from) begin
+        request_seen = 1;
+        request_vaddr = tb.ifu_itlb_req_vaddr;
+        request_cycle = cycle - 1;
+        target_at_request = redirect_target;
+        redirect_cycle_at_request = redirect_cycle;
+      end
+      if (tb.be_ifu_redirect_valid) begin
+        redirect_target = tb.be_ifu_redirect.target;
+        redirect_cycle = cycle - 1;
+      end
+      itlb_new = tb.ifu_itlb_req_valid && !itlb_held;
+      itlb_held = tb.ifu_itlb_req_valid && !tb.itlb_ifu_req_ready;
+
+      // Ready outputs high from the second cycle after reset on
+      cycles_out_of_reset++;
+      if (active_test != "" && cycles_out_of_reset >= 2) begin
+        if (tb.ifu_l1i_evict_ready !== 1'b1) fail($sformatf("cycle %0d: ifu_l1i_evict_ready is %b after the first cycle after reset", cycle - 1, tb.ifu_l1i_evict_ready));
+        if (tb.ifu_apb_pready !== 1'b1) fail($sformatf("cycle %0d: ifu_apb_pready is %b after the first cycle after reset", cycle - 1, tb.ifu_apb_pready));
+      end
+
+      // Eviction notice of the watched line, and the line's uops that rename takes
+      if (notice_armed && tb.l1i_ifu_evict_valid && tb.ifu_l1i_evict_ready
+          && tb.l1i_ifu_evict_paddr == pa_of(NOTICE_LINE)) begin
+        notice_armed = 0;
+        notice_taken = 1;
+        notice_cycle = cycle - 1;
+      end
+      if (notice_taken && tb.rename_ifu_ready && !tb.be_ifu_redirect_valid)
+        for (int lane = 0; lane < RENAME_WIDTH; lane++)
+          if (tb.ifu_rename_valid[lane]) watch_notice_uop(tb.ifu_rename_uop[lane]);
+
+      // No new iTLB request from a target-fault redirect to the next redirect
+      if (active_test == "target_fault_stop") begin
+        if (itlb_new) requests_seen++;
+        if (fault_stop && itlb_new && !tb.be_ifu_redirect_valid) begin
+          requests_after_fault++;
+          fail($sformatf("cycle %0d: iTLB request for %h after the target-fault redirect to %h in cycle %0d", cycle - 1,
+                         tb.ifu_itlb_req_vaddr, fault_redirect_target, fault_redirect_cycle));
+        end
+        if (tb.be_ifu_redirect_valid) begin
+          fault_stop = tb.be_ifu_redirect.target_fault != TARGET_FAULT_NONE;
+          if (fault_stop) begin
+            fault_redirects++;
+            fault_redirect_cycle = cycle - 1;
+            fault_redirect_target = tb.be_ifu_redirect.target;
+          end
+        end
+      end
+
+      // Prediction off during the init sweep
+      if (init_watch && cycles_out_of_reset > INIT_CYCLES) init_watch = 0;
+
+      // Prediction and cache use while both are off
+      if ((enable_watch || init_watch) && tb.rename_ifu_ready && !tb.be_ifu_redirect_valid)
+        for (int lane = 0; lane < RENAME_WIDTH; lane++)
+          if (tb.ifu_rename_valid[lane]) watch_disabled_uop(tb.ifu_rename_uop[lane]);
+
+      // Ready outputs in the first two cycles after reset
+      if (first_cycle_watch) begin
+        first_cycle_edges++;
+        if (first_cycle_edges == 1) begin
+          expect_bit("ifu_apb_pready in the first cycle after reset", tb.ifu_apb_pready, 1'b0);
+          expect_bit("ifu_l1i_evict_ready in the first cycle after reset", tb.ifu_l1i_evict_ready, 1'b0);
+        end else if (first_cycle_edges == 2) begin
+          expect_bit("ifu_apb_pready in the access phase after a setup phase in the first cycle", tb.ifu_apb_pready, 1'b1);
+          expect_bit("ifu_l1i_evict_ready in the second cycle after reset", tb.ifu_l1i_evict_ready, 1'b1);
+          expect_bit("eviction notice of the first cycle still shown in the second", tb.l1i_ifu_evict_valid, 1'b1);
+          first_cycle_watch = 0;
+        end
+      end
+    end else begin
+      itlb_held = 0;
+      last_event_valid = 0;
+      cycles_out_of_reset = 0;
+      fault_stop = 0;
+    end
+  end
+
+  // A uop of the noticed line: old bytes only from lookups checked by the notice, so never after a
+  // uop of the new bytes, and never long after the notice
+  function automatic void watch_notice_uop(uop_t uop);
+    /*verilator no_inline_task*/
+    if (!old_inst.exists(uop.pc) || uop.trap) return;
+    if (uop.inst == new_inst[uop.pc]) begin
+      if (!new_seen) first_new_cycle = cycle - 1;
+      new_seen = 1;
+      new_uops_total++;
+    end else if (uop.inst == old_inst[uop.pc]) begin
+      old_after_notice++;
+      old_uops_total++;
+      if (new_seen)
+        fail($sformatf("cycle %0d: old uop at %h (%h) after a new uop of the line noticed in cycle %0d, so a lookup after the notice hit",
+                       cycle - 1, uop.pc, uop.inst, notice_cycle));
+      if (cycle - 1 > notice_cycle + OLD_UOP_LIMIT)
+        fail($sformatf("cycle %0d: old uop at %h, %0d cycles after the notice of its line in cycle %0d", cycle - 1, uop.pc,
+                       cycle - 1 - notice_cycle, notice_cycle));
+    end
+  endfunction
+
+  // A uop taken while prediction and the micro-op cache are off
+  function automatic void watch_disabled_uop(uop_t uop);
+    /*verilator no_inline_task*/
+    if (uop.trap) return;
+    if (uop.cfi == CFI_BRANCH) branches_watched++;
+    if (uop.cfi inside {CFI_INDIRECT, CFI_CALL_INDIRECT, CFI_RETURN}) jalr_watched++;
+    if (uop.cfi inside {CFI_BRANCH, CFI_INDIRECT, CFI_CALL_INDIRECT, CFI_RETURN} && uop.pred_taken) begin
+      branches_taken++;
+      fail($sformatf("cycle %0d: uop at %h (%s) has pred_taken set with PREDICT_ENABLE clear", cycle - 1, uop.pc,
+                     uop.cfi.name()));
+    end
+  endfunction
+
+  function automatic void expect_bit(string what, logic seen, logic expected);
+    /*verilator no_inline_task*/
+    checks++;
+    if (seen !== expected) fail($sformatf("cycle %0d: %s is %b, expected %b", cycle, what, seen, expected));
+  endfunction
+
+  function automatic void expect_value(string what, logic [31:0] seen, logic [31:0] expected);
+    /*verilator no_inline_task*/
+    checks++;
+    if (seen !== expected) fail($sformatf("cycle %0d: %s: read %0h, expected %0h", cycle, what, seen, expected));
+  endfunction
+
+  task automatic wait_cycles(int cycles);
+    /*verilator no_inline_task*/
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic rd(string register, output logic [31:0] value);
+    /*verilator no_inline_task*/
+    tb.apb.read_data(offset_of(register), value);
+  endtask
+
+  task automatic wr(string register, logic [31:0] value);
+    /*verilator no_inline_task*/
+    tb.apb.write_strobe(offset_of(register), value, 4'b1111);
+  endtask
+
+  // Write whose setup phase is the current cycle, so its access phase is the next
+  task automatic wr_now(string register, logic [31:0] value);
+    /*verilator no_inline_task*/
+    tb.apb.write_strobe(offset_of(register), value, 4'b1111, 1);
+  endtask
+
+  task automatic field(string register, string name, output logic [31:0] value);
+    /*verilator no_inline_task*/
+    logic [31:0] raw;
+    rd(register, raw);
+    value = get(raw, register, name);
+  endtask
+
+  task automatic fresh_reset();
+    /*verilator no_inline_task*/
+    tb.safety.set_pin(0);
+    // Assert reset away from a clock edge, as the outputs must fall with it
+    #0.7;
+    tb.apply_reset(3);
+    event_first_valid.delete();
+  endtask
+
+  // Pin pulse of one cycle, raised in the current cycle away from the edges
+  task automatic pin_pulse();
+    /*verilator no_inline_task*/
+    #0.6;
+    tb.safety.pin_driven = 1;
+    tb.safety.safe_request_async = 1'b1;
+    @(posedge clk);
+    #0.6;
+    tb.safety.safe_request_async = 1'b0;
+  endtask
+
+  // Drain every queued event, clear every sticky bit, then hold ready low
+  task automatic quiet_events(string label);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    tb.safety.ready_percent = 100;
+    tb.safety.hold_ready = 0;
+    wait_cycles(20);
+    wr("ERROR_STATUS_0", 32'hFFFF_FFFF);
+    wr("ERROR_STATUS_1", 32'hFFFF_FFFF);
+    wait_cycles(20);
+    field("STATUS", "EVENT_QUEUED", value);
+    expect_value({label, ": STATUS.EVENT_QUEUED after the drain"}, value, 0);
+    expect_bit({label, ": ifu_sm_fault_valid after the drain"}, tb.ifu_sm_fault_valid, 1'b0);
+    tb.safety.hold_ready = 1;
+    wait_cycles(3);
+    event_first_valid.delete();
+  endtask
+
+  // Register write and eviction notice in the first cycle after reset
+  task automatic first_cycle_test();
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    for (int trial = 0; trial < 3 && error_count == 0; trial++) begin
+      // Assert reset away from a clock edge; the call returns in the first cycle after reset
+      if (trial > 0) begin
+        #0.7;
+        tb.apply_reset(3);
+      end
+      // First cycle after reset: ready on the iTLB and L1I, a notice and a write's setup phase
+      first_cycle_edges = 0;
+      first_cycle_watch = 1;
+      tb.itlb.preset_first_cycle();
+      tb.l1i.preset_first_cycle();
+      wr_now("ERROR_LIMIT", ERROR_LIMIT_PATTERN ^ trial);
+      wait_cycles(4);
+      checks++;
+      if (first_cycle_watch || first_cycle_edges != 2) fail("the first two cycles after reset were not observed");
+      field("ERROR_LIMIT", "CORRECTED_LIMIT", value);
+      expect_value("ERROR_LIMIT.CORRECTED_LIMIT written from the first cycle after reset", value,
+                   get(ERROR_LIMIT_PATTERN ^ trial, "ERROR_LIMIT", "CORRECTED_LIMIT"));
+      field("ERROR_LIMIT", "DETECTED_LIMIT", value);
+      expect_value("ERROR_LIMIT.DETECTED_LIMIT written from the first cycle after reset", value,
+                   get(ERROR_LIMIT_PATTERN ^ trial, "ERROR_LIMIT", "DETECTED_LIMIT"));
+      wr("ERROR_LIMIT", 0);
+      trials++;
+      wait_cycles(1500);
+    end
+  endtask
+
+  // REQUEST write and synchronized pin rise at an offset in cycles; both causes set their bits
+  task automatic two_causes_trial(int offset);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint unsigned from;
+    int unsigned expected_source = offset <= 0 ? SOURCE_PIN : SOURCE_REQUEST;
+    string label = $sformatf("REQUEST and pin %0d cycles apart", offset);
+    fresh_reset();
+    wait_cycles(1200);
+    from = tb.safety.cycle;
+    @(posedge clk);
+    #0.1;
+    // The write's access phase is cycle 6 and the pin's synchronized rise cycle 6 + offset
+    fork
+      begin
+        repeat (5) @(posedge clk);
+        wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+      end
+      begin
+        repeat (4 + offset) @(posedge clk);
+        #0.5;
+        tb.safety.pin_driven = 1;
+        tb.safety.safe_request_async = 1'b1;
+      end
+    join
+    wait_cycles(200);
+    rd("SAFE_STATUS", value);
+    expect_value({label, ": SAFE_STATUS.SAFE_STATE"}, get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
+    expect_value({label, ": SAFE_STATUS.ENTRIES"}, get(value, "SAFE_STATUS", "ENTRIES"), 1);
+    expect_value({label, ": SAFE_STATUS.SOURCE"}, get(value, "SAFE_STATUS", "SOURCE"), expected_source);
+    rd("ERROR_STATUS_1", value);
+    expect_value({label, ": ERROR_STATUS_1.PIN fatal bit"}, get(value, "ERROR_STATUS_1", "PIN") >> 3, 1);
+    expect_value({label, ": ERROR_STATUS_1.REQUEST fatal bit"}, get(value, "ERROR_STATUS_1", "REQUEST") >> 3, 1);
+    expect_value({label, ": fatal events of the pin"}, tb.safety.count_events(SOURCE_PIN, FATAL, from), 1);
+    expect_value({label, ": fatal events of the register request"}, tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 1);
+    expect_bit({label, ": ifu_sm_fault_pending"}, tb.ifu_sm_fault_pending, 1'b1);
+    expect_bit({label, ": ifu_sm_safe_state"}, tb.ifu_sm_safe_state, 1'b1);
+    trials++;
+    tb.safety.set_pin(0);
+  endtask
+
+  task automatic two_causes_test();
+    /*verilator no_inline_task*/
+    for (int offset = -1; offset <= 1 && error_count == 0; offset++) two_causes_trial(offset);
+    tb.safety.release_pin();
+    wait_cycles(1000);
+  endtask
+
+  // SAFE_CONTROL written with REQUEST and REENABLE together, outside and inside safe state
+  task automatic request_reenable_test();
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    logic [31:0] both;
+    longint unsigned from;
+    longint unsigned start;
+    int unsigned falls;
+    both = field_bits("SAFE_CONTROL", "REQUEST") | field_bits("SAFE_CONTROL", "REENABLE");
+    tb.safety_tests.wait_init();
+    wait_cycles(2000);
+
+    $display("progress: REQUEST and REENABLE together outside safe state");
+    wr("SAFE_CONTROL", both);
+    #0.1;
+    tb.safety_tests.measure_entry("REQUEST with REENABLE", tb.safety_tests.request_access_cycle);
+    rd("SAFE_STATUS", value);
+    expect_value("SAFE_STATUS.SOURCE after REQUEST with REENABLE", get(value, "SAFE_STATUS", "SOURCE"), SOURCE_REQUEST);
+    expect_value("SAFE_STATUS.ENTRIES after REQUEST with REENABLE", get(value, "SAFE_STATUS", "ENTRIES"), 1);
+    expect_value("SAFE_STATUS.REENABLE after REQUEST with REENABLE", get(value, "SAFE_STATUS", "REENABLE"), 0);
+    field("SAFE_CONTROL", "REENABLE", value);
+    expect_value("SAFE_CONTROL.REENABLE after REQUEST with REENABLE", value, 0);
+    field("SAFE_CONTROL", "REQUEST", value);
+    expect_value("SAFE_CONTROL.REQUEST reads 0", value, 0);
+
+    $display("progress: waiting for a clean pass in safe state");
+    start = cycle;
+    value = 0;
+    while (value == 0 && cycle - start < 4 * PASS_OPERATIONS && error_count == 0) begin
+      wait_cycles(256);
+      field("SAFE_STATUS", "CLEAN_PASS", value);
+    end
+    expect_value("SAFE_STATUS.CLEAN_PASS within four pass lengths", value, 1);
+    field("SAFE_STATUS", "SAFE_STATE", value);
+    expect_value("SAFE_STATUS.SAFE_STATE after a clean pass with no REENABLE on its own", value, 1);
+
+    $display("progress: REQUEST and REENABLE together in safe state after a clean pass");
+    wr("ERROR_STATUS_1", field_bits("ERROR_STATUS_1", "REQUEST"));
+    field("ERROR_STATUS_1", "REQUEST", value);
+    expect_value("ERROR_STATUS_1.REQUEST cleared before the second write", value, 0);
+    from = tb.safety.cycle;
+    falls = tb.safety.safe_falls.size();
+    wr("SAFE_CONTROL", both);
+    wait_cycles(300);
+    expect_value("safe-state exits after REQUEST with REENABLE in safe state", tb.safety.safe_falls.size(), falls);
+    rd("SAFE_STATUS", value);
+    expect_value("SAFE_STATUS.SAFE_STATE after REQUEST with REENABLE in safe state", get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
+    expect_value("SAFE_STATUS.REENABLE after REQUEST with REENABLE in safe state", get(value, "SAFE_STATUS", "REENABLE"), 0);
+    expect_value("SAFE_STATUS.ENTRIES after a cause in safe state", get(value, "SAFE_STATUS", "ENTRIES"), 1);
+    expect_value("SAFE_STATUS.SOURCE after a cause in safe state", get(value, "SAFE_STATUS", "SOURCE"), SOURCE_REQUEST);
+    expect_value("SAFE_STATUS.CLEAN_PASS after a request in safe state", get(value, "SAFE_STATUS", "CLEAN_PASS"), 1);
+    field("ERROR_STATUS_1", "REQUEST", value);
+    expect_value("ERROR_STATUS_1.REQUEST fatal bit after a request in safe state", value >> 3, 1);
+    expect_value("fatal events of the request in safe state", tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 1);
+
+    $display("progress: REENABLE alone");
+    start = cycle;
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+    wait_cycles(EXIT_LIMIT);
+    expect_value("safe-state exits within 10 cycles of REENABLE alone", tb.safety.safe_falls.size(), falls + 1);
+    field("SAFE_STATUS", "ENTRIES", value);
+    expect_value("SAFE_STATUS.ENTRIES after the exit", value, 1);
+    trials++;
+    wait_cycles(2000);
+  endtask
+
+  // W1C of the pin's fatal bit placed around its event's choice, with ready held low
+  task automatic event_clear_trial(int clear_cycle, output bit presented, output bit kept, output longint unsigned first);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint unsigned pulse;
+    longint unsigned from;
+    int key = event_key(SOURCE_PIN, FATAL);
+    quiet_events($sformatf("clear at cycle %0d", clear_cycle));
+    from = tb.safety.cycle;
+    @(posedge clk);
+    #0.1;
+    pulse = cycle;
+    fork
+      pin_pulse();
+      if (clear_cycle > 0) begin
+        repeat (clear_cycle - 1) @(posedge clk);
+        wr_now("ERROR_STATUS_1", field_bits("ERROR_STATUS_1", "PIN"));
+      end
+    join
+    wait_cycles(40);
+    presented = event_first_valid.exists(key);
+    first = presented ? event_first_valid[key] - pulse : 0;
+    field("ERROR_STATUS_1", "PIN", value);
+    kept = value >> 3;
+    tb.safety.hold_ready = 0;
+    wait_cycles(20);
+    expect_value($sformatf("events of the pin taken after a clear at cycle %0d", clear_cycle),
+                 tb.safety.count_events(SOURCE_PIN, FATAL, from), presented);
+    $display("progress: pin pulse in cycle 0, clear in cycle %0d: event %s%s, fatal bit %s", clear_cycle,
+             presented ? "presented from cycle " : "dropped", presented ? $sformatf("%0d", first) : "",
+             kept ? "set" : "clear");
+  endtask
+
+  // Ready taking a presented event in the cycles around a new fault
+  task automatic ready_trial(int ready_cycle);
+    /*verilator no_inline_task*/
+    longint unsigned from;
+    longint unsigned pulse;
+    int pin_key = event_key(SOURCE_PIN, FATAL);
+    quiet_events($sformatf("ready in cycle %0d", ready_cycle));
+    from = tb.safety.cycle;
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    wait_cycles(20);
+    expect_bit($sformatf("ready in cycle %0d: request event presented while ready is low", ready_cycle),
+               tb.ifu_sm_fault_valid, 1'b1);
+    @(posedge clk);
+    #0.1;
+    pulse = cycle;
+    tb.safety.ready_percent = 100;
+    fork
+      pin_pulse();
+      begin
+        // Ready is driven at an edge, so it is released one edge before its cycle
+        repeat (ready_cycle - 1) @(posedge clk);
+        #0.1;
+        tb.safety.hold_ready = 0;
+      end
+    join
+    wait_cycles(40);
+    expect_value($sformatf("ready in cycle %0d: request events taken", ready_cycle),
+                 tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 1);
+    expect_value($sformatf("ready in cycle %0d: pin events taken", ready_cycle),
+                 tb.safety.count_events(SOURCE_PIN, FATAL, from), 1);
+    checks++;
+    if (!event_first_valid.exists(pin_key) || event_first_valid[pin_key] - pulse < EARLIEST_PIN_EVENT)
+      fail($sformatf("ready in cycle %0d: the pin's event was not presented, or presented before cycle %0d",
+                     ready_cycle, EARLIEST_PIN_EVENT));
+    ready_trials++;
+  endtask
+
+  task automatic event_clear_test();
+    /*verilator no_inline_task*/
+    bit presented;
+    bit kept;
+    longint unsigned first;
+    longint unsigned latency;
+    bit set_prefix = 1;
+    tb.safety_tests.wait_init();
+    wait_cycles(1000);
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    wait_cycles(200);
+
+    // Latency of the pin's event with no clear
+    event_clear_trial(0, presented, kept, latency);
+    checks++;
+    if (!presented) begin
+      fail("a pin pulse in safe state presented no event");
+      return;
+    end
+    $display("progress: a pin pulse raised in cycle 0 presents its event from cycle %0d", latency);
+    checks++;
+    if (latency < EARLIEST_PIN_EVENT)
+      fail($sformatf("the pin's event came %0d cycles after the pulse, before the synchronizer and the two cycles allow", latency));
+
+    // Clears from the pulse's own cycle to two cycles after the event's first cycle
+    for (int clear_cycle = 1; clear_cycle <= int'(latency) + 2 && error_count == 0; clear_cycle++) begin
+      event_clear_trial(clear_cycle, presented, kept, first);
+      trials++;
+      checks++;
+      if (clear_cycle >= int'(latency) - 1 && !presented)
+        fail($sformatf("a W1C in cycle %0d, at or after the choice of an event presented from cycle %0d, dropped it",
+                       clear_cycle, latency));
+      if (presented && !kept && clear_cycle < int'(latency) - 1)
+        fail($sformatf("a W1C in cycle %0d cleared the bit before its event's choice in cycle %0d, and the event was still presented",
+                       clear_cycle, latency - 1));
+      if (!presented && kept)
+        fail($sformatf("a W1C in cycle %0d left the bit set, and its event was never presented", clear_cycle));
+      if (kept && !set_prefix)
+        fail($sformatf("a W1C in cycle %0d left the bit set after an earlier clear had removed it", clear_cycle));
+      if (!kept) set_prefix = 0;
+      if (clear_cycle == int'(latency) - 1 && presented) chosen_cycle_trials++;
+      if (!presented && !kept) dropped_trials++;
+    end
+
+    // Ready taking the held request event while the pin's fault is recorded
+    for (int ready_cycle = int'(latency) - 4; ready_cycle <= int'(latency) && error_count == 0; ready_cycle++)
+      if (ready_cycle >= 1) ready_trial(ready_cycle);
+
+    tb.safety.hold_ready = 0;
+    tb.safety.ready_percent = 50;
+    tb.safety.release_pin();
+    wait_cycles(500);
+  endtask
+
+  // REQUEST whose access phase falls from three cycles before to the cycle of a back-end mispredict
+  task automatic redirect_entry_test();
+    /*verilator no_inline_task*/
+    localparam int LEAD = 4;
+    for (int offset = -3; offset <= 0 && error_count == 0; offset++) begin
+      bit done_trial = 0;
+      int attempts = 0;
+      while (!done_trial && error_count == 0 && attempts < 50) begin
+        longint unsigned predicted;
+        bit found = 0;
+        longint unsigned start;
+        attempts++;
+        fresh_reset();
+        tb.safety_tests.wait_init();
+        wait_cycles(500);
+
+        // Mispredict that the back end drives LEAD cycles from now
+        start = cycle;
+        while (!found && cycle - start < 20000) begin
+          @(negedge clk);
+          if (tb.backend.mispredict_pending && tb.backend.mode == tb.backend.MODE_WRONG_PATH
+              && tb.backend.mispredict_cycle == tb.backend.cycle + LEAD)
+            found = 1;
+        end
+        if (!found) continue;
+        predicted = cycle + LEAD;
+        watch_from = predicted;
+        request_seen = 0;
+        watch_request = 1;
+        repeat (LEAD + offset - 1) @(posedge clk);
+        wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+        #0.1;
+        if (longint'(tb.safety_tests.request_access_cycle) != longint'(predicted) + offset) begin
+          $display("progress: redirect trial %0d: request in cycle %0d, expected %0d; retried", offset,
+                   tb.safety_tests.request_access_cycle, longint'(predicted) + offset);
+          watch_request = 0;
+          continue;
+        end
+        wait_cycles(4);
+        if (tb.safety_tests.last_redirect_cycle != predicted) begin
+          $display("progress: redirect trial %0d: redirect in cycle %0d, expected %0d; retried", offset,
+                   tb.safety_tests.last_redirect_cycle, predicted);
+          watch_request = 0;
+          continue;
+        end
+        tb.safety_tests.measure_entry($sformatf("request %0d cycles from a back-end redirect", offset),
+                                      tb.safety_tests.request_access_cycle);
+        wait_cycles(200);
+        watch_request = 0;
+        checks++;
+        if (!request_seen) fail($sformatf("redirect trial %0d: no iTLB request after the redirect", offset));
+        else if (request_vaddr != window_base(target_at_request))
+          fail($sformatf("redirect trial %0d: first iTLB request after the redirect in cycle %0d is for %h in cycle %0d, expected the window %h of the target of the last redirect in cycle %0d",
+                         offset, predicted, request_vaddr, request_cycle, window_base(target_at_request), redirect_cycle_at_request));
+        else
+          $display("progress: redirect trial %0d: redirect in cycle %0d to %h, request in cycle %0d, first iTLB request %h in cycle %0d",
+                   offset, redirect_cycle_at_request, target_at_request, tb.safety_tests.request_access_cycle,
+                   request_vaddr, request_cycle);
+        expect_bit($sformatf("redirect trial %0d: ifu_sm_safe_state", offset), tb.ifu_sm_safe_state, 1'b1);
+        wait_cycles(1000);
+        done_trial = 1;
+        redirect_trials++;
+        trials++;
+      end
+      if (!done_trial) fail($sformatf("redirect trial %0d found no mispredict to place the request against", offset));
+    end
+  endtask
+
+  // Bits of an instruction after its patches
+  function automatic logic [31:0] patched_bits(logic [PC_WIDTH-1:0] pc, patch_t patches[$]);
+    /*verilator no_inline_task*/
+    logic [31:0] bits = bits_at(pc);
+    foreach (patches[i]) if (patches[i].inst_pc == pc) bits[8*patches[i].offset+:8] = patches[i].value;
+    if (bits[1:0] != 2'b11) bits[31:16] = '0;
+    return bits;
+  endfunction
+
+  // Eviction notices for the line of a loop that runs from the micro-op cache
+  task automatic evict_lookup_test();
+    /*verilator no_inline_task*/
+    tb.safety_tests.wait_init();
+    for (int trial = 0; trial < NOTICE_TRIALS && error_count == 0 && !tb.backend.done; trial++) begin
+      logic [PERF_COUNTER_WIDTH-1:0] count_before;
+      longint unsigned start;
+      int patched;
+      patch_t patches[$];
+
+      // Wait until the loop streams from the micro-op cache
+      start = cycle;
+      do begin
+        count_before = tb.probe.cache_count;
+        wait_cycles(100);
+      end while (tb.probe.cache_count - count_before < 100 && cycle - start < 20000 && !tb.backend.done);
+      if (tb.probe.cache_count - count_before < 100) begin
+        fail($sformatf("notice trial %0d: the loop did not run from the micro-op cache", trial));
+        return;
+      end
+
+      // Rewrite the operand fields of the line's instructions with the notice
+      old_inst.delete();
+      new_inst.delete();
+      patched = patch_range(NOTICE_LINE, NOTICE_LINE + 64, 100, patches);
+      foreach (patches[i]) begin
+        logic [PC_WIDTH-1:0] pc = patches[i].inst_pc;
+        uop_t before_uop;
+        uop_t after_uop;
+        if (old_inst.exists(pc)) continue;
+        before_uop = kh_ref_pkg::expected_uop(pc);
+        after_uop = kh_ref_pkg::decode(pc, patched_bits(pc, patches));
+        old_inst[pc] = before_uop.inst;
+        new_inst[pc] = after_uop.inst;
+      end
+      notice_patches = patches;
+      new_seen = 0;
+      old_after_notice = 0;
+      notice_taken = 0;
+      notice_armed = 1;
+      tb.cache_tests.notice_now(pa_of(NOTICE_LINE), 0);
+      wait_cycles(NEW_UOP_LIMIT);
+      checks++;
+      if (!notice_taken) fail($sformatf("notice trial %0d: the notice was not seen taken", trial));
+      else if (!new_seen)
+        fail($sformatf("notice trial %0d: no uop of the new bytes within %0d cycles of the notice in cycle %0d", trial,
+                       NEW_UOP_LIMIT, notice_cycle));
+      else
+        $display("progress: notice trial %0d: %0d instructions rewritten, notice in cycle %0d, %0d old uops after it, first new uop in cycle %0d",
+                 trial, patched, notice_cycle, old_after_notice, first_new_cycle);
+      if (old_after_notice > 0) trials_with_old_after++;
+      notice_taken = 0;
+      notice_trials_done++;
+      trials++;
+    end
+  endtask
+
+  // Prediction and the micro-op cache switched off and on, then events and the pending level
+  task automatic control_enables_test();
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    logic [31:0] control_reset;
+    logic [PERF_COUNTER_WIDTH-1:0] cache_before;
+    longint unsigned from;
+    int unsigned redirects_before;
+    control_reset = reset_value(offset_of("CONTROL"));
+
+    // The test starts in the first cycle after reset
+    init_watch = 1;
+    while (cycles_out_of_reset < 1000) @(posedge clk);
+    field("STATUS", "INIT_DONE", value);
+    expect_value("STATUS.INIT_DONE 1000 cycles after reset", value, 0);
+    while (cycles_out_of_reset < INIT_CYCLES + 5) @(posedge clk);
+    field("STATUS", "INIT_DONE", value);
+    expect_value("STATUS.INIT_DONE 1030 cycles after reset", value, 1);
+    checks++;
+    if (branches_watched == 0) fail("no conditional branch taken during the init sweep");
+    $display("progress: %0d conditional branches and %0d JALRs taken during the init sweep, %0d with pred_taken",
+             branches_watched, jalr_watched, branches_taken);
+    branches_watched = 0;
+    jalr_watched = 0;
+    tb.safety_tests.wait_init();
+    wait_cycles(3000);
+    checks++;
+    if (tb.probe.cache_count == 0) fail("the micro-op cache delivered nothing before the enables were cleared");
+
+    $display("progress: PREDICT_ENABLE and UCACHE_ENABLE cleared");
+    wr("CONTROL", control_reset & ~field_bits("CONTROL", "PREDICT_ENABLE") & ~field_bits("CONTROL", "UCACHE_ENABLE"));
+    // Blocks predicted before the write may still be delivered, so watch from a back-end redirect on
+    redirects_before = mispredict_count + flush_count;
+    wait_cycles(200);
+    while (mispredict_count + flush_count == redirects_before && error_count == 0 && !tb.backend.done) @(posedge clk);
+    @(posedge clk);
+    #0.1;
+    cache_before = tb.probe.cache_count;
+    enable_watch = 1;
+    wait_cycles(ENABLE_WINDOW);
+    enable_watch = 0;
+    expect_value("uops from the micro-op cache with UCACHE_ENABLE clear", tb.probe.cache_count - cache_before, 0);
+    checks++;
+    if (branches_watched < 20) fail($sformatf("only %0d conditional branches taken while prediction was off", branches_watched));
+    $display("progress: %0d conditional branches and %0d JALRs taken with prediction off, %0d with pred_taken",
+             branches_watched, jalr_watched, branches_taken);
+
+    $display("progress: enables set again");
+    wr("CONTROL", control_reset);
+    cache_before = tb.probe.cache_count;
+    wait_cycles(ENABLE_WINDOW);
+    checks++;
+    if (tb.probe.cache_count == cache_before) fail("the micro-op cache delivered nothing after UCACHE_ENABLE was set again");
+
+    $display("progress: EVENT_ENABLE without fatal, then a register request");
+    tb.safety.event_enable = 4'b0111;
+    wr("CONTROL", (control_reset & ~field_bits("CONTROL", "EVENT_ENABLE")) | (32'h7 << field_lsb("CONTROL", "EVENT_ENABLE")));
+    from = tb.safety.cycle;
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    wait_cycles(200);
+    field("ERROR_STATUS_1", "REQUEST", value);
+    expect_value("ERROR_STATUS_1.REQUEST fatal bit with fatal events off", value >> 3, 1);
+    expect_value("fatal events with EVENT_ENABLE's fatal bit clear", tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 0);
+    expect_bit("ifu_sm_fault_pending with a fatal bit and PENDING_ENABLE's fatal bit set", tb.ifu_sm_fault_pending, 1'b1);
+
+    $display("progress: PENDING_ENABLE cleared and set");
+    wr("CONTROL", (control_reset & ~field_bits("CONTROL", "EVENT_ENABLE") & ~field_bits("CONTROL", "PENDING_ENABLE"))
+                  | (32'h7 << field_lsb("CONTROL", "EVENT_ENABLE")));
+    wait_cycles(3);
+    expect_bit("ifu_sm_fault_pending with PENDING_ENABLE clear", tb.ifu_sm_fault_pending, 1'b0);
+    field("STATUS", "FAULT_PENDING", value);
+    expect_value("STATUS.FAULT_PENDING with PENDING_ENABLE clear", value, 0);
+    wr("CONTROL", (control_reset & ~field_bits("CONTROL", "EVENT_ENABLE") & ~field_bits("CONTROL", "PENDING_ENABLE"))
+                  | (32'h7 << field_lsb("CONTROL", "EVENT_ENABLE")) | (32'h8 << field_lsb("CONTROL", "PENDING_ENABLE")));
+    wait_cycles(3);
+    expect_bit("ifu_sm_fault_pending with PENDING_ENABLE fatal only", tb.ifu_sm_fault_pending, 1'b1);
+    field("STATUS", "FAULT_PENDING", value);
+    expect_value("STATUS.FAULT_PENDING with PENDING_ENABLE fatal only", value, 1);
+    wr("ERROR_STATUS_1", 32'hFFFF_FFFF);
+    wr("ERROR_STATUS_0", 32'hFFFF_FFFF);
+    wait_cycles(3);
+    expect_bit("ifu_sm_fault_pending once every sticky bit is clear", tb.ifu_sm_fault_pending, 1'b0);
+    trials++;
+    wait_cycles(1000);
+  endtask
+
+  task automatic run_events(string name);
+    if (!is_test(name)) return;
+    case (name)
+      "meet_first_cycle": first_cycle_test();
+      "meet_two_causes": two_causes_test();
+      "meet_request_reenable": request_reenable_test();
+      "meet_event_clear": event_clear_test();
+      "meet_redirect_entry": redirect_entry_test();
+      "meet_evict_lookup": evict_lookup_test();
+      "control_enables": control_enables_test();
+      "l1i_corrected", "target_fault_stop": wait_cycles(100);
+      default: ;
+    endcase
+    finished = 1;
+    busy = 0;
+  endtask
+
+  function automatic void final_checks(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return;
+    require(finished, "the interface sequence ran to its end");
+    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop"}, "interface outcomes were compared");
+    case (name)
+      "meet_first_cycle": require(trials == 3, "three first-cycle trials");
+      "meet_two_causes": require(trials == 3, "three cause races");
+      "meet_request_reenable": require(trials == 1, "one REQUEST and REENABLE sequence");
+      "meet_event_clear": begin
+        require(chosen_cycle_trials == 1, "a W1C in the cycle its event is chosen");
+        require(ready_trials >= 4, "four ready placements");
+      end
+      "meet_redirect_entry": require(redirect_trials == 4, "four redirect placements");
+      "meet_evict_lookup": begin
+        require(notice_trials_done == NOTICE_TRIALS, "every notice trial ran");
+        require(trials_with_old_after > 0, "old uops of a lookup before a notice delivered after it");
+      end
+      "l1i_corrected": begin
+        require(l1i_status_seen[L1I_CORRECTED] > 0, "corrected chunk status returned");
+        require(trap_count[CAUSE_HARDWARE_ERROR] == 0, "no hardware-error trap from corrected status");
+      end
+      "control_enables": require(trials == 1, "the enable sequence ran");
+      "target_fault_stop": begin
+        require(fault_redirects > 0, "target-fault redirects sent");
+        require(requests_seen > 0, "new iTLB requests seen by the observer");
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void report();
+    /*verilator no_inline_task*/
+    if (active_test == "") return;
+    $display("interface: %0d values compared, %0d trials, %0d clears in the choice cycle, %0d dropped events, %0d ready placements",
+             checks, trials, chosen_cycle_trials, dropped_trials, ready_trials);
+    if (active_test == "meet_evict_lookup")
+      $display("interface: %0d notice trials, %0d with old uops after the notice, %0d old and %0d new uops of the line after notices",
+               notice_trials_done, trials_with_old_after, old_uops_total, new_uops_total);
+    if (active_test == "target_fault_stop")
+      $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
+               fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "l1i_corrected")
+      $display("interface: %0d chunks returned corrected", l1i_status_seen[L1I_CORRECTED]);
+  endfunction
+
+endmodule
