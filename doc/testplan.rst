@@ -59,6 +59,8 @@ later fetch.
    * - ``dv/tb/kh_review_tests.sv``, ``kh_review_predict_tests.sv``, ``kh_review_restart_tests.sv``
      - Top-level tests of the design review's cases of the safety controller, prediction and the
        restart path
+   * - ``dv/tb/kh_interface_tests.sv``
+     - Tests of requests that meet and of port rules that no other test checks
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -1220,6 +1222,325 @@ The run with BIST was faster than the run without it, so the loss that ``make bi
 below the noise of the two runs, whose random L1I latencies and mispredict delays differ. The bounds
 from ``bist_loss_*`` are the firmer figures.
 
+Interface tests
+---------------
+
+The tests of ``dv/tb/kh_interface_tests.sv`` place requests that meet in one cycle, or check a port
+rule that no other test checks, and compare the outcome with ``doc/interface.rst`` and
+``doc/registers.rst``. Each runs with seed 1 and the scoreboard checks every uop throughout. A test
+that places two events times them by the cycle of an APB access phase, the back-end model's
+pending mispredict or a pin edge raised between clock edges, confirms the placement afterwards and
+retries a placement that moved. In every test of this file the observer also fails a cycle after
+the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``meet_first_cycle``
+     - Three times, from reset: ready on the iTLB and L1I, an eviction notice and the setup phase of
+       an ``ERROR_LIMIT`` write in the first cycle after reset. ``PREADY`` and
+       ``ifu_l1i_evict_ready`` must be low at the end of that cycle and high at the end of the next,
+       where the notice is still shown and taken, and the write must read back
+   * - ``meet_two_causes``
+     - A ``REQUEST`` write whose access phase falls one cycle before, in and one cycle after the
+       synchronized pin rise, each from reset: one entry, source ``PIN`` up to the same cycle and
+       ``REQUEST`` after it, both fatal sticky bits set, exactly one fatal event of each source,
+       and the pending and safe-state levels high
+   * - ``meet_request_reenable``
+     - ``SAFE_CONTROL`` written with 3 outside safe state enters with source ``REQUEST`` and leaves
+       ``REENABLE`` clear. After ``CLEAN_PASS``, the same write in safe state must not exit within 300
+       cycles, must leave ``REENABLE`` clear, ``ENTRIES`` at 1, ``SOURCE`` and ``CLEAN_PASS`` as
+       they were, set the request's fatal bit again and send one more event. ``REENABLE`` alone must
+       then exit within 10 cycles
+   * - ``meet_event_clear``
+     - In safe state, with ``sm_ifu_fault_ready`` held low, a one-cycle pin pulse raised in cycle 0
+       and a W1C of its fatal bit in each cycle from 1 to two past the event's first cycle. The
+       event must come from cycle 4 or later, a clear in the cycle before the event's first cycle
+       (its choice) must not drop it, a clear before that whose bit stays clear must drop it, a bit
+       left set must have its event presented, and the set bits must come from the earliest clears.
+       Then ready is released in each of the five cycles up to the pin's event, while a request's
+       event is presented: both events must be taken once, the pin's from cycle 4 on
+   * - ``meet_redirect_entry``
+     - A ``REQUEST`` whose access phase falls 3, 2, 1 and 0 cycles before a back-end mispredict,
+       each from reset. The entry must reach its first safe-state iTLB request within 64 cycles,
+       the first iTLB request that starts after the redirect must be for the window of the last
+       redirect's target, and the unit must be in safe state
+   * - ``meet_evict_lookup``
+     - A loop of nine instructions in one 64-byte line runs from the micro-op cache, and twelve
+       times a directed eviction notice for the line rewrites the operand fields of its eight
+       32-bit instructions. An old uop of the line may follow the notice only from a lookup
+       checked by then, so none may come after a uop of the new bytes or more than 500 cycles after
+       the notice, a new uop must come within 3,000 cycles, and at least one trial must deliver old
+       uops after the notice
+   * - ``l1i_corrected``
+     - A random program, bare or paged, with 30 % of its chunks returned ``L1I_CORRECTED``, half of
+       them once and half always. Every uop must match the reference and no hardware-error trap may
+       come
+   * - ``control_enables``
+     - No conditional branch or JALR uop may carry ``pred_taken`` in the first 1,025 cycles after
+       reset, ``INIT_DONE`` must read 0 at cycle 1,000 and 1 at cycle 1,030. With
+       ``PREDICT_ENABLE`` and ``UCACHE_ENABLE`` clear, from the first back-end redirect after the
+       write and for 4,000 cycles, no branch or JALR may carry ``pred_taken`` and the cache counter
+       must not rise. Set again, the cache must deliver. With ``EVENT_ENABLE`` 0111 a request sets
+       its fatal bit and sends no event, and ``ifu_sm_fault_pending`` and ``STATUS.FAULT_PENDING``
+       follow ``PENDING_ENABLE`` within three cycles of each write and fall when the bits are cleared
+   * - ``target_fault_stop``
+     - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
+       until the next redirect, for the target's window or any other
+
+Traceability
+~~~~~~~~~~~~
+
+The table maps every port group, handshake and timing rule, register field with a side effect and
+row of the table of requests that meet in ``doc/interface.rst`` to the top-level tests that check
+it, from a reading of the test code. The port monitor, the bound checker of ``kh_ifu``
+(``rtl/checkers/kh_ifu_checker.sv``), the scoreboard, the APB master and the safety-manager model
+run in every test, and the table names them where they do the check. "None" marks a rule that no
+top-level test checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Rule
+     - Test
+     - What is checked
+   * - Reset: outputs low, transfers discarded, reset values
+     - ``reset_mid``, ``reg_reset_mid``, every test
+     - Every valid and ready output low in reset (port monitor, checker); the uop stream across
+       three resets in traffic; every register at its reset value after resets in the setup and
+       access phases
+   * - First cycle after reset: boot PC, redirect, commit, ready, notice, APB
+     - ``reset_first_cycle``, ``meet_first_cycle``, ``reg_reset``
+     - A flush with a random commit index and ready on the iTLB and L1I in that cycle, with a boot PC
+       that is never followed; the notice taken one cycle later; a write and a read whose setup
+       phase is in that cycle answered without a wait state
+   * - iTLB port: one request a window, IDs, responses in order
+     - Every test
+     - Window-aligned addresses (models), payload held until ready (checker); wrong windows show as
+       wrong uops
+   * - iTLB page and access faults
+     - ``access_fault``, ``straddle``, ``random_*``
+     - Trap cause and tval, also for the second page of a straddle. That no L1I request is made for
+       a faulting window: none
+   * - L1I port: physical address, IDs
+     - Every paged test
+     - The model answers from the physical address, so a wrong address gives wrong uops
+   * - L1I chunk status
+     - ``l1i_corrected``, ``straddle``, ``poison``, ``random_*``
+     - Corrected gives the normal uop; uncorrectable gives one refetch, then a trap with cause 19 and
+       the halfword's tval; poison gives the trap at once
+   * - L1I window access fault
+     - ``access_fault``
+     - Trap with cause 1
+   * - Eviction notices: ready high after the first cycle, one a cycle
+     - ``meet_*``, ``l1i_corrected``, ``control_enables``, ``target_fault_stop``, every test
+     - Ready high in every cycle from the second after reset (interface tests only); every other test
+       fails a notice not taken within 200 cycles
+   * - Eviction notices keep the cache inclusive
+     - ``ucache_r1_straddle_loop``, ``ucache_evict_during_fill``, ``ucache_random_*``,
+       ``meet_evict_lookup``
+     - Bytes rewritten with the notice; old uops accepted only up to the next redirect, and in
+       ``meet_evict_lookup`` only from lookups before the notice
+   * - Rename port: lanes contiguous, held while not ready
+     - ``rename_backpressure``, every test
+     - Port monitor and checker
+   * - Rename lanes from flops, not from ``rename_ifu_ready``
+     - None
+     - The back-end model drives ready from a flop, so a combinational path cannot show
+   * - Redirects: mispredict cut, flush, restart at ``target``
+     - ``redirect_offsets``, ``random_*``, every test with mispredicts
+     - First uop at the target; mispredicts and flush targets at all 16 halfword offsets
+   * - ``cache_flush``
+     - ``ucache_flush_during_fill``, ``ucache_r6_valid_flip``, ``ucache_random_*``
+     - Every uop after the flush comes from the rewritten bytes
+   * - ``target_fault``: one trap uop at the target
+     - ``target_fault``, ``restart_target_fault``
+     - Both kinds, cause 1 or 12, tval equal to the target
+   * - ``target_fault``: no request at or after the target
+     - ``target_fault_stop``; every test for the target's window
+     - No new iTLB request until the next redirect
+   * - Commit port and its ignored updates
+     - Every test, ``reset_first_cycle``
+     - The model sends the documented updates, repeated indices included; a random index in the
+       first cycle after reset. An update naming a free entry later in a run: none
+   * - APB4 port: no wait state, ``PSLVERR``, read data
+     - ``reg_errors``, ``reg_access``, ``apb_safety``, every APB access
+     - The APB master checks every answer against the register map
+   * - Fault events: handshake, source and severity pairs, order
+     - ``sm_order``, ``ecc_*``, every test
+     - Held until ready, allowed pairs (safety-manager model); drain order in ``sm_order``
+   * - Event presented two cycles after its bit at the earliest
+     - ``meet_event_clear``
+     - A pin pulse in cycle 0 sets its bit in cycle 2 and presents its event from cycle 4
+   * - ``ifu_sm_fault_pending`` follows ``PENDING_ENABLE``
+     - ``sm_order``, ``ecc_btb_single``, ``control_enables``
+     - High with a fatal bit, low with the field clear, low with corrected bits only, low once cleared
+   * - Request rule: valid and payload held, also across a redirect and a safe-state change
+     - Every test
+     - Port monitor, checker and safety-manager model
+   * - Request rule: valid outputs independent of ready in the same cycle
+     - None
+     - The models drive ready from flops
+   * - Response rule: in order, at least one cycle later; at most 8 outstanding
+     - Every test
+     - The models answer so; that the unit keeps 8 or fewer requests out is not checked
+   * - Asynchronous pin: two flops, rising edge, exit waits for low
+     - ``reg_races``, ``meet_two_causes``, ``meet_event_clear``, ``safe_pin``
+     - The pin placed against a ``REQUEST`` and a W1C cycle by cycle; no exit while the pin is high
+   * - Safe-state entry within 64 cycles
+     - ``safe_pin``, ``safe_request``, ``safe_r3_redirect``, ``safe_r10_full``, ``meet_redirect_entry``,
+       ``meet_request_reenable``
+     - Request to the first safe-state iTLB request
+   * - Safe-state fetch and exit conditions
+     - ``safe_*``, ``bist_*``, every test for the exit
+     - One window at a time and no cache uop in the tests of that section; at every exit
+       ``REENABLE`` since the entry, the pin low, a pass length since the entry and an empty cache
+   * - Prediction off for the first 1,025 cycles
+     - ``control_enables``
+     - No ``pred_taken`` on a branch or JALR, ``INIT_DONE`` low then high
+   * - Uncorrectable status: one refetch
+     - ``straddle``
+     - A transient uncorrectable second half gives the normal uop after the window was read again
+   * - Nothing after a trap uop until a redirect
+     - Every test
+     - Scoreboard
+   * - Array errors never change the stream
+     - ``ecc_upsets_*``, ``btb_ecc_replay``, ``ucache_r7_line_errors``
+     - Every uop matches the reference while arrays are upset
+   * - ``CONTROL.PREDICT_ENABLE``, ``UCACHE_ENABLE``
+     - ``control_enables``
+     - No ``pred_taken`` on a branch or JALR and no cache uop while clear; the cache delivers again
+       when set
+   * - ``CONTROL.EVENT_ENABLE``, ``PENDING_ENABLE``
+     - ``control_enables``, ``ecc_btb_single``
+     - No fatal event with its severity off; the pending level as above
+   * - ``STATUS`` fields
+     - ``reg_reset``, ``control_enables``, ``safe_pin``, ``sm_order``, ``safe_*``
+     - ``INIT_DONE``, ``FAULT_PENDING``, ``PIN``, ``EVENT_QUEUED``, ``SAFE_STATE``;
+       ``BIST_RUNNING`` is read to place slice starts
+   * - ``SAFE_CONTROL``, ``SAFE_STATUS``
+     - ``safe_request``, ``reg_access``, ``meet_request_reenable``, ``safe_*``
+     - Entry by ``REQUEST``, ``REENABLE`` before the entry not counted, source, entries, clean pass
+   * - ``SLICE_INTERVAL``
+     - ``bist_full_pass``, ``make bist-pass``
+     - Pass length at 1,024 and at the reset value. Values below 1,024 acting as 1,024: none
+   * - ``BIST_CONTROL.ENABLE``
+     - None
+     - Written 0 by ``predict_quality_bist_off`` and two review tests, but no test checks that no
+       slice runs
+   * - ``BIST_STATUS``, ``BIST_SLICE``, ``BIST_FAULT``
+     - ``bist_full_pass``, ``bist_r9_upset``, ``bist_r8_btb_way``, ``safe_bist_fault``
+     - Passes, slices in order, no late run, transients, the hard-fault record and its W1C
+   * - ``ERROR_STATUS_0``, ``ERROR_STATUS_1``
+     - ``reg_access``, ``reg_races``, ``ecc_*``
+     - Sticky bit per source and severity, W1C, one event per set
+   * - ``ERROR_COUNT``, ``ERROR_LIMIT``
+     - ``ecc_btb_*``, ``ecc_upsets_*``, ``reg_races``, ``safe_error_limit``
+     - Counts by severity, saturation, entry at ``DETECTED_LIMIT``. Entry at ``CORRECTED_LIMIT``:
+       none
+   * - ``WAY_COUNT``, ``WAY_LIMIT``, ``RETIRE``, ``RETIRE_LIMIT``
+     - ``ecc_btb_single``, ``ecc_retire_count``, ``ecc_retire_repeat``, ``ecc_degraded_*``,
+       ``review_train_retire``; ``make decay-run``
+     - Count per way, retirement at the limit, refused retirement as a cause; the decay only outside
+       CI
+   * - ``UNCORRECTABLE_0``, ``UNCORRECTABLE_1``
+     - ``ecc_btb_double``, ``ecc_retire_repeat``, ``reg_access``
+     - The set of a double-bit error, retirement on a repeat, W1C of ``VALID``
+   * - ``DECODE_UOPS``, ``CACHE_UOPS``
+     - ``reg_errors``, every test
+     - Counting through a refused write; the cache share in every log
+   * - Meet: reset and any transfer
+     - ``reset_mid``, ``reg_reset_mid``
+     - As for reset above
+   * - Meet: a request on any port in the first cycle after reset
+     - ``reset_first_cycle``, ``meet_first_cycle``
+     - As above
+   * - Meet: back-end redirect and a decoder redirect
+     - None
+     - No test places the two in one cycle; ``random_*`` and ``btb_bogus_*`` check only the stream
+   * - Meet: two back-end redirects in consecutive cycles
+     - ``redirect_offsets``, ``random_*``
+     - Flush pairs; the first uop after them is at the second target
+   * - Meet: back-end redirect and an iTLB or L1I response
+     - ``random_*``, ``redirect_offsets``
+     - Responses to squashed requests give no uop (scoreboard); the cycle is not placed
+   * - Meet: back-end redirect and a request not yet taken
+     - Every test
+     - The request stays valid and unchanged (port monitor, checker)
+   * - Meet: back-end redirect and rename ready with valid lanes
+     - Every test
+     - The lanes are taken and dropped by the model; any old-path uop afterwards fails
+   * - Meet: mispredict and a commit update
+     - Every test with mispredicts
+     - Both in one cycle. A commit naming an entry younger than X's: none, the model never sends one
+   * - Meet: flush and a commit update
+     - ``random_*``
+     - The stream after the flush
+   * - Meet: ``cache_flush`` and a fill
+     - ``ucache_flush_during_fill``
+     - Flushes 0 to 3 cycles after a window was delivered, cover point ``c_fence_during_fill``; no
+       old uop after the flush
+   * - Meet: eviction notice and a lookup of that line
+     - ``meet_evict_lookup``
+     - As in the table above
+   * - Meet: eviction notice and a fill of that line
+     - ``ucache_evict_during_fill``
+     - Notices for the line being delivered; old uops only until the next redirect
+   * - Meet: eviction notice and a back-end redirect
+     - ``ucache_evict_during_fill``, ``ucache_random_*``
+     - A flush 0 to 30 cycles after the notice; the same cycle is not required
+   * - Meet: back-end redirect and a safe-state entry or exit
+     - ``meet_redirect_entry``, ``safe_r3_redirect``
+     - Entry: the request 3 cycles before to 20 after the redirect, and the first request after it
+       at the target's window for 3 to 0 cycles before. Exit: none
+   * - Meet: safe-state entry or exit and a decoder redirect
+     - None
+     - ``apb_safety`` and ``random_*`` toggle the pin during runs with decoder redirects and check
+       only the stream
+   * - Meet: safe-state entry while delivery is halted behind a trap uop
+     - None
+     - Listed in ``dv/tests/known_issues.txt`` (``entry_budget_halted``)
+   * - Meet: two or more safe-state causes
+     - ``meet_two_causes``, ``reg_races``
+     - Register request and pin only. Pairs with a BIST hard fault, a refused retirement or an error
+       limit: none
+   * - Meet: a safe-state cause and the exit conditions
+     - ``safe_exit_request``, ``safe_exit_pin``, ``safe_exit_bist_fault``
+     - A cause one cycle before and in the exit cycle keeps safe state with the permission clear
+   * - Meet: ``SAFE_CONTROL`` with ``REQUEST`` and ``REENABLE`` both 1
+     - ``meet_request_reenable``
+     - Outside and in safe state
+   * - Meet: BIST slice and a scrub of one of its rows
+     - ``bist_r9_upset``
+     - Upsets in slice 17 shortly before it starts; no entry and no hard fault
+   * - Meet: BIST slice and a lookup or training of its rows
+     - ``bist_full_pass``, ``bist_slice_redirect``, every test
+     - Only that the stream is right; the miss, the unreported error and the dropped training are
+       not observed at the ports
+   * - Meet: an array upset in a row under test
+     - ``bist_r9_upset``
+     - A rerun, one transient and the bimodal detected bit
+   * - Meet: back-end redirect and a BIST slice start or forced operation
+     - ``bist_slice_redirect``
+     - Flushes from 3 cycles before to 3 after a slice's start; no wrong uop, late run, transient
+       or entry. A forced operation is not placed
+   * - Meet: a software write and a hardware update
+     - ``reg_races``, ``reg_race_rules``, ``reg_reenable_exit``
+     - Every rule of ``doc/registers.rst`` in its update cycle
+   * - Meet: W1C of a sticky bit and hardware setting it
+     - ``reg_races``, ``meet_event_clear``
+     - The bit stays set and its event is sent again
+   * - Meet: W1C in the cycle the event is chosen
+     - ``meet_event_clear``
+     - The event is still presented
+   * - Meet: ``sm_ifu_fault_ready`` and a new fault
+     - ``meet_event_clear``
+     - Both events taken once, the new one from cycle 4 after its pulse
+
 Cover points
 ------------
 
@@ -1284,9 +1605,9 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
 What the testbench does not check
 ---------------------------------
 
-- After a redirect with a target fault only requests for the target's own window are refused. The
-  unit requests the windows after the target (seen in ``target_fault``, through the iTLB and the
-  L1I), and the specification neither allows nor forbids that.
+- After a redirect with a target fault, every test refuses requests for the target's own window,
+  and only ``target_fault_stop`` refuses every new iTLB request up to the next redirect. L1I
+  requests after such a redirect are not checked.
 - Between a directed eviction notice and the back end's next redirect, the old uop of a rewritten
   instruction is accepted whichever path delivers it, so a stale micro-op cache hit in that interval
   passes. It is caught only if the stale line still hits after the redirect.
