@@ -1287,9 +1287,19 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        must not rise. Set again, the cache must deliver. With ``EVENT_ENABLE`` 0111 a request sets
        its fatal bit and sends no event, and ``ifu_sm_fault_pending`` and ``STATUS.FAULT_PENDING``
        follow ``PENDING_ENABLE`` within three cycles of each write and fall when the bits are cleared
+   * - ``meet_redirect_exit``
+     - After a clean pass in safe state, ``REENABLE`` is written so that ``ifu_sm_safe_state`` falls
+       one cycle before, in and one cycle after the cycle of a back-end mispredict, from a first exit
+       that measures the cycles from the access phase to the fall. The first iTLB request that starts
+       after the redirect must be for the window of the last redirect's target, and the unit must be
+       out of safe state with the micro-op cache empty
    * - ``target_fault_stop``
      - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
        until the next redirect, for the target's window or any other
+   * - ``itlb_fault_no_l1i``
+     - A paged random program with page faults or iTLB access faults on 40 % of its pages. No L1I
+       request may carry the ID of a translation that faulted until the iTLB takes a new request
+       with that ID
 
 Traceability
 ~~~~~~~~~~~~
@@ -1323,9 +1333,9 @@ top-level test checks.
      - Window-aligned addresses (models), payload held until ready (checker); wrong windows show as
        wrong uops
    * - iTLB page and access faults
-     - ``access_fault``, ``straddle``, ``random_*``
-     - Trap cause and tval, also for the second page of a straddle. That no L1I request is made for
-       a faulting window: none
+     - ``access_fault``, ``straddle``, ``random_*``, ``itlb_fault_no_l1i``
+     - Trap cause and tval, also for the second page of a straddle; no L1I request with the ID of a
+       faulting translation (``itlb_fault_no_l1i``)
    * - L1I port: physical address, IDs
      - Every paged test
      - The model answers from the physical address, so a wrong address gives wrong uops
@@ -1494,9 +1504,10 @@ top-level test checks.
      - ``ucache_evict_during_fill``, ``ucache_random_*``
      - A flush 0 to 30 cycles after the notice; the same cycle is not required
    * - Meet: back-end redirect and a safe-state entry or exit
-     - ``meet_redirect_entry``, ``safe_r3_redirect``
+     - ``meet_redirect_entry``, ``safe_r3_redirect``, ``meet_redirect_exit``
      - Entry: the request 3 cycles before to 20 after the redirect, and the first request after it
-       at the target's window for 3 to 0 cycles before. Exit: none
+       at the target's window for 3 to 0 cycles before. Exit: the first request after the redirect
+       at the target's window for an exit one cycle before, in and one cycle after it
    * - Meet: safe-state entry or exit and a decoder redirect
      - None
      - ``apb_safety`` and ``random_*`` toggle the pin during runs with decoder redirects and check

@@ -103,11 +103,20 @@ module kh_interface_tests
   int unsigned requests_after_fault;
   int unsigned requests_seen;
 
+  // L1I requests behind a faulting translation
+  bit id_faulted[1 << FETCH_ID_WIDTH];
+  bit l1i_held;
+  int unsigned faulting_translations;
+  int unsigned l1i_requests_seen;
+
+  // Exit placed against a back-end redirect
+  int unsigned exit_trials;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
-                        "target_fault_stop"};
+                        "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -118,6 +127,11 @@ module kh_interface_tests
     tb.trace_length = name == "meet_first_cycle" ? 6000 : 60000;
     mispredict_max_delay = 8;
     if (name == "l1i_corrected") tb.trace_length = 8000;
+    if (name == "meet_redirect_exit") mispredict_max_delay = 20;
+    if (name == "itlb_fault_no_l1i") begin
+      tb.trace_length = 3000;
+      busy = 0;
+    end
     if (name == "target_fault_stop") begin
       tb.trace_length = 8000;
       target_fault_permille = 40;
@@ -133,6 +147,10 @@ module kh_interface_tests
     case (name)
       "meet_redirect_entry": tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
       "meet_evict_lookup": notice_program();
+      "itlb_fault_no_l1i": begin
+        tb.random_program(tb.make_mix(30, 10, 0, 50), 1, 16384);
+        tb.inject_faults(0, 0, 0, 0, 0, 40, 1, 1);
+      end
       "l1i_corrected": begin
         tb.random_program(tb.make_mix(30, 12, 0, 60), $urandom_range(1, 0));
         corrected_chunks();
@@ -233,6 +251,22 @@ module kh_interface_tests
         end
       end
 
+      // No L1I request with the ID of a translation that faulted, until the ID is used again
+      if (active_test == "itlb_fault_no_l1i") begin
+        if (tb.ifu_l1i_req_valid && !l1i_held) begin
+          l1i_requests_seen++;
+          if (id_faulted[tb.ifu_l1i_req_id])
+            fail($sformatf("cycle %0d: L1I request for %h with ID %0d, whose translation faulted", cycle - 1,
+                           tb.ifu_l1i_req_paddr, tb.ifu_l1i_req_id));
+        end
+        if (tb.ifu_itlb_req_valid && tb.itlb_ifu_req_ready) id_faulted[tb.ifu_itlb_req_id] = 0;
+        if (tb.itlb_ifu_resp_valid && (tb.itlb_ifu_resp_page_fault || tb.itlb_ifu_resp_access_fault)) begin
+          id_faulted[tb.itlb_ifu_resp_id] = 1;
+          faulting_translations++;
+        end
+      end
+      l1i_held = tb.ifu_l1i_req_valid && !tb.l1i_ifu_req_ready;
+
       // Prediction off during the init sweep
       if (init_watch && cycles_out_of_reset > INIT_CYCLES) init_watch = 0;
 
@@ -259,6 +293,8 @@ module kh_interface_tests
       last_event_valid = 0;
       cycles_out_of_reset = 0;
       fault_stop = 0;
+      l1i_held = 0;
+      id_faulted = '{default: 0};
     end
   end
 
@@ -863,6 +899,114 @@ module kh_interface_tests
     wait_cycles(1000);
   endtask
 
+  // Safe state by request, then a clean pass
+  task automatic enter_and_pass(string label);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint unsigned start;
+    wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    wait_cycles(20);
+    expect_bit({label, ": ifu_sm_safe_state after REQUEST"}, tb.ifu_sm_safe_state, 1'b1);
+    start = cycle;
+    value = 0;
+    while (value == 0 && cycle - start < 4 * PASS_OPERATIONS && error_count == 0) begin
+      wait_cycles(256);
+      field("SAFE_STATUS", "CLEAN_PASS", value);
+    end
+    expect_value({label, ": SAFE_STATUS.CLEAN_PASS within four pass lengths"}, value, 1);
+  endtask
+
+  // Exit by REENABLE placed from one cycle before to one cycle after a back-end mispredict
+  task automatic redirect_exit_test();
+    /*verilator no_inline_task*/
+    longint unsigned access;
+    int exit_delay;
+    int lead;
+    tb.safety_tests.wait_init();
+    wait_cycles(2000);
+
+    // Cycles from the REENABLE access phase to the fall of ifu_sm_safe_state
+    enter_and_pass("calibration");
+    begin
+      int unsigned exits = tb.safety_tests.exits_checked;
+      @(posedge clk);
+      #0.1;
+      access = cycle + 1;
+      wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+      wait_cycles(EXIT_LIMIT);
+      checks++;
+      if (tb.safety_tests.exits_checked != exits + 1) begin
+        fail("calibration: no exit within 10 cycles of REENABLE after a clean pass");
+        return;
+      end
+      exit_delay = int'(tb.safety_tests.safe_fall_cycle - access);
+      $display("progress: REENABLE in cycle %0d, safe state low from cycle %0d", access, tb.safety_tests.safe_fall_cycle);
+    end
+    lead = exit_delay + 3;
+    if (lead > int'(mispredict_max_delay)) begin
+      fail($sformatf("an exit %0d cycles after REENABLE cannot be placed against a mispredict", exit_delay));
+      return;
+    end
+
+    for (int offset = -1; offset <= 1 && error_count == 0; offset++) begin
+      bit done_trial = 0;
+      int attempts = 0;
+      while (!done_trial && error_count == 0 && attempts < 3) begin
+        longint unsigned predicted;
+        bit found = 0;
+        longint unsigned start;
+        attempts++;
+        enter_and_pass($sformatf("exit trial %0d", offset));
+
+        // Mispredict that the back end drives lead cycles from now
+        start = cycle;
+        while (!found && cycle - start < 20000) begin
+          @(negedge clk);
+          if (tb.backend.mispredict_pending && tb.backend.mode == tb.backend.MODE_WRONG_PATH
+              && tb.backend.mispredict_cycle == tb.backend.cycle + lead)
+            found = 1;
+        end
+        if (!found) continue;
+        predicted = cycle + lead;
+        watch_from = predicted;
+        request_seen = 0;
+        watch_request = 1;
+        repeat (lead + offset - exit_delay - 1) @(posedge clk);
+        wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+        wait_cycles(EXIT_LIMIT);
+        if (longint'(tb.safety_tests.safe_fall_cycle) != longint'(predicted) + offset
+            || tb.safety_tests.last_redirect_cycle != predicted) begin
+          $display("progress: exit trial %0d: exit in cycle %0d and redirect in cycle %0d, expected %0d and %0d; retried",
+                   offset, tb.safety_tests.safe_fall_cycle, tb.safety_tests.last_redirect_cycle,
+                   longint'(predicted) + offset, predicted);
+          watch_request = 0;
+          if (tb.ifu_sm_safe_state !== 1'b1) continue;
+          wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REENABLE"));
+          wait_cycles(EXIT_LIMIT);
+          continue;
+        end
+        wait_cycles(200);
+        watch_request = 0;
+        checks++;
+        if (!request_seen) fail($sformatf("exit trial %0d: no iTLB request after the redirect", offset));
+        else if (request_vaddr != window_base(target_at_request))
+          fail($sformatf("exit trial %0d: first iTLB request after the redirect in cycle %0d is for %h in cycle %0d, expected the window %h of the target of the last redirect in cycle %0d",
+                         offset, predicted, request_vaddr, request_cycle, window_base(target_at_request),
+                         redirect_cycle_at_request));
+        else
+          $display("progress: exit trial %0d: redirect in cycle %0d to %h, safe state low from cycle %0d, first iTLB request %h in cycle %0d",
+                   offset, redirect_cycle_at_request, target_at_request, tb.safety_tests.safe_fall_cycle, request_vaddr,
+                   request_cycle);
+        expect_bit($sformatf("exit trial %0d: ifu_sm_safe_state", offset), tb.ifu_sm_safe_state, 1'b0);
+        done_trial = 1;
+        exit_trials++;
+        trials++;
+        wait_cycles(1000);
+      end
+      if (!done_trial) fail($sformatf("exit trial %0d was not placed against a mispredict", offset));
+    end
+  endtask
+
   task automatic run_events(string name);
     if (!is_test(name)) return;
     case (name)
@@ -873,7 +1017,8 @@ module kh_interface_tests
       "meet_redirect_entry": redirect_entry_test();
       "meet_evict_lookup": evict_lookup_test();
       "control_enables": control_enables_test();
-      "l1i_corrected", "target_fault_stop": wait_cycles(100);
+      "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i": wait_cycles(100);
+      "meet_redirect_exit": redirect_exit_test();
       default: ;
     endcase
     finished = 1;
@@ -884,7 +1029,8 @@ module kh_interface_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
     require(finished, "the interface sequence ran to its end");
-    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop"}, "interface outcomes were compared");
+    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i"},
+            "interface outcomes were compared");
     case (name)
       "meet_first_cycle": require(trials == 3, "three first-cycle trials");
       "meet_two_causes": require(trials == 3, "three cause races");
@@ -903,6 +1049,11 @@ module kh_interface_tests
         require(trap_count[CAUSE_HARDWARE_ERROR] == 0, "no hardware-error trap from corrected status");
       end
       "control_enables": require(trials == 1, "the enable sequence ran");
+      "itlb_fault_no_l1i": begin
+        require(faulting_translations > 0, "faulting translations returned");
+        require(l1i_requests_seen > 0, "L1I requests seen by the observer");
+      end
+      "meet_redirect_exit": require(exit_trials == 3, "three exit placements");
       "target_fault_stop": begin
         require(fault_redirects > 0, "target-fault redirects sent");
         require(requests_seen > 0, "new iTLB requests seen by the observer");
@@ -922,6 +1073,8 @@ module kh_interface_tests
     if (active_test == "target_fault_stop")
       $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
                fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "itlb_fault_no_l1i")
+      $display("interface: %0d faulting translations, %0d L1I requests", faulting_translations, l1i_requests_seen);
     if (active_test == "l1i_corrected")
       $display("interface: %0d chunks returned corrected", l1i_status_seen[L1I_CORRECTED]);
   endfunction
