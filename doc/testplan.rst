@@ -1296,6 +1296,19 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
    * - ``target_fault_stop``
      - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
        until the next redirect, for the target's window or any other
+   * - ``ports_independent``
+     - A random program with long and random latencies, backpressure, flushes and eviction notices.
+       In every cycle from the second after reset the testbench inverts ``itlb_ifu_req_ready``,
+       ``l1i_ifu_req_ready``, ``rename_ifu_ready``, ``sm_ifu_fault_ready`` and
+       ``l1i_ifu_evict_valid`` between clock edges and puts them back before the next edge. The
+       iTLB, L1I and fault-event requests with their payloads, the rename lanes with their uops and
+       ``ifu_l1i_evict_ready`` must not change meanwhile. The iTLB and the L1I must never have more
+       than 8 requests without a response
+   * - ``bist_controls``
+     - With ``BIST_CONTROL.ENABLE`` clear, ``STATUS.BIST_RUNNING`` read every few cycles over ten
+       slots of 1,024 cycles must stay low and ``BIST_SLICE.SLICE`` must not change. Set again with
+       ``SLICE_INTERVAL`` at 100, slices 2 to 12 must start at least 924 cycles apart on average,
+       with no late run, and the interval must read back as written
    * - ``itlb_fault_no_l1i``
      - A paged random program with page faults or iTLB access faults on 40 % of its pages. No L1I
        request may carry the ID of a translation that faulted until the iTLB takes a new request
@@ -1359,8 +1372,8 @@ top-level test checks.
      - ``rename_backpressure``, every test
      - Port monitor and checker
    * - Rename lanes from flops, not from ``rename_ifu_ready``
-     - None
-     - The back-end model drives ready from a flop, so a combinational path cannot show
+     - ``ports_independent``
+     - Lanes and uops unchanged while ready is inverted inside a cycle
    * - Redirects: mispredict cut, flush, restart at ``target``
      - ``redirect_offsets``, ``random_*``, every test with mispredicts
      - First uop at the target; mispredicts and flush targets at all 16 halfword offsets
@@ -1392,12 +1405,14 @@ top-level test checks.
    * - Request rule: valid and payload held, also across a redirect and a safe-state change
      - Every test
      - Port monitor, checker and safety-manager model
-   * - Request rule: valid outputs independent of ready in the same cycle
-     - None
-     - The models drive ready from flops
+   * - Request rule: valid outputs independent of ready in the same cycle; ready outputs do not wait
+       for valid
+     - ``ports_independent``
+     - iTLB, L1I and fault-event requests unchanged while their ready is inverted inside a cycle;
+       ``ifu_l1i_evict_ready`` unchanged while the notice's valid is inverted
    * - Response rule: in order, at least one cycle later; at most 8 outstanding
-     - Every test
-     - The models answer so; that the unit keeps 8 or fewer requests out is not checked
+     - Every test, ``ports_independent``
+     - The models answer so; at most 8 iTLB and 8 L1I requests without a response
    * - Asynchronous pin: two flops, rising edge, exit waits for low
      - ``reg_races``, ``meet_two_causes``, ``meet_event_clear``, ``safe_pin``
      - The pin placed against a ``REQUEST`` and a W1C cycle by cycle; no exit while the pin is high
@@ -1436,12 +1451,11 @@ top-level test checks.
      - ``safe_request``, ``reg_access``, ``meet_request_reenable``, ``safe_*``
      - Entry by ``REQUEST``, ``REENABLE`` before the entry not counted, source, entries, clean pass
    * - ``SLICE_INTERVAL``
-     - ``bist_full_pass``, ``make bist-pass``
-     - Pass length at 1,024 and at the reset value. Values below 1,024 acting as 1,024: none
+     - ``bist_full_pass``, ``bist_controls``, ``make bist-pass``
+     - Pass length at 1,024 and at the reset value; 100 acts as 1,024 (``bist_controls``)
    * - ``BIST_CONTROL.ENABLE``
-     - None
-     - Written 0 by ``predict_quality_bist_off`` and two review tests, but no test checks that no
-       slice runs
+     - ``bist_controls``
+     - No slice offline over ten slots while clear, slices again once set
    * - ``BIST_STATUS``, ``BIST_SLICE``, ``BIST_FAULT``
      - ``bist_full_pass``, ``bist_r9_upset``, ``bist_r8_btb_way``, ``safe_bist_fault``
      - Passes, slices in order, no late run, transients, the hard-fault record and its W1C

@@ -31,6 +31,9 @@ module kh_interface_tests
   localparam int unsigned CORRECTED_PERMILLE = 300;
   localparam int unsigned ENABLE_WINDOW = 4000;
   localparam int unsigned INIT_CYCLES = 1025;
+  localparam int unsigned FETCH_SLOTS = 8;
+  localparam int unsigned SMALLEST_INTERVAL = 1024;
+  localparam int unsigned FAST_INTERVAL = 1024;
 
   // Pin raised in cycle 0: synchronized in cycle 2, bit set at its end, event two cycles later
   localparam int unsigned EARLIEST_PIN_EVENT = 4;
@@ -112,11 +115,22 @@ module kh_interface_tests
   // Exit placed against a back-end redirect
   int unsigned exit_trials;
 
+  // Outputs against inputs changed inside a cycle, and requests outstanding
+  int unsigned flip_cycles;
+  int unsigned itlb_outstanding;
+  int unsigned l1i_outstanding;
+  int unsigned itlb_outstanding_most;
+  int unsigned l1i_outstanding_most;
+
+  // BIST enable and slot interval
+  int unsigned slot_gaps;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
-                        "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit"};
+                        "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
+                        "bist_controls"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -128,6 +142,18 @@ module kh_interface_tests
     mispredict_max_delay = 8;
     if (name == "l1i_corrected") tb.trace_length = 8000;
     if (name == "meet_redirect_exit") mispredict_max_delay = 20;
+    if (name == "ports_independent") begin
+      tb.trace_length = 6000;
+      l1i_max_latency = 40;
+      l1i_ready_percent = 70;
+      itlb_max_latency = 20;
+      itlb_ready_percent = 70;
+      rename_stall_percent = 30;
+      rename_burst_percent = 30;
+      flush_permille = 5;
+      evict_percent = 5;
+      busy = 0;
+    end
     if (name == "itlb_fault_no_l1i") begin
       tb.trace_length = 3000;
       busy = 0;
@@ -251,6 +277,19 @@ module kh_interface_tests
         end
       end
 
+      // Requests without a response, from the transfers and the in-order responses
+      if (active_test == "ports_independent") begin
+        if (tb.ifu_itlb_req_valid && tb.itlb_ifu_req_ready) itlb_outstanding++;
+        if (tb.itlb_ifu_resp_valid) itlb_outstanding--;
+        if (tb.ifu_l1i_req_valid && tb.l1i_ifu_req_ready) l1i_outstanding++;
+        if (tb.l1i_ifu_resp_valid) l1i_outstanding--;
+        if (itlb_outstanding > itlb_outstanding_most) itlb_outstanding_most = itlb_outstanding;
+        if (l1i_outstanding > l1i_outstanding_most) l1i_outstanding_most = l1i_outstanding;
+        if (itlb_outstanding > FETCH_SLOTS || l1i_outstanding > FETCH_SLOTS)
+          fail($sformatf("cycle %0d: %0d iTLB and %0d L1I requests without a response, at most %0d are allowed", cycle - 1,
+                         itlb_outstanding, l1i_outstanding, FETCH_SLOTS));
+      end
+
       // No L1I request with the ID of a translation that faulted, until the ID is used again
       if (active_test == "itlb_fault_no_l1i") begin
         if (tb.ifu_l1i_req_valid && !l1i_held) begin
@@ -295,6 +334,8 @@ module kh_interface_tests
       fault_stop = 0;
       l1i_held = 0;
       id_faulted = '{default: 0};
+      itlb_outstanding = 0;
+      l1i_outstanding = 0;
     end
   end
 
@@ -899,6 +940,118 @@ module kh_interface_tests
     wait_cycles(1000);
   endtask
 
+  // Inside each cycle, every ready input and the eviction notice's valid are inverted for a moment;
+  // valid outputs, their payloads and ifu_l1i_evict_ready must not follow
+  always @(negedge clk) begin
+    if (active_test == "ports_independent" && rst_n && cycles_out_of_reset >= 2) begin
+      logic itlb_ready, l1i_ready, fault_ready, rename_ready, evict_valid;
+      logic [PC_WIDTH + FETCH_ID_WIDTH:0] itlb_before, itlb_after;
+      logic [PA_WIDTH + FETCH_ID_WIDTH:0] l1i_before, l1i_after;
+      logic [RENAME_WIDTH-1:0] lanes_before, lanes_after;
+      uop_t [RENAME_WIDTH-1:0] uops_before, uops_after;
+      logic [6:0] fault_before, fault_after;
+      logic evict_ready_before, evict_ready_after;
+      #0.1;
+      itlb_before = {tb.ifu_itlb_req_valid, tb.ifu_itlb_req_vaddr, tb.ifu_itlb_req_id};
+      l1i_before = {tb.ifu_l1i_req_valid, tb.ifu_l1i_req_paddr, tb.ifu_l1i_req_id};
+      lanes_before = tb.ifu_rename_valid;
+      uops_before = tb.ifu_rename_uop;
+      fault_before = {tb.ifu_sm_fault_valid, tb.ifu_sm_fault};
+      evict_ready_before = tb.ifu_l1i_evict_ready;
+      itlb_ready = tb.itlb.req_ready;
+      l1i_ready = tb.l1i.req_ready;
+      fault_ready = tb.safety.fault_ready;
+      rename_ready = tb.backend.rename_ready;
+      evict_valid = tb.l1i.evict_valid;
+
+      // Invert, look, put back before the edge
+      tb.itlb.req_ready = ~itlb_ready;
+      tb.l1i.req_ready = ~l1i_ready;
+      tb.safety.fault_ready = ~fault_ready;
+      tb.backend.rename_ready = ~rename_ready;
+      tb.l1i.evict_valid = ~evict_valid;
+      #0.2;
+      itlb_after = {tb.ifu_itlb_req_valid, tb.ifu_itlb_req_vaddr, tb.ifu_itlb_req_id};
+      l1i_after = {tb.ifu_l1i_req_valid, tb.ifu_l1i_req_paddr, tb.ifu_l1i_req_id};
+      lanes_after = tb.ifu_rename_valid;
+      uops_after = tb.ifu_rename_uop;
+      fault_after = {tb.ifu_sm_fault_valid, tb.ifu_sm_fault};
+      evict_ready_after = tb.ifu_l1i_evict_ready;
+      tb.itlb.req_ready = itlb_ready;
+      tb.l1i.req_ready = l1i_ready;
+      tb.safety.fault_ready = fault_ready;
+      tb.backend.rename_ready = rename_ready;
+      tb.l1i.evict_valid = evict_valid;
+      flip_cycles++;
+      if (itlb_after !== itlb_before) fail($sformatf("cycle %0d: the iTLB request follows itlb_ifu_req_ready", cycle));
+      if (l1i_after !== l1i_before) fail($sformatf("cycle %0d: the L1I request follows l1i_ifu_req_ready", cycle));
+      if (lanes_after !== lanes_before || (uops_after !== uops_before && lanes_before != '0))
+        fail($sformatf("cycle %0d: the rename lanes follow rename_ifu_ready", cycle));
+      if (fault_after[6] !== fault_before[6] || (fault_before[6] && fault_after !== fault_before))
+        fail($sformatf("cycle %0d: the fault event follows sm_ifu_fault_ready", cycle));
+      if (evict_ready_after !== evict_ready_before)
+        fail($sformatf("cycle %0d: ifu_l1i_evict_ready follows l1i_ifu_evict_valid", cycle));
+    end
+  end
+
+  // Periodic BIST switched off and on, and a slot interval below the smallest
+  task automatic bist_controls_test();
+    /*verilator no_inline_task*/
+    logic [31:0] slice_before;
+    logic [31:0] late_before;
+    logic [31:0] value;
+    longint unsigned start;
+    longint unsigned changes[$];
+    bit running_seen;
+    tb.safety_tests.wait_init();
+    wait_cycles(2000);
+
+    $display("progress: BIST_CONTROL.ENABLE cleared");
+    wr("BIST_CONTROL", 0);
+    wait_cycles(2 * FAST_INTERVAL);
+    field("BIST_SLICE", "SLICE", slice_before);
+    start = cycle;
+    running_seen = 0;
+    while (cycle - start < 10 * FAST_INTERVAL && error_count == 0) begin
+      field("STATUS", "BIST_RUNNING", value);
+      if (value != 0) running_seen = 1;
+      wait_cycles(8);
+    end
+    expect_value("STATUS.BIST_RUNNING seen over ten slots with BIST_CONTROL.ENABLE clear", running_seen, 0);
+    field("BIST_SLICE", "SLICE", value);
+    expect_value("BIST_SLICE.SLICE over ten slots with BIST_CONTROL.ENABLE clear", value, slice_before);
+
+    $display("progress: BIST_CONTROL.ENABLE set, SLICE_INTERVAL 100");
+    field("BIST_SLICE", "LATE", late_before);
+    wr("SLICE_INTERVAL", 100);
+    wr("BIST_CONTROL", 1);
+    start = cycle;
+    while (changes.size() < 12 && cycle - start < 40 * FAST_INTERVAL && error_count == 0) begin
+      field("BIST_SLICE", "SLICE", value);
+      if (value != slice_before) begin
+        changes.push_back(cycle);
+        slice_before = value;
+      end
+      wait_cycles(4);
+    end
+    checks++;
+    if (changes.size() < 12) fail($sformatf("only %0d slices started in 40 slots after BIST_CONTROL.ENABLE was set", changes.size()));
+    else begin
+      longint unsigned average = (changes[11] - changes[1]) / 10;
+      slot_gaps = 10;
+      $display("progress: slices 2 to 12 started %0d cycles apart on average at a SLICE_INTERVAL of 100", average);
+      if (average < SMALLEST_INTERVAL - 100)
+        fail($sformatf("slices started %0d cycles apart at a SLICE_INTERVAL of 100, which must act as %0d", average,
+                       SMALLEST_INTERVAL));
+    end
+    field("BIST_SLICE", "LATE", value);
+    expect_value("BIST_SLICE.LATE at a SLICE_INTERVAL of 100", value, late_before);
+    field("SLICE_INTERVAL", "INTERVAL", value);
+    expect_value("SLICE_INTERVAL stored as written", value, 100);
+    wr("SLICE_INTERVAL", FAST_INTERVAL);
+    trials++;
+  endtask
+
   // Safe state by request, then a clean pass
   task automatic enter_and_pass(string label);
     /*verilator no_inline_task*/
@@ -1017,7 +1170,8 @@ module kh_interface_tests
       "meet_redirect_entry": redirect_entry_test();
       "meet_evict_lookup": evict_lookup_test();
       "control_enables": control_enables_test();
-      "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i": wait_cycles(100);
+      "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent": wait_cycles(100);
+      "bist_controls": bist_controls_test();
       "meet_redirect_exit": redirect_exit_test();
       default: ;
     endcase
@@ -1029,7 +1183,7 @@ module kh_interface_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
     require(finished, "the interface sequence ran to its end");
-    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i"},
+    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent"},
             "interface outcomes were compared");
     case (name)
       "meet_first_cycle": require(trials == 3, "three first-cycle trials");
@@ -1054,6 +1208,11 @@ module kh_interface_tests
         require(l1i_requests_seen > 0, "L1I requests seen by the observer");
       end
       "meet_redirect_exit": require(exit_trials == 3, "three exit placements");
+      "ports_independent": begin
+        require(flip_cycles > 1000, "inputs changed inside more than 1000 cycles");
+        require(itlb_outstanding_most > 1 && l1i_outstanding_most > 1, "several requests outstanding at once");
+      end
+      "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
       "target_fault_stop": begin
         require(fault_redirects > 0, "target-fault redirects sent");
         require(requests_seen > 0, "new iTLB requests seen by the observer");
@@ -1073,6 +1232,9 @@ module kh_interface_tests
     if (active_test == "target_fault_stop")
       $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
                fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "ports_independent")
+      $display("interface: inputs changed inside %0d cycles, at most %0d iTLB and %0d L1I requests outstanding",
+               flip_cycles, itlb_outstanding_most, l1i_outstanding_most);
     if (active_test == "itlb_fault_no_l1i")
       $display("interface: %0d faulting translations, %0d L1I requests", faulting_translations, l1i_requests_seen);
     if (active_test == "l1i_corrected")
