@@ -1249,6 +1249,13 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        synchronized pin rise, each from reset: one entry, source ``PIN`` up to the same cycle and
        ``REQUEST`` after it, both fatal sticky bits set, exactly one fatal event of each source,
        and the pending and safe-state levels high
+   * - ``meet_limit_pin``
+     - From reset, with fixed latencies so that the run repeats exactly, ``DETECTED_LIMIT`` of 1 and
+       a parity upset in every bimodal row. A first run gives the cycle of the first error-limit
+       cause, and three more place the pin's synchronized rise one cycle before, in and one cycle
+       after it. The controller's cause nets (``u_safety.cause_limit`` and ``cause_pin``) confirm the
+       placement. One entry, source ``ERROR_LIMIT`` unless the pin came first, both fatal bits and
+       one fatal event of each source. A trial with both causes in one cycle is required
    * - ``meet_request_reenable``
      - ``SAFE_CONTROL`` written with 3 outside safe state enters with source ``REQUEST`` and leaves
        ``REENABLE`` clear. After ``CLEAN_PASS``, the same write in safe state must not exit within 300
@@ -1530,9 +1537,9 @@ top-level test checks.
      - None
      - Listed in ``dv/tests/known_issues.txt`` (``entry_budget_halted``)
    * - Meet: two or more safe-state causes
-     - ``meet_two_causes``, ``reg_races``
-     - Register request and pin only. Pairs with a BIST hard fault, a refused retirement or an error
-       limit: none
+     - ``meet_two_causes``, ``meet_limit_pin``, ``reg_races``
+     - Register request and pin, error limit and pin. Pairs with a BIST hard fault or a refused
+       retirement: none
    * - Meet: a safe-state cause and the exit conditions
      - ``safe_exit_request``, ``safe_exit_pin``, ``safe_exit_bist_fault``
      - A cause one cycle before and in the exit cycle keeps safe state with the permission clear
@@ -1697,3 +1704,14 @@ What the testbench does not check
   reached the way first would be taken for the scrub and fail the test.
 - The degraded test's upsets are random units, which a lookup may never read, and their counts are
   not checked.
+- ``meet_evict_lookup`` does not see the cycle in which a lookup is checked. It takes an old uop
+  after a new uop of the line, or more than 500 cycles after the notice, as a lookup after the
+  notice, and the 500 cycles are the test's own bound. A stale hit between the notice and the line's
+  first new uop passes.
+- In ``meet_event_clear`` the pin's event is chosen in the cycle after its bit is set, so no clear
+  falls between the set and the choice, and the drop of an unsent event is seen only in
+  ``sm_order``, where the event waits behind another.
+- ``meet_limit_pin`` relies on the run repeating exactly from reset and confirms the placement from
+  the controller's cause nets, which the ports do not show.
+- ``ports_independent`` inverts the inputs between clock edges, so it finds a combinational path
+  from a ready input to an output, but not an output that a design registers from the same input.

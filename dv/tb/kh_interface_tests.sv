@@ -1,4 +1,4 @@
-// Requests that meet at the top level
+// Interface rule tests
 
 module kh_interface_tests
   import kh_pkg::*;
@@ -16,14 +16,14 @@ module kh_interface_tests
   // Fault sources and severities of the interface specification
   localparam int unsigned SOURCE_REQUEST = 13;
   localparam int unsigned SOURCE_PIN = 14;
+  localparam int unsigned SOURCE_ERROR_LIMIT = 11;
   localparam int unsigned FATAL = 3;
-  localparam int unsigned ENTRY_LIMIT = 64;
   localparam int unsigned EXIT_LIMIT = 10;
   localparam int unsigned PASS_OPERATIONS = 57_280;
   localparam logic [31:0] ERROR_LIMIT_PATTERN = 32'h0005_0007;
 
-  // Eviction notices against lookups: a lookup checked by the notice reaches rename well within
-  // this many cycles with rename always ready, and the line's first new uop must come within the other
+  // With rename always ready, the uops of a lookup checked by the notice cycle reach rename well
+  // within the first bound. The line's first new uop must come within the second.
   localparam int unsigned OLD_UOP_LIMIT = 500;
   localparam int unsigned NEW_UOP_LIMIT = 3000;
   localparam int unsigned NOTICE_TRIALS = 12;
@@ -125,12 +125,21 @@ module kh_interface_tests
   // BIST enable and slot interval
   int unsigned slot_gaps;
 
+  // Error limit and pin as causes, timed by the controller's cause nets
+  bit cause_watch;
+  bit limit_cause_seen;
+  bit pin_cause_seen;
+  longint unsigned limit_cause_cycle;
+  longint unsigned pin_cause_cycle;
+  int unsigned coincident_trials;
+  int unsigned limit_trials;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
                         "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
-                        "bist_controls"};
+                        "bist_controls", "meet_limit_pin"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -142,6 +151,13 @@ module kh_interface_tests
     mispredict_max_delay = 8;
     if (name == "l1i_corrected") tb.trace_length = 8000;
     if (name == "meet_redirect_exit") mispredict_max_delay = 20;
+    if (name == "meet_limit_pin") begin
+      l1i_max_latency = 1;
+      l1i_ready_percent = 100;
+      itlb_max_latency = 1;
+      itlb_ready_percent = 100;
+      mispredict_max_delay = 1;
+    end
     if (name == "ports_independent") begin
       tb.trace_length = 6000;
       l1i_max_latency = 40;
@@ -305,6 +321,18 @@ module kh_interface_tests
         end
       end
       l1i_held = tb.ifu_l1i_req_valid && !tb.l1i_ifu_req_ready;
+
+      // First cycle of the error-limit and pin causes
+      if (cause_watch) begin
+        if (!limit_cause_seen && tb.dut.u_safety.cause_limit === 1'b1) begin
+          limit_cause_seen = 1;
+          limit_cause_cycle = cycle - 1;
+        end
+        if (!pin_cause_seen && tb.dut.u_safety.cause_pin === 1'b1) begin
+          pin_cause_seen = 1;
+          pin_cause_cycle = cycle - 1;
+        end
+      end
 
       // Prediction off during the init sweep
       if (init_watch && cycles_out_of_reset > INIT_CYCLES) init_watch = 0;
@@ -1052,6 +1080,91 @@ module kh_interface_tests
     trials++;
   endtask
 
+  // From reset, DETECTED_LIMIT 1 and a parity upset in every bimodal row, with the pin's
+  // synchronized rise placed in cycle pin_cycle after the upsets (none when negative). The run is
+  // deterministic, so a first trial without the pin gives the cycle of the error-limit cause.
+  task automatic limit_pin_trial(int pin_cycle, output longint unsigned limit_delay);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint unsigned upset_cycle;
+    longint unsigned from;
+    kh_ram_registry_pkg::ram_handle banks[2];
+    int unsigned expected_source;
+    string label;
+    fresh_reset();
+    tb.safety_tests.wait_init();
+    wait_cycles(2000);
+    wr("ERROR_LIMIT", 32'h0001_0000);
+    banks[0] = kh_ram_registry_pkg::lookup("tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram");
+    banks[1] = kh_ram_registry_pkg::lookup("tb.dut.u_bpu.u_tage.g_bimodal_bank[1].u_ram");
+    if (banks[0] == null || banks[1] == null) begin
+      fail("bimodal banks not in the RAM registry");
+      return;
+    end
+    limit_cause_seen = 0;
+    pin_cause_seen = 0;
+    cause_watch = 1;
+    from = tb.safety.cycle;
+    @(negedge clk);
+    upset_cycle = cycle;
+    foreach (banks[bank])
+      for (int row = 0; row < banks[bank].depth; row++) begin
+        kh_ram_registry_pkg::word_t bits = banks[bank].peek(row);
+        bits[0] ^= 1'b1;
+        banks[bank].poke(row, bits);
+      end
+    // The pin raised in cycle c is synchronized in cycle c + 2
+    if (pin_cycle >= 2) begin
+      repeat (pin_cycle - 2) @(posedge clk);
+      #0.5;
+      tb.safety.pin_driven = 1;
+      tb.safety.safe_request_async = 1'b1;
+    end
+    wait_cycles(400);
+    cause_watch = 0;
+    limit_delay = limit_cause_seen ? limit_cause_cycle - upset_cycle : 0;
+    checks++;
+    if (!limit_cause_seen) begin
+      fail("no error-limit cause within 400 cycles of the bimodal upsets");
+      return;
+    end
+    if (pin_cycle < 2) return;
+    checks++;
+    if (!pin_cause_seen) begin
+      fail("no pin cause within 400 cycles of the pin's rise");
+      return;
+    end
+    label = $sformatf("error limit in cycle %0d and pin in cycle %0d", limit_cause_cycle - upset_cycle,
+                      pin_cause_cycle - upset_cycle);
+    expected_source = limit_cause_cycle <= pin_cause_cycle ? SOURCE_ERROR_LIMIT : SOURCE_PIN;
+    rd("SAFE_STATUS", value);
+    expect_value({label, ": SAFE_STATUS.SAFE_STATE"}, get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
+    expect_value({label, ": SAFE_STATUS.ENTRIES"}, get(value, "SAFE_STATUS", "ENTRIES"), 1);
+    expect_value({label, ": SAFE_STATUS.SOURCE"}, get(value, "SAFE_STATUS", "SOURCE"), expected_source);
+    rd("ERROR_STATUS_1", value);
+    expect_value({label, ": ERROR_STATUS_1.ERROR_LIMIT fatal bit"}, get(value, "ERROR_STATUS_1", "ERROR_LIMIT") >> 3, 1);
+    expect_value({label, ": ERROR_STATUS_1.PIN fatal bit"}, get(value, "ERROR_STATUS_1", "PIN") >> 3, 1);
+    expect_value({label, ": fatal events of the error limit"}, tb.safety.count_events(SOURCE_ERROR_LIMIT, FATAL, from), 1);
+    expect_value({label, ": fatal events of the pin"}, tb.safety.count_events(SOURCE_PIN, FATAL, from), 1);
+    $display("progress: %s: source %0d", label, expected_source);
+    if (limit_cause_cycle == pin_cause_cycle) coincident_trials++;
+    limit_trials++;
+    trials++;
+    tb.safety.set_pin(0);
+  endtask
+
+  task automatic limit_pin_test();
+    /*verilator no_inline_task*/
+    longint unsigned limit_delay;
+    longint unsigned delay;
+    limit_pin_trial(-1, limit_delay);
+    if (error_count != 0) return;
+    $display("progress: the first error-limit cause comes %0d cycles after the bimodal upsets", limit_delay);
+    for (int offset = -1; offset <= 1 && error_count == 0; offset++) limit_pin_trial(int'(limit_delay) + offset, delay);
+    tb.safety.release_pin();
+    wait_cycles(1000);
+  endtask
+
   // Safe state by request, then a clean pass
   task automatic enter_and_pass(string label);
     /*verilator no_inline_task*/
@@ -1172,6 +1285,7 @@ module kh_interface_tests
       "control_enables": control_enables_test();
       "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent": wait_cycles(100);
       "bist_controls": bist_controls_test();
+      "meet_limit_pin": limit_pin_test();
       "meet_redirect_exit": redirect_exit_test();
       default: ;
     endcase
@@ -1213,6 +1327,7 @@ module kh_interface_tests
         require(itlb_outstanding_most > 1 && l1i_outstanding_most > 1, "several requests outstanding at once");
       end
       "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
+      "meet_limit_pin": require(coincident_trials > 0, "an error-limit cause and a pin cause in one cycle");
       "target_fault_stop": begin
         require(fault_redirects > 0, "target-fault redirects sent");
         require(requests_seen > 0, "new iTLB requests seen by the observer");
@@ -1232,6 +1347,9 @@ module kh_interface_tests
     if (active_test == "target_fault_stop")
       $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
                fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "meet_limit_pin")
+      $display("interface: %0d error-limit trials, %0d with the pin's cause in the same cycle", limit_trials,
+               coincident_trials);
     if (active_test == "ports_independent")
       $display("interface: inputs changed inside %0d cycles, at most %0d iTLB and %0d L1I requests outstanding",
                flip_cycles, itlb_outstanding_most, l1i_outstanding_most);
