@@ -1713,5 +1713,3 @@ What the testbench does not check
   ``sm_order``, where the event waits behind another.
 - ``meet_limit_pin`` relies on the run repeating exactly from reset and confirms the placement from
   the controller's cause nets, which the ports do not show.
-- ``ports_independent`` inverts the inputs between clock edges, so it finds a combinational path
-  from a ready input to an output, but not an output that a design registers from the same input.
