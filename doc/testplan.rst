@@ -1249,6 +1249,14 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        synchronized pin rise, each from reset: one entry, source ``PIN`` up to the same cycle and
        ``REQUEST`` after it, both fatal sticky bits set, exactly one fatal event of each source,
        and the pending and safe-state levels high
+   * - ``meet_decoder_redirect``
+     - A random program with 20 % control transfers, flushes and flush pairs, until three back-end
+       redirects have come in the cycle of a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``). Then, from reset, a ``REQUEST`` at a random cycle
+       during and after the init sweep, until a safe-state restart (``u_ftq.safety_ftq_restart_valid``)
+       meets a decoder redirect or 100 requests were made. At least one such restart is required.
+       The scoreboard checks the outcome, the first uop after the restart at the back-end target or
+       at the resume PC
    * - ``meet_limit_pin``
      - From reset, with fixed latencies so that the run repeats exactly, ``DETECTED_LIMIT`` of 1 and
        a parity upset in every bimodal row. A first run gives the cycle of the first error-limit
@@ -1491,8 +1499,8 @@ top-level test checks.
      - ``reset_first_cycle``, ``meet_first_cycle``
      - As above
    * - Meet: back-end redirect and a decoder redirect
-     - None
-     - No test places the two in one cycle; ``random_*`` and ``btb_bogus_*`` check only the stream
+     - ``meet_decoder_redirect``
+     - Three or more in one cycle, found by a probe; the stream after them
    * - Meet: two back-end redirects in consecutive cycles
      - ``redirect_offsets``, ``random_*``
      - Flush pairs; the first uop after them is at the second target
@@ -1530,9 +1538,9 @@ top-level test checks.
        at the target's window for 3 to 0 cycles before. Exit: the first request after the redirect
        at the target's window for an exit one cycle before, in and one cycle after it
    * - Meet: safe-state entry or exit and a decoder redirect
-     - None
-     - ``apb_safety`` and ``random_*`` toggle the pin during runs with decoder redirects and check
-       only the stream
+     - ``meet_decoder_redirect``
+     - An entry's restart in the cycle of a decoder redirect, found by a probe; the stream after it.
+       An exit: none
    * - Meet: safe-state entry while delivery is halted behind a trap uop
      - None
      - Listed in ``dv/tests/known_issues.txt`` (``entry_budget_halted``)

@@ -34,6 +34,7 @@ module kh_interface_tests
   localparam int unsigned FETCH_SLOTS = 8;
   localparam int unsigned SMALLEST_INTERVAL = 1024;
   localparam int unsigned FAST_INTERVAL = 1024;
+  localparam int unsigned DECODER_MEETS = 3;
 
   // Pin raised in cycle 0: synchronized in cycle 2, bit set at its end, event two cycles later
   localparam int unsigned EARLIEST_PIN_EVENT = 4;
@@ -134,12 +135,18 @@ module kh_interface_tests
   int unsigned coincident_trials;
   int unsigned limit_trials;
 
+  // Decoder redirects met by a back-end redirect or a safe-state restart
+  bit decoder_watch;
+  int unsigned backend_meets;
+  int unsigned restart_meets;
+  int unsigned decoder_redirects;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
                         "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
-                        "bist_controls", "meet_limit_pin"};
+                        "bist_controls", "meet_limit_pin", "meet_decoder_redirect"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -151,6 +158,10 @@ module kh_interface_tests
     mispredict_max_delay = 8;
     if (name == "l1i_corrected") tb.trace_length = 8000;
     if (name == "meet_redirect_exit") mispredict_max_delay = 20;
+    if (name == "meet_decoder_redirect") begin
+      flush_permille = 40;
+      flush_pair_permille = 5;
+    end
     if (name == "meet_limit_pin") begin
       l1i_max_latency = 1;
       l1i_ready_percent = 100;
@@ -187,7 +198,7 @@ module kh_interface_tests
     if (!is_test(name)) return 0;
     load();
     case (name)
-      "meet_redirect_entry": tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
+      "meet_redirect_entry", "meet_decoder_redirect": tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
       "meet_evict_lookup": notice_program();
       "itlb_fault_no_l1i": begin
         tb.random_program(tb.make_mix(30, 10, 0, 50), 1, 16384);
@@ -332,6 +343,13 @@ module kh_interface_tests
           pin_cause_seen = 1;
           pin_cause_cycle = cycle - 1;
         end
+      end
+
+      // Decoder redirects at the FTQ's input against the back-end and safe-state restarts
+      if (decoder_watch && tb.dut.u_ftq.deliver_ftq_redirect_valid === 1'b1) begin
+        decoder_redirects++;
+        if (tb.be_ifu_redirect_valid) backend_meets++;
+        if (tb.dut.u_ftq.safety_ftq_restart_valid === 1'b1) restart_meets++;
       end
 
       // Prediction off during the init sweep
@@ -1165,6 +1183,37 @@ module kh_interface_tests
     wait_cycles(1000);
   endtask
 
+  // Back-end redirects and safe-state restarts in the cycle of a decoder redirect
+  task automatic decoder_redirect_test();
+    /*verilator no_inline_task*/
+    int attempts = 0;
+    tb.safety_tests.wait_init();
+    decoder_watch = 1;
+    while (backend_meets < DECODER_MEETS && attempts < 200 && error_count == 0) begin
+      wait_cycles(100);
+      attempts++;
+    end
+    $display("progress: %0d back-end redirects in the cycle of a decoder redirect", backend_meets);
+    flush_permille = 0;
+    flush_pair_permille = 0;
+
+    // Register requests at random cycles after reset, while the init sweep leaves every jump to the decoder
+    attempts = 0;
+    while (restart_meets < DECODER_MEETS && attempts < 100 && error_count == 0) begin
+      logic [31:0] value;
+      fresh_reset();
+      wait_cycles($urandom_range(1200, 200));
+      wr("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+      wait_cycles(300);
+      field("SAFE_STATUS", "SAFE_STATE", value);
+      expect_value("SAFE_STATUS.SAFE_STATE after a request", value, 1);
+      attempts++;
+    end
+    decoder_watch = 0;
+    $display("progress: %0d safe-state restarts in the cycle of a decoder redirect, %0d requests", restart_meets, attempts);
+    trials++;
+  endtask
+
   // Safe state by request, then a clean pass
   task automatic enter_and_pass(string label);
     /*verilator no_inline_task*/
@@ -1286,6 +1335,7 @@ module kh_interface_tests
       "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent": wait_cycles(100);
       "bist_controls": bist_controls_test();
       "meet_limit_pin": limit_pin_test();
+      "meet_decoder_redirect": decoder_redirect_test();
       "meet_redirect_exit": redirect_exit_test();
       default: ;
     endcase
@@ -1328,6 +1378,10 @@ module kh_interface_tests
       end
       "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
       "meet_limit_pin": require(coincident_trials > 0, "an error-limit cause and a pin cause in one cycle");
+      "meet_decoder_redirect": begin
+        require(backend_meets >= DECODER_MEETS, "back-end redirects in the cycle of a decoder redirect");
+        require(restart_meets > 0, "a safe-state restart in the cycle of a decoder redirect");
+      end
       "target_fault_stop": begin
         require(fault_redirects > 0, "target-fault redirects sent");
         require(requests_seen > 0, "new iTLB requests seen by the observer");
@@ -1347,6 +1401,9 @@ module kh_interface_tests
     if (active_test == "target_fault_stop")
       $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
                fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "meet_decoder_redirect")
+      $display("interface: %0d decoder redirects, %0d met by a back-end redirect, %0d by a safe-state restart",
+               decoder_redirects, backend_meets, restart_meets);
     if (active_test == "meet_limit_pin")
       $display("interface: %0d error-limit trials, %0d with the pin's cause in the same cycle", limit_trials,
                coincident_trials);
