@@ -1249,14 +1249,6 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        synchronized pin rise, each from reset: one entry, source ``PIN`` up to the same cycle and
        ``REQUEST`` after it, both fatal sticky bits set, exactly one fatal event of each source,
        and the pending and safe-state levels high
-   * - ``meet_decoder_redirect``
-     - A random program with 20 % control transfers, flushes and flush pairs, until three back-end
-       redirects have come in the cycle of a decoder redirect at the FTQ's input
-       (``u_ftq.deliver_ftq_redirect_valid``). Then, from reset, a ``REQUEST`` at a random cycle
-       during and after the init sweep, until a safe-state restart (``u_ftq.safety_ftq_restart_valid``)
-       meets a decoder redirect or 100 requests were made. At least one such restart is required.
-       The scoreboard checks the outcome, the first uop after the restart at the back-end target or
-       at the resume PC
    * - ``meet_limit_pin``
      - From reset, with fixed latencies so that the run repeats exactly, ``DETECTED_LIMIT`` of 1 and
        a parity upset in every bimodal row. A first run gives the cycle of the first error-limit
@@ -1283,6 +1275,30 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        each from reset. The entry must reach its first safe-state iTLB request within 64 cycles,
        the first iTLB request that starts after the redirect must be for the window of the last
        redirect's target, and the unit must be in safe state
+   * - ``meet_redirect_exit``
+     - After a clean pass in safe state, ``REENABLE`` is written so that ``ifu_sm_safe_state`` falls
+       one cycle before, in and one cycle after the cycle of a back-end mispredict, from a first exit
+       that measures the cycles from the access phase to the fall. The first iTLB request that starts
+       after the redirect must be for the window of the last redirect's target, and the unit must be
+       out of safe state with the micro-op cache empty
+   * - ``meet_entry_halted``
+     - Five times from reset, a ``REQUEST`` while delivery waits behind an illegal-instruction trap
+       uop, with commit latency 150 so that the wait is long. ``ifu_sm_safe_state`` must be high 20
+       cycles later while delivery still waits, and the first iTLB request after the trap's flush
+       must be for the window of its target
+   * - ``meet_decoder_redirect``
+     - A random program with 20 % control transfers, flushes and flush pairs, until three back-end
+       redirects have come in the cycle of a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``). Then, from reset, a ``REQUEST`` at a random cycle
+       during and after the init sweep, until a safe-state restart (``u_ftq.safety_ftq_restart_valid``)
+       meets a decoder redirect or 100 requests were made. At least one such restart is required.
+       The scoreboard checks that the first uop after the restart is at the back-end target or at
+       the resume PC
+   * - ``meet_commit_younger``
+     - A random program with 20 % control transfers. In the cycle of every back-end mispredict the
+       testbench replaces the commit port's update with one that names the entry after X's, which
+       the unit must ignore. At least 50 such updates; the scoreboard, the FTQ's checkers and the
+       watchdog judge the run
    * - ``meet_evict_lookup``
      - A loop of nine instructions in one 64-byte line runs from the micro-op cache, and twelve
        times a directed eviction notice for the line rewrites the operand fields of its eight
@@ -1290,6 +1306,21 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        checked by then, so none may come after a uop of the new bytes or more than 500 cycles after
        the notice, a new uop must come within 3,000 cycles, and at least one trial must deliver old
        uops after the notice
+   * - ``ports_independent``
+     - A random program with long and random latencies, backpressure, flushes and eviction notices.
+       In every cycle from the second after reset the testbench inverts ``itlb_ifu_req_ready``,
+       ``l1i_ifu_req_ready``, ``rename_ifu_ready``, ``sm_ifu_fault_ready`` and
+       ``l1i_ifu_evict_valid`` between clock edges and puts them back before the next edge. The
+       iTLB, L1I and fault-event requests with their payloads, the rename lanes with their uops and
+       ``ifu_l1i_evict_ready`` must not change meanwhile. The iTLB and the L1I must never have more
+       than 8 requests without a response
+   * - ``target_fault_stop``
+     - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
+       until the next redirect, for the target's window or any other
+   * - ``itlb_fault_no_l1i``
+     - A paged random program with page faults or iTLB access faults on 40 % of its pages. No L1I
+       request may carry the ID of a translation that faulted until the iTLB takes a new request
+       with that ID
    * - ``l1i_corrected``
      - A random program, bare or paged, with 30 % of its chunks returned ``L1I_CORRECTED``, half of
        them once and half always. Every uop must match the reference and no hardware-error trap may
@@ -1302,32 +1333,11 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        must not rise. Set again, the cache must deliver. With ``EVENT_ENABLE`` 0111 a request sets
        its fatal bit and sends no event, and ``ifu_sm_fault_pending`` and ``STATUS.FAULT_PENDING``
        follow ``PENDING_ENABLE`` within three cycles of each write and fall when the bits are cleared
-   * - ``meet_redirect_exit``
-     - After a clean pass in safe state, ``REENABLE`` is written so that ``ifu_sm_safe_state`` falls
-       one cycle before, in and one cycle after the cycle of a back-end mispredict, from a first exit
-       that measures the cycles from the access phase to the fall. The first iTLB request that starts
-       after the redirect must be for the window of the last redirect's target, and the unit must be
-       out of safe state with the micro-op cache empty
-   * - ``target_fault_stop``
-     - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
-       until the next redirect, for the target's window or any other
-   * - ``ports_independent``
-     - A random program with long and random latencies, backpressure, flushes and eviction notices.
-       In every cycle from the second after reset the testbench inverts ``itlb_ifu_req_ready``,
-       ``l1i_ifu_req_ready``, ``rename_ifu_ready``, ``sm_ifu_fault_ready`` and
-       ``l1i_ifu_evict_valid`` between clock edges and puts them back before the next edge. The
-       iTLB, L1I and fault-event requests with their payloads, the rename lanes with their uops and
-       ``ifu_l1i_evict_ready`` must not change meanwhile. The iTLB and the L1I must never have more
-       than 8 requests without a response
    * - ``bist_controls``
      - With ``BIST_CONTROL.ENABLE`` clear, ``STATUS.BIST_RUNNING`` read every few cycles over ten
        slots of 1,024 cycles must stay low and ``BIST_SLICE.SLICE`` must not change. Set again with
        ``SLICE_INTERVAL`` at 100, slices 2 to 12 must start at least 924 cycles apart on average,
        with no late run, and the interval must read back as written
-   * - ``itlb_fault_no_l1i``
-     - A paged random program with page faults or iTLB access faults on 40 % of its pages. No L1I
-       request may carry the ID of a translation that faulted until the iTLB takes a new request
-       with that ID
 
 Traceability
 ~~~~~~~~~~~~
@@ -1402,9 +1412,10 @@ top-level test checks.
      - ``target_fault_stop``; every test for the target's window
      - No new iTLB request until the next redirect
    * - Commit port and its ignored updates
-     - Every test, ``reset_first_cycle``
+     - Every test, ``reset_first_cycle``, ``meet_commit_younger``
      - The model sends the documented updates, repeated indices included; a random index in the
-       first cycle after reset. An update naming a free entry later in a run: none
+       first cycle after reset; the entry after a mispredict's, younger or free
+       (``meet_commit_younger``)
    * - APB4 port: no wait state, ``PSLVERR``, read data
      - ``reg_errors``, ``reg_access``, ``apb_safety``, every APB access
      - The APB master checks every answer against the register map
@@ -1514,8 +1525,9 @@ top-level test checks.
      - Every test
      - The lanes are taken and dropped by the model; any old-path uop afterwards fails
    * - Meet: mispredict and a commit update
-     - Every test with mispredicts
-     - Both in one cycle. A commit naming an entry younger than X's: none, the model never sends one
+     - Every test with mispredicts, ``meet_commit_younger``
+     - Both in one cycle; an update naming the entry after X's in every mispredict cycle
+       (``meet_commit_younger``)
    * - Meet: flush and a commit update
      - ``random_*``
      - The stream after the flush
@@ -1542,8 +1554,8 @@ top-level test checks.
      - An entry's restart in the cycle of a decoder redirect, found by a probe; the stream after it.
        An exit: none
    * - Meet: safe-state entry while delivery is halted behind a trap uop
-     - None
-     - Listed in ``dv/tests/known_issues.txt`` (``entry_budget_halted``)
+     - ``meet_entry_halted``
+     - The mode changes within 20 cycles and the trap's flush restarts fetch at its target
    * - Meet: two or more safe-state causes
      - ``meet_two_causes``, ``meet_limit_pin``, ``reg_races``
      - Register request and pin, error limit and pin. Pairs with a BIST hard fault or a refused

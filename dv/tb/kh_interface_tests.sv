@@ -35,6 +35,8 @@ module kh_interface_tests
   localparam int unsigned SMALLEST_INTERVAL = 1024;
   localparam int unsigned FAST_INTERVAL = 1024;
   localparam int unsigned DECODER_MEETS = 3;
+  localparam int unsigned HALTED_TRIALS = 5;
+  localparam int unsigned HALTED_ENTRY_LIMIT = 20;
 
   // Pin raised in cycle 0: synchronized in cycle 2, bit set at its end, event two cycles later
   localparam int unsigned EARLIEST_PIN_EVENT = 4;
@@ -141,12 +143,17 @@ module kh_interface_tests
   int unsigned restart_meets;
   int unsigned decoder_redirects;
 
+  // Commit updates naming a younger entry, and requests behind a trap uop
+  int unsigned younger_commits;
+  int unsigned halted_trials;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
                         "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
-                        "bist_controls", "meet_limit_pin", "meet_decoder_redirect"};
+                        "bist_controls", "meet_limit_pin", "meet_decoder_redirect", "meet_commit_younger",
+                        "meet_entry_halted"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -154,10 +161,18 @@ module kh_interface_tests
     if (!is_test(name)) return 0;
     active_test = name;
     busy = 1;
-    tb.trace_length = name == "meet_first_cycle" ? 6000 : 60000;
+    // Tests that end in safe state, whose fetch is slow, keep the trace short
+    tb.trace_length = name inside {"meet_request_reenable", "meet_redirect_exit", "meet_evict_lookup", "bist_controls"} ?
+        60000 : 10000;
+    if (name == "control_enables") tb.trace_length = 20000;
     mispredict_max_delay = 8;
     if (name == "l1i_corrected") tb.trace_length = 8000;
     if (name == "meet_redirect_exit") mispredict_max_delay = 20;
+    if (name == "meet_commit_younger") begin
+      tb.trace_length = 8000;
+      busy = 0;
+    end
+    if (name == "meet_entry_halted") commit_latency = 150;
     if (name == "meet_decoder_redirect") begin
       flush_permille = 40;
       flush_pair_permille = 5;
@@ -198,7 +213,9 @@ module kh_interface_tests
     if (!is_test(name)) return 0;
     load();
     case (name)
-      "meet_redirect_entry", "meet_decoder_redirect": tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
+      "meet_redirect_entry", "meet_decoder_redirect", "meet_commit_younger":
+        tb.random_program(tb.make_mix(30, 20, 0, 60), 0);
+      "meet_entry_halted": tb.random_program(tb.make_mix(30, 8, 3, 60), 0);
       "meet_evict_lookup": notice_program();
       "itlb_fault_no_l1i": begin
         tb.random_program(tb.make_mix(30, 10, 0, 50), 1, 16384);
@@ -1214,6 +1231,82 @@ module kh_interface_tests
     trials++;
   endtask
 
+  // In the cycle of every back-end mispredict, a commit update that names the entry after X's
+  always @(posedge clk) begin
+    if (active_test == "meet_commit_younger" && rst_n && tb.be_ifu_redirect_valid
+        && tb.be_ifu_redirect.kind == REDIRECT_MISPREDICT) begin
+      logic [FTQ_INDEX_WIDTH-1:0] younger;
+      younger = tb.be_ifu_redirect.ftq_index + 1'b1;
+      #0.1;
+      tb.backend.commit_valid = 1'b1;
+      tb.backend.commit_ftq_index = younger;
+      younger_commits++;
+    end
+  end
+
+  // A register request while delivery waits behind a trap uop
+  task automatic entry_halted_test();
+    /*verilator no_inline_task*/
+    int attempts = 0;
+    while (halted_trials < HALTED_TRIALS && attempts < 20 && error_count == 0) begin
+      longint unsigned start;
+      longint unsigned request_at;
+      int unsigned flushes_before;
+      bit halted = 0;
+      attempts++;
+      fresh_reset();
+      tb.safety_tests.wait_init();
+      wait_cycles($urandom_range(3000, 200));
+
+      // Wait for a trap uop to halt delivery
+      start = cycle;
+      while (!halted && cycle - start < 20000 && error_count == 0) begin
+        @(posedge clk);
+        #0.1;
+        halted = tb.backend.mode == tb.backend.MODE_TRAP;
+      end
+      if (!halted) continue;
+      flushes_before = flush_count;
+      wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+      request_at = cycle;
+      wait_cycles(HALTED_ENTRY_LIMIT);
+      if (flush_count != flushes_before) begin
+        $display("progress: halted trial: the trap's flush came within %0d cycles of the request; retried", HALTED_ENTRY_LIMIT);
+        continue;
+      end
+      expect_bit($sformatf("ifu_sm_safe_state %0d cycles after a request while halted behind a trap uop", HALTED_ENTRY_LIMIT),
+                 tb.ifu_sm_safe_state, 1'b1);
+      expect_bit("delivery still halted behind the trap uop", tb.backend.mode == tb.backend.MODE_TRAP, 1'b1);
+      $display("progress: halted trial %0d: request in cycle %0d while halted, safe state from cycle %0d", halted_trials,
+               request_at, tb.safety_tests.safe_rise_cycle);
+
+      // The trap's flush restarts fetch at its target
+      start = cycle;
+      while (!tb.be_ifu_redirect_valid && cycle - start < 3000 && error_count == 0) begin
+        @(posedge clk);
+        #0.1;
+      end
+      checks++;
+      if (!tb.be_ifu_redirect_valid) begin
+        fail("no back-end redirect within 3000 cycles of a request while halted behind a trap uop");
+        return;
+      end
+      watch_from = cycle;
+      request_seen = 0;
+      watch_request = 1;
+      wait_cycles(200);
+      watch_request = 0;
+      checks++;
+      if (!request_seen) fail("no iTLB request after the trap's flush");
+      else if (request_vaddr != window_base(target_at_request))
+        fail($sformatf("first iTLB request after the trap's flush in cycle %0d is for %h in cycle %0d, expected the window %h of the target of the last redirect in cycle %0d",
+                       watch_from, request_vaddr, request_cycle, window_base(target_at_request), redirect_cycle_at_request));
+      wait_cycles(1000);
+      halted_trials++;
+      trials++;
+    end
+  endtask
+
   // Safe state by request, then a clean pass
   task automatic enter_and_pass(string label);
     /*verilator no_inline_task*/
@@ -1336,6 +1429,8 @@ module kh_interface_tests
       "bist_controls": bist_controls_test();
       "meet_limit_pin": limit_pin_test();
       "meet_decoder_redirect": decoder_redirect_test();
+      "meet_commit_younger": wait_cycles(100);
+      "meet_entry_halted": entry_halted_test();
       "meet_redirect_exit": redirect_exit_test();
       default: ;
     endcase
@@ -1347,7 +1442,8 @@ module kh_interface_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
     require(finished, "the interface sequence ran to its end");
-    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent"},
+    require(checks > 0 || name inside {"l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent",
+                                       "meet_commit_younger"},
             "interface outcomes were compared");
     case (name)
       "meet_first_cycle": require(trials == 3, "three first-cycle trials");
@@ -1378,6 +1474,8 @@ module kh_interface_tests
       end
       "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
       "meet_limit_pin": require(coincident_trials > 0, "an error-limit cause and a pin cause in one cycle");
+      "meet_commit_younger": require(younger_commits >= 50, "50 commit updates naming a younger entry");
+      "meet_entry_halted": require(halted_trials == HALTED_TRIALS, "every request while halted behind a trap");
       "meet_decoder_redirect": begin
         require(backend_meets >= DECODER_MEETS, "back-end redirects in the cycle of a decoder redirect");
         require(restart_meets > 0, "a safe-state restart in the cycle of a decoder redirect");
@@ -1401,6 +1499,8 @@ module kh_interface_tests
     if (active_test == "target_fault_stop")
       $display("interface: %0d target-fault redirects, %0d iTLB requests before the next redirect, %0d new iTLB requests in all",
                fault_redirects, requests_after_fault, requests_seen);
+    if (active_test == "meet_commit_younger")
+      $display("interface: %0d commit updates naming the entry after a mispredict's", younger_commits);
     if (active_test == "meet_decoder_redirect")
       $display("interface: %0d decoder redirects, %0d met by a back-end redirect, %0d by a safe-state restart",
                decoder_redirects, backend_meets, restart_meets);
