@@ -1256,6 +1256,12 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        after it. The controller's cause nets (``u_safety.cause_limit`` and ``cause_pin``) confirm the
        placement. One entry, source ``ERROR_LIMIT`` unless the pin came first, both fatal bits and
        one fatal event of each source. A trial with both causes in one cycle is required
+   * - ``meet_bist_request``
+     - The same with bit 1 of bimodal bank 0, row 5 stuck at zero from a fixed cycle after reset, and
+       a ``REQUEST`` whose access phase falls one cycle before, in and one cycle after the BIST hard
+       fault's cause (``u_safety.cause_bist`` and ``cause_request``). One entry, source the bimodal
+       table unless the request came first, both fatal bits and one fatal event of each source. A
+       trial with both causes in one cycle is required
    * - ``meet_request_reenable``
      - ``SAFE_CONTROL`` written with 3 outside safe state enters with source ``REQUEST`` and leaves
        ``REENABLE`` clear. After ``CLEAN_PASS``, the same write in safe state must not exit within 300
@@ -1557,9 +1563,9 @@ top-level test checks.
      - ``meet_entry_halted``
      - The mode changes within 20 cycles and the trap's flush restarts fetch at its target
    * - Meet: two or more safe-state causes
-     - ``meet_two_causes``, ``meet_limit_pin``, ``reg_races``
-     - Register request and pin, error limit and pin. Pairs with a BIST hard fault or a refused
-       retirement: none
+     - ``meet_two_causes``, ``meet_limit_pin``, ``meet_bist_request``, ``reg_races``
+     - Register request and pin, error limit and pin, BIST hard fault and register request. A pair
+       with a refused retirement: none
    * - Meet: a safe-state cause and the exit conditions
      - ``safe_exit_request``, ``safe_exit_pin``, ``safe_exit_bist_fault``
      - A cause one cycle before and in the exit cycle keeps safe state with the permission clear
@@ -1731,5 +1737,5 @@ What the testbench does not check
 - In ``meet_event_clear`` the pin's event is chosen in the cycle after its bit is set, so no clear
   falls between the set and the choice, and the drop of an unsent event is seen only in
   ``sm_order``, where the event waits behind another.
-- ``meet_limit_pin`` relies on the run repeating exactly from reset and confirms the placement from
-  the controller's cause nets, which the ports do not show.
+- ``meet_limit_pin`` and ``meet_bist_request`` rely on the run repeating exactly from reset and
+  confirm the placement from the controller's cause nets, which the ports do not show.

@@ -17,6 +17,9 @@ module kh_interface_tests
   localparam int unsigned SOURCE_REQUEST = 13;
   localparam int unsigned SOURCE_PIN = 14;
   localparam int unsigned SOURCE_ERROR_LIMIT = 11;
+  localparam int unsigned SOURCE_BIMODAL = 2;
+  localparam int unsigned STUCK_ROW = 5;
+  localparam int unsigned STUCK_BIT = 1;
   localparam int unsigned FATAL = 3;
   localparam int unsigned EXIT_LIMIT = 10;
   localparam int unsigned PASS_OPERATIONS = 57_280;
@@ -147,13 +150,21 @@ module kh_interface_tests
   int unsigned younger_commits;
   int unsigned halted_trials;
 
+  // BIST hard fault and register request as causes
+  bit bist_watch;
+  bit bist_cause_seen;
+  bit request_cause_seen;
+  longint unsigned bist_cause_cycle;
+  longint unsigned request_cause_cycle;
+  int unsigned bist_coincident_trials;
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
     return name inside {"meet_first_cycle", "meet_two_causes", "meet_request_reenable", "meet_event_clear",
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
                         "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
                         "bist_controls", "meet_limit_pin", "meet_decoder_redirect", "meet_commit_younger",
-                        "meet_entry_halted"};
+                        "meet_entry_halted", "meet_bist_request"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -177,7 +188,7 @@ module kh_interface_tests
       flush_permille = 40;
       flush_pair_permille = 5;
     end
-    if (name == "meet_limit_pin") begin
+    if (name inside {"meet_limit_pin", "meet_bist_request"}) begin
       l1i_max_latency = 1;
       l1i_ready_percent = 100;
       itlb_max_latency = 1;
@@ -359,6 +370,18 @@ module kh_interface_tests
         if (!pin_cause_seen && tb.dut.u_safety.cause_pin === 1'b1) begin
           pin_cause_seen = 1;
           pin_cause_cycle = cycle - 1;
+        end
+      end
+
+      // First cycle of the BIST hard-fault and register-request causes
+      if (bist_watch) begin
+        if (!bist_cause_seen && tb.dut.u_safety.cause_bist === 1'b1) begin
+          bist_cause_seen = 1;
+          bist_cause_cycle = cycle - 1;
+        end
+        if (!request_cause_seen && tb.dut.u_safety.cause_request === 1'b1) begin
+          request_cause_seen = 1;
+          request_cause_cycle = cycle - 1;
         end
       end
 
@@ -1307,6 +1330,79 @@ module kh_interface_tests
     end
   endtask
 
+  // From reset, a bimodal bit stuck at a fixed cycle, and a REQUEST whose access phase is placed at
+  // request_cycle after it (none when zero). The run repeats exactly, so a first trial without the
+  // request gives the cycle of the BIST hard fault's cause.
+  task automatic bist_request_trial(int request_cycle, output longint unsigned fault_delay);
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    longint unsigned stick_cycle;
+    longint unsigned from;
+    longint unsigned start;
+    int unsigned expected_source;
+    string label;
+    fault_delay = 0;
+    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.release_bit(STUCK_ROW, STUCK_BIT);
+    fresh_reset();
+    tb.safety_tests.wait_init();
+    wait_cycles(100);
+    bist_cause_seen = 0;
+    request_cause_seen = 0;
+    bist_watch = 1;
+    from = tb.safety.cycle;
+    @(negedge clk);
+    stick_cycle = cycle;
+    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.stick_bit(STUCK_ROW, STUCK_BIT, 1'b0);
+    if (request_cycle >= 1) begin
+      repeat (request_cycle - 1) @(posedge clk);
+      wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
+    end
+    start = cycle;
+    while (!bist_cause_seen && cycle - start < 100 * FAST_INTERVAL && error_count == 0) wait_cycles(64);
+    wait_cycles(200);
+    bist_watch = 0;
+    checks++;
+    if (!bist_cause_seen) begin
+      fail($sformatf("no BIST hard-fault cause within %0d cycles of the stuck bimodal bit", 100 * FAST_INTERVAL));
+      return;
+    end
+    fault_delay = bist_cause_cycle - stick_cycle;
+    if (request_cycle < 1) return;
+    checks++;
+    if (!request_cause_seen) begin
+      fail("no register-request cause after the REQUEST write");
+      return;
+    end
+    label = $sformatf("BIST hard fault in cycle %0d and request in cycle %0d", bist_cause_cycle - stick_cycle,
+                      request_cause_cycle - stick_cycle);
+    expected_source = bist_cause_cycle <= request_cause_cycle ? SOURCE_BIMODAL : SOURCE_REQUEST;
+    rd("SAFE_STATUS", value);
+    expect_value({label, ": SAFE_STATUS.SAFE_STATE"}, get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
+    expect_value({label, ": SAFE_STATUS.ENTRIES"}, get(value, "SAFE_STATUS", "ENTRIES"), 1);
+    expect_value({label, ": SAFE_STATUS.SOURCE"}, get(value, "SAFE_STATUS", "SOURCE"), expected_source);
+    rd("ERROR_STATUS_0", value);
+    expect_value({label, ": ERROR_STATUS_0.BIMODAL fatal bit"}, get(value, "ERROR_STATUS_0", "BIMODAL") >> 3, 1);
+    rd("ERROR_STATUS_1", value);
+    expect_value({label, ": ERROR_STATUS_1.REQUEST fatal bit"}, get(value, "ERROR_STATUS_1", "REQUEST") >> 3, 1);
+    expect_value({label, ": fatal events of the bimodal table"}, tb.safety.count_events(SOURCE_BIMODAL, FATAL, from), 1);
+    expect_value({label, ": fatal events of the register request"}, tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 1);
+    $display("progress: %s: source %0d", label, expected_source);
+    if (bist_cause_cycle == request_cause_cycle) bist_coincident_trials++;
+    trials++;
+  endtask
+
+  task automatic bist_request_test();
+    /*verilator no_inline_task*/
+    longint unsigned fault_delay;
+    longint unsigned delay;
+    bist_request_trial(0, fault_delay);
+    if (error_count != 0) return;
+    $display("progress: the BIST hard fault's cause comes %0d cycles after the bit was stuck", fault_delay);
+    for (int offset = -1; offset <= 1 && error_count == 0; offset++) bist_request_trial(int'(fault_delay) + offset, delay);
+    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.release_bit(STUCK_ROW, STUCK_BIT);
+    wait_cycles(1000);
+  endtask
+
   // Safe state by request, then a clean pass
   task automatic enter_and_pass(string label);
     /*verilator no_inline_task*/
@@ -1428,6 +1524,7 @@ module kh_interface_tests
       "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent": wait_cycles(100);
       "bist_controls": bist_controls_test();
       "meet_limit_pin": limit_pin_test();
+      "meet_bist_request": bist_request_test();
       "meet_decoder_redirect": decoder_redirect_test();
       "meet_commit_younger": wait_cycles(100);
       "meet_entry_halted": entry_halted_test();
@@ -1474,6 +1571,7 @@ module kh_interface_tests
       end
       "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
       "meet_limit_pin": require(coincident_trials > 0, "an error-limit cause and a pin cause in one cycle");
+      "meet_bist_request": require(bist_coincident_trials > 0, "a BIST hard-fault cause and a register request in one cycle");
       "meet_commit_younger": require(younger_commits >= 50, "50 commit updates naming a younger entry");
       "meet_entry_halted": require(halted_trials == HALTED_TRIALS, "every request while halted behind a trap");
       "meet_decoder_redirect": begin
