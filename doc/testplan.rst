@@ -1262,6 +1262,13 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        fault's cause (``u_safety.cause_bist`` and ``cause_request``). One entry, source the bimodal
        table unless the request came first, both fatal bits and one fatal event of each source. A
        trial with both causes in one cycle is required
+   * - ``meet_retire_request``
+     - As ``meet_bist_request`` with bit 20 of way 2 of BTB bank 0, row 7 stuck at zero, while
+       ``RETIRE`` holds way 0 from software, ``RETIRE_LIMIT`` is 1 and ``WAY_LIMIT`` is 0, so that
+       BIST's retirement of way 2 is refused (``u_safety.cause_retire``). One entry, source
+       ``RETIRE_LIMIT`` unless the request came first, both fatal bits, one fatal event of each
+       source and ``RETIRE`` still holding way 0 alone. A trial with both causes in one cycle is
+       required
    * - ``meet_request_reenable``
      - ``SAFE_CONTROL`` written with 3 outside safe state enters with source ``REQUEST`` and leaves
        ``REENABLE`` clear. After ``CLEAN_PASS``, the same write in safe state must not exit within 300
@@ -1563,9 +1570,10 @@ top-level test checks.
      - ``meet_entry_halted``
      - The mode changes within 20 cycles and the trap's flush restarts fetch at its target
    * - Meet: two or more safe-state causes
-     - ``meet_two_causes``, ``meet_limit_pin``, ``meet_bist_request``, ``reg_races``
-     - Register request and pin, error limit and pin, BIST hard fault and register request. A pair
-       with a refused retirement: none
+     - ``meet_two_causes``, ``meet_limit_pin``, ``meet_bist_request``, ``meet_retire_request``,
+       ``reg_races``
+     - Register request and pin, error limit and pin, BIST hard fault and register request, refused
+       retirement and register request
    * - Meet: a safe-state cause and the exit conditions
      - ``safe_exit_request``, ``safe_exit_pin``, ``safe_exit_bist_fault``
      - A cause one cycle before and in the exit cycle keeps safe state with the permission clear
@@ -1737,5 +1745,5 @@ What the testbench does not check
 - In ``meet_event_clear`` the pin's event is chosen in the cycle after its bit is set, so no clear
   falls between the set and the choice, and the drop of an unsent event is seen only in
   ``sm_order``, where the event waits behind another.
-- ``meet_limit_pin`` and ``meet_bist_request`` rely on the run repeating exactly from reset and
+- ``meet_limit_pin``, ``meet_bist_request`` and ``meet_retire_request`` rely on the run repeating exactly from reset and
   confirm the placement from the controller's cause nets, which the ports do not show.

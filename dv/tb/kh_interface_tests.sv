@@ -20,6 +20,9 @@ module kh_interface_tests
   localparam int unsigned SOURCE_BIMODAL = 2;
   localparam int unsigned STUCK_ROW = 5;
   localparam int unsigned STUCK_BIT = 1;
+  localparam int unsigned SOURCE_RETIRE_LIMIT = 12;
+  localparam int unsigned BTB_STUCK_ROW = 7;
+  localparam int unsigned BTB_STUCK_BIT = kh_bpu_pkg::BTB_CODE_WIDTH * 2 + 20;
   localparam int unsigned FATAL = 3;
   localparam int unsigned EXIT_LIMIT = 10;
   localparam int unsigned PASS_OPERATIONS = 57_280;
@@ -164,7 +167,7 @@ module kh_interface_tests
                         "meet_redirect_entry", "meet_evict_lookup", "l1i_corrected", "control_enables",
                         "target_fault_stop", "itlb_fault_no_l1i", "meet_redirect_exit", "ports_independent",
                         "bist_controls", "meet_limit_pin", "meet_decoder_redirect", "meet_commit_younger",
-                        "meet_entry_halted", "meet_bist_request"};
+                        "meet_entry_halted", "meet_bist_request", "meet_retire_request"};
   endfunction
 
   function automatic bit set_knobs(string name);
@@ -188,7 +191,7 @@ module kh_interface_tests
       flush_permille = 40;
       flush_pair_permille = 5;
     end
-    if (name inside {"meet_limit_pin", "meet_bist_request"}) begin
+    if (name inside {"meet_limit_pin", "meet_bist_request", "meet_retire_request"}) begin
       l1i_max_latency = 1;
       l1i_ready_percent = 100;
       itlb_max_latency = 1;
@@ -375,7 +378,8 @@ module kh_interface_tests
 
       // First cycle of the BIST hard-fault and register-request causes
       if (bist_watch) begin
-        if (!bist_cause_seen && tb.dut.u_safety.cause_bist === 1'b1) begin
+        if (!bist_cause_seen && (active_test == "meet_retire_request" ? tb.dut.u_safety.cause_retire === 1'b1 :
+                                                                         tb.dut.u_safety.cause_bist === 1'b1)) begin
           bist_cause_seen = 1;
           bist_cause_cycle = cycle - 1;
         end
@@ -1330,10 +1334,11 @@ module kh_interface_tests
     end
   endtask
 
-  // From reset, a bimodal bit stuck at a fixed cycle, and a REQUEST whose access phase is placed at
+  // From reset, a bit stuck at a fixed cycle, and a REQUEST whose access phase is placed at
   // request_cycle after it (none when zero). The run repeats exactly, so a first trial without the
-  // request gives the cycle of the BIST hard fault's cause.
-  task automatic bist_request_trial(int request_cycle, output longint unsigned fault_delay);
+  // request gives the cycle of the hard fault's cause. With retire set, the bit is in BTB way 2 while
+  // software has retired way 0 and RETIRE_LIMIT is 1, so the cause is the refused retirement.
+  task automatic bist_request_trial(bit retire, int request_cycle, output longint unsigned fault_delay);
     /*verilator no_inline_task*/
     logic [31:0] value;
     longint unsigned stick_cycle;
@@ -1342,9 +1347,14 @@ module kh_interface_tests
     int unsigned expected_source;
     string label;
     fault_delay = 0;
-    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.release_bit(STUCK_ROW, STUCK_BIT);
+    release_stuck_bits();
     fresh_reset();
     tb.safety_tests.wait_init();
+    if (retire) begin
+      wr("WAY_LIMIT", 0);
+      wr("RETIRE", 32'h1);
+      wr("RETIRE_LIMIT", 32'h1);
+    end
     wait_cycles(100);
     bist_cause_seen = 0;
     request_cause_seen = 0;
@@ -1352,7 +1362,8 @@ module kh_interface_tests
     from = tb.safety.cycle;
     @(negedge clk);
     stick_cycle = cycle;
-    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.stick_bit(STUCK_ROW, STUCK_BIT, 1'b0);
+    if (retire) tb.dut.u_bpu.u_btb.g_bank[0].u_ram.stick_bit(BTB_STUCK_ROW, BTB_STUCK_BIT, 1'b0);
+    else tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.stick_bit(STUCK_ROW, STUCK_BIT, 1'b0);
     if (request_cycle >= 1) begin
       repeat (request_cycle - 1) @(posedge clk);
       wr_now("SAFE_CONTROL", field_bits("SAFE_CONTROL", "REQUEST"));
@@ -1373,33 +1384,48 @@ module kh_interface_tests
       fail("no register-request cause after the REQUEST write");
       return;
     end
-    label = $sformatf("BIST hard fault in cycle %0d and request in cycle %0d", bist_cause_cycle - stick_cycle,
-                      request_cause_cycle - stick_cycle);
-    expected_source = bist_cause_cycle <= request_cause_cycle ? SOURCE_BIMODAL : SOURCE_REQUEST;
+    label = $sformatf("%s in cycle %0d and request in cycle %0d", retire ? "refused retirement" : "BIST hard fault",
+                      bist_cause_cycle - stick_cycle, request_cause_cycle - stick_cycle);
+    expected_source = bist_cause_cycle > request_cause_cycle ? SOURCE_REQUEST : retire ? SOURCE_RETIRE_LIMIT : SOURCE_BIMODAL;
     rd("SAFE_STATUS", value);
     expect_value({label, ": SAFE_STATUS.SAFE_STATE"}, get(value, "SAFE_STATUS", "SAFE_STATE"), 1);
     expect_value({label, ": SAFE_STATUS.ENTRIES"}, get(value, "SAFE_STATUS", "ENTRIES"), 1);
     expect_value({label, ": SAFE_STATUS.SOURCE"}, get(value, "SAFE_STATUS", "SOURCE"), expected_source);
     rd("ERROR_STATUS_0", value);
-    expect_value({label, ": ERROR_STATUS_0.BIMODAL fatal bit"}, get(value, "ERROR_STATUS_0", "BIMODAL") >> 3, 1);
+    if (!retire)
+      expect_value({label, ": ERROR_STATUS_0.BIMODAL fatal bit"}, get(value, "ERROR_STATUS_0", "BIMODAL") >> 3, 1);
     rd("ERROR_STATUS_1", value);
+    if (retire)
+      expect_value({label, ": ERROR_STATUS_1.RETIRE_LIMIT fatal bit"}, get(value, "ERROR_STATUS_1", "RETIRE_LIMIT") >> 3, 1);
     expect_value({label, ": ERROR_STATUS_1.REQUEST fatal bit"}, get(value, "ERROR_STATUS_1", "REQUEST") >> 3, 1);
-    expect_value({label, ": fatal events of the bimodal table"}, tb.safety.count_events(SOURCE_BIMODAL, FATAL, from), 1);
+    expect_value({label, ": fatal events of the hard fault's source"},
+                 tb.safety.count_events(retire ? SOURCE_RETIRE_LIMIT : SOURCE_BIMODAL, FATAL, from), 1);
+    if (retire) begin
+      field("RETIRE", "MASK", value);
+      expect_value({label, ": RETIRE.MASK keeps the software's way only"}, value, 4'b0001);
+    end
     expect_value({label, ": fatal events of the register request"}, tb.safety.count_events(SOURCE_REQUEST, FATAL, from), 1);
     $display("progress: %s: source %0d", label, expected_source);
     if (bist_cause_cycle == request_cause_cycle) bist_coincident_trials++;
     trials++;
   endtask
 
-  task automatic bist_request_test();
+  function automatic void release_stuck_bits();
+    /*verilator no_inline_task*/
+    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.release_bit(STUCK_ROW, STUCK_BIT);
+    tb.dut.u_bpu.u_btb.g_bank[0].u_ram.release_bit(BTB_STUCK_ROW, BTB_STUCK_BIT);
+  endfunction
+
+  task automatic bist_request_test(bit retire);
     /*verilator no_inline_task*/
     longint unsigned fault_delay;
     longint unsigned delay;
-    bist_request_trial(0, fault_delay);
+    bist_request_trial(retire, 0, fault_delay);
     if (error_count != 0) return;
-    $display("progress: the BIST hard fault's cause comes %0d cycles after the bit was stuck", fault_delay);
-    for (int offset = -1; offset <= 1 && error_count == 0; offset++) bist_request_trial(int'(fault_delay) + offset, delay);
-    tb.dut.u_bpu.u_tage.g_bimodal_bank[0].u_ram.release_bit(STUCK_ROW, STUCK_BIT);
+    $display("progress: the hard fault's cause comes %0d cycles after the bit was stuck", fault_delay);
+    for (int offset = -1; offset <= 1 && error_count == 0; offset++)
+      bist_request_trial(retire, int'(fault_delay) + offset, delay);
+    release_stuck_bits();
     wait_cycles(1000);
   endtask
 
@@ -1524,7 +1550,8 @@ module kh_interface_tests
       "l1i_corrected", "target_fault_stop", "itlb_fault_no_l1i", "ports_independent": wait_cycles(100);
       "bist_controls": bist_controls_test();
       "meet_limit_pin": limit_pin_test();
-      "meet_bist_request": bist_request_test();
+      "meet_bist_request": bist_request_test(0);
+      "meet_retire_request": bist_request_test(1);
       "meet_decoder_redirect": decoder_redirect_test();
       "meet_commit_younger": wait_cycles(100);
       "meet_entry_halted": entry_halted_test();
@@ -1572,6 +1599,7 @@ module kh_interface_tests
       "bist_controls": require(slot_gaps >= 10, "ten slot gaps measured");
       "meet_limit_pin": require(coincident_trials > 0, "an error-limit cause and a pin cause in one cycle");
       "meet_bist_request": require(bist_coincident_trials > 0, "a BIST hard-fault cause and a register request in one cycle");
+      "meet_retire_request": require(bist_coincident_trials > 0, "a refused retirement and a register request in one cycle");
       "meet_commit_younger": require(younger_commits >= 50, "50 commit updates naming a younger entry");
       "meet_entry_halted": require(halted_trials == HALTED_TRIALS, "every request while halted behind a trap");
       "meet_decoder_redirect": begin
