@@ -1745,5 +1745,9 @@ What the testbench does not check
 - In ``meet_event_clear`` the pin's event is chosen in the cycle after its bit is set, so no clear
   falls between the set and the choice, and the drop of an unsent event is seen only in
   ``sm_order``, where the event waits behind another.
-- ``meet_limit_pin``, ``meet_bist_request`` and ``meet_retire_request`` rely on the run repeating exactly from reset and
-  confirm the placement from the controller's cause nets, which the ports do not show.
+- ``meet_limit_pin``, ``meet_bist_request`` and ``meet_retire_request`` rely on the run repeating
+  exactly from reset and confirm the placement from the controller's cause nets, which the ports do
+  not show.
+- ``ports_independent`` and ``meet_commit_younger`` write the models' outputs from the test, which
+  the Verilator build of ``make coverage`` refuses, so that build leaves the writes out and skips
+  the two tests (``dv/coverage/verilator_tests.txt``).

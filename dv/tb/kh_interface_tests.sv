@@ -504,7 +504,6 @@ module kh_interface_tests
   endtask
 
   task automatic fresh_reset();
-    /*verilator no_inline_task*/
     tb.safety.set_pin(0);
     // Assert reset away from a clock edge, as the outputs must fall with it
     #0.7;
@@ -543,7 +542,6 @@ module kh_interface_tests
 
   // Register write and eviction notice in the first cycle after reset
   task automatic first_cycle_test();
-    /*verilator no_inline_task*/
     logic [31:0] value;
     for (int trial = 0; trial < 3 && error_count == 0; trial++) begin
       // Assert reset away from a clock edge; the call returns in the first cycle after reset
@@ -574,7 +572,6 @@ module kh_interface_tests
 
   // REQUEST write and synchronized pin rise at an offset in cycles; both causes set their bits
   task automatic two_causes_trial(int offset);
-    /*verilator no_inline_task*/
     logic [31:0] value;
     longint unsigned from;
     int unsigned expected_source = offset <= 0 ? SOURCE_PIN : SOURCE_REQUEST;
@@ -614,7 +611,6 @@ module kh_interface_tests
   endtask
 
   task automatic two_causes_test();
-    /*verilator no_inline_task*/
     for (int offset = -1; offset <= 1 && error_count == 0; offset++) two_causes_trial(offset);
     tb.safety.release_pin();
     wait_cycles(1000);
@@ -812,7 +808,6 @@ module kh_interface_tests
 
   // REQUEST whose access phase falls from three cycles before to the cycle of a back-end mispredict
   task automatic redirect_entry_test();
-    /*verilator no_inline_task*/
     localparam int LEAD = 4;
     for (int offset = -3; offset <= 0 && error_count == 0; offset++) begin
       bit done_trial = 0;
@@ -1031,7 +1026,9 @@ module kh_interface_tests
   endtask
 
   // Inside each cycle, every ready input and the eviction notice's valid are inverted for a moment;
-  // valid outputs, their payloads and ifu_l1i_evict_ready must not follow
+  // valid outputs, their payloads and ifu_l1i_evict_ready must not follow. Verilator refuses the
+  // blocking writes beside the models' own, so its build leaves this out and skips the test.
+`ifndef VERILATOR
   always @(negedge clk) begin
     if (active_test == "ports_independent" && rst_n && cycles_out_of_reset >= 2) begin
       logic itlb_ready, l1i_ready, fault_ready, rename_ready, evict_valid;
@@ -1083,6 +1080,7 @@ module kh_interface_tests
         fail($sformatf("cycle %0d: ifu_l1i_evict_ready follows l1i_ifu_evict_valid", cycle));
     end
   end
+`endif
 
   // Periodic BIST switched off and on, and a slot interval below the smallest
   task automatic bist_controls_test();
@@ -1146,7 +1144,6 @@ module kh_interface_tests
   // synchronized rise placed in cycle pin_cycle after the upsets (none when negative). The run is
   // deterministic, so a first trial without the pin gives the cycle of the error-limit cause.
   task automatic limit_pin_trial(int pin_cycle, output longint unsigned limit_delay);
-    /*verilator no_inline_task*/
     logic [31:0] value;
     longint unsigned upset_cycle;
     longint unsigned from;
@@ -1216,7 +1213,6 @@ module kh_interface_tests
   endtask
 
   task automatic limit_pin_test();
-    /*verilator no_inline_task*/
     longint unsigned limit_delay;
     longint unsigned delay;
     limit_pin_trial(-1, limit_delay);
@@ -1229,7 +1225,6 @@ module kh_interface_tests
 
   // Back-end redirects and safe-state restarts in the cycle of a decoder redirect
   task automatic decoder_redirect_test();
-    /*verilator no_inline_task*/
     int attempts = 0;
     tb.safety_tests.wait_init();
     decoder_watch = 1;
@@ -1258,7 +1253,9 @@ module kh_interface_tests
     trials++;
   endtask
 
-  // In the cycle of every back-end mispredict, a commit update that names the entry after X's
+  // In the cycle of every back-end mispredict, a commit update that names the entry after X's. Left
+  // out of the Verilator build for the same reason.
+`ifndef VERILATOR
   always @(posedge clk) begin
     if (active_test == "meet_commit_younger" && rst_n && tb.be_ifu_redirect_valid
         && tb.be_ifu_redirect.kind == REDIRECT_MISPREDICT) begin
@@ -1270,10 +1267,10 @@ module kh_interface_tests
       younger_commits++;
     end
   end
+`endif
 
   // A register request while delivery waits behind a trap uop
   task automatic entry_halted_test();
-    /*verilator no_inline_task*/
     int attempts = 0;
     while (halted_trials < HALTED_TRIALS && attempts < 20 && error_count == 0) begin
       longint unsigned start;
@@ -1339,7 +1336,6 @@ module kh_interface_tests
   // request gives the cycle of the hard fault's cause. With retire set, the bit is in BTB way 2 while
   // software has retired way 0 and RETIRE_LIMIT is 1, so the cause is the refused retirement.
   task automatic bist_request_trial(bit retire, int request_cycle, output longint unsigned fault_delay);
-    /*verilator no_inline_task*/
     logic [31:0] value;
     longint unsigned stick_cycle;
     longint unsigned from;
@@ -1417,7 +1413,6 @@ module kh_interface_tests
   endfunction
 
   task automatic bist_request_test(bit retire);
-    /*verilator no_inline_task*/
     longint unsigned fault_delay;
     longint unsigned delay;
     bist_request_trial(retire, 0, fault_delay);
