@@ -6,7 +6,6 @@ package kh_bpu_pkg;
   // Blocks and targets
   localparam int unsigned BRANCH_SLOTS = 2;
   localparam int unsigned TARGET_WIDTH = PC_WIDTH - 1;
-  localparam int unsigned BLOCK_LIMIT_HALFWORDS = WINDOW_HALFWORDS;
 
   // Global history, newest bit at position 0
   localparam int unsigned GHIST_LENGTH = 130;

@@ -3,14 +3,12 @@
 package kh_pkg;
 
   // Addresses
-  localparam int unsigned VA_WIDTH = 39;
   localparam int unsigned PA_WIDTH = 40;
   // A PC holds either an Sv39 address (bit 39 repeats bit 38) or a bare physical address.
   localparam int unsigned PC_WIDTH = 40;
   localparam int unsigned PAGE_OFFSET_WIDTH = 12;
   localparam int unsigned VPN_WIDTH = PC_WIDTH - PAGE_OFFSET_WIDTH;
   localparam int unsigned PPN_WIDTH = PA_WIDTH - PAGE_OFFSET_WIDTH;
-  localparam int unsigned XLEN = 64;
 
   // Fetch windows
   localparam int unsigned WINDOW_BYTES = 32;

@@ -69,14 +69,6 @@ package kh_safety_pkg;
     return SEVERITIES * int'(source) + int'(severity);
   endfunction
 
-  function automatic fault_event_t make_fault_event(fault_source_e source,
-                                                    fault_severity_e severity);
-    fault_event_t fault;
-    fault.source   = source;
-    fault.severity = severity;
-    return fault;
-  endfunction
-
   // Maintenance port geometry, sized for the largest array
   localparam int unsigned MAINT_BANK_WIDTH = 2;
   localparam int unsigned MAINT_ROW_WIDTH = 10;

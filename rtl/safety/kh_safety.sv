@@ -64,15 +64,13 @@ module kh_safety
     endcase
   endfunction
 
-  // Sticky bit of a source and severity
-  function automatic int unsigned sticky(int unsigned source, fault_severity_e severity);
-    return SEVERITIES * source + int'(severity);
-  endfunction
-
-  function automatic logic [ERROR_INCREMENT_WIDTH-1:0] count_units(logic [ERROR_UNITS-1:0] units);
+  // Units set in a report
+  function automatic logic [ERROR_INCREMENT_WIDTH-1:0] count_units(logic [ERROR_UNITS-1:0] unit_mask);
     logic [ERROR_INCREMENT_WIDTH-1:0] count;
     count = '0;
-    for (int unsigned u = 0; u < ERROR_UNITS; u++) count = count + ERROR_INCREMENT_WIDTH'(units[u]);
+    for (int unsigned u = 0; u < ERROR_UNITS; u++) begin
+      count = count + ERROR_INCREMENT_WIDTH'(unit_mask[u]);
+    end
     return count;
   endfunction
 
@@ -474,19 +472,19 @@ module kh_safety
   always_comb begin
     error_set = '0;
     for (int unsigned a = 0; a < ARRAYS; a++) begin
-      if (corrected_arrays_q[a]) error_set[sticky(a, SEVERITY_CORRECTED)] = 1'b1;
-      if (detected_arrays_q[a]) error_set[sticky(a, SEVERITY_DETECTED)] = 1'b1;
+      if (corrected_arrays_q[a]) error_set[fault_bit(fault_source_e'(a), SEVERITY_CORRECTED)] = 1'b1;
+      if (detected_arrays_q[a]) error_set[fault_bit(fault_source_e'(a), SEVERITY_DETECTED)] = 1'b1;
     end
     if (bist_transient_valid) begin
-      error_set[sticky(int'(bist_transient_array), SEVERITY_DETECTED)] = 1'b1;
+      error_set[fault_bit(fault_source_e'(bist_transient_array), SEVERITY_DETECTED)] = 1'b1;
     end
-    if (bist_late_valid) error_set[sticky(int'(FAULT_SOURCE_BIST_LATE), SEVERITY_DETECTED)] = 1'b1;
-    if (|retire_accept) error_set[sticky(int'(FAULT_SOURCE_BTB), SEVERITY_RETIRED)] = 1'b1;
-    if (cause_bist) error_set[sticky(int'(bist_fault.array), SEVERITY_FATAL)] = 1'b1;
-    if (cause_retire) error_set[sticky(int'(FAULT_SOURCE_RETIRE_LIMIT), SEVERITY_FATAL)] = 1'b1;
-    if (cause_limit) error_set[sticky(int'(FAULT_SOURCE_ERROR_LIMIT), SEVERITY_FATAL)] = 1'b1;
-    if (cause_pin) error_set[sticky(int'(FAULT_SOURCE_PIN), SEVERITY_FATAL)] = 1'b1;
-    if (cause_request) error_set[sticky(int'(FAULT_SOURCE_REQUEST), SEVERITY_FATAL)] = 1'b1;
+    if (bist_late_valid) error_set[fault_bit(FAULT_SOURCE_BIST_LATE, SEVERITY_DETECTED)] = 1'b1;
+    if (|retire_accept) error_set[fault_bit(FAULT_SOURCE_BTB, SEVERITY_RETIRED)] = 1'b1;
+    if (cause_bist) error_set[fault_bit(fault_source_e'(bist_fault.array), SEVERITY_FATAL)] = 1'b1;
+    if (cause_retire) error_set[fault_bit(FAULT_SOURCE_RETIRE_LIMIT, SEVERITY_FATAL)] = 1'b1;
+    if (cause_limit) error_set[fault_bit(FAULT_SOURCE_ERROR_LIMIT, SEVERITY_FATAL)] = 1'b1;
+    if (cause_pin) error_set[fault_bit(FAULT_SOURCE_PIN, SEVERITY_FATAL)] = 1'b1;
+    if (cause_request) error_set[fault_bit(FAULT_SOURCE_REQUEST, SEVERITY_FATAL)] = 1'b1;
   end
 
   // Events: a bit set that was clear, or that software clears in this cycle, queues its pair when
