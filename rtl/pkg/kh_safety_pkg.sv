@@ -28,6 +28,13 @@ package kh_safety_pkg;
   // Index of the first micro-op cache array in the controller's array vectors
   localparam int unsigned UOP_CACHE_ARRAY_BASE = BPU_ARRAYS;
 
+  // RAM arrays of the prediction pipeline, which are swept after reset, have scrub queues and may
+  // have their BIST runs forced
+  function automatic logic prediction_ram(array_id_e array);
+    return array inside {ARRAY_BTB, ARRAY_BIMODAL, ARRAY_TAGGED_1, ARRAY_TAGGED_2, ARRAY_TAGGED_3,
+                         ARRAY_TAGGED_4, ARRAY_ITC};
+  endfunction
+
   // Fault sources of fault_event_t
   typedef enum logic [FAULT_SOURCE_WIDTH-1:0] {
     FAULT_SOURCE_UBTB         = 4'd0,
@@ -87,7 +94,7 @@ package kh_safety_pkg;
     MAINT_INVALIDATE = 2'd3
   } maint_op_e;
 
-  // Request from the controller; forced takes the bank over every other user
+  // Request from the controller, where forced takes the bank over every other user
   typedef struct packed {
     maint_op_e                   op;
     logic                        forced;
@@ -97,7 +104,7 @@ package kh_safety_pkg;
     logic [MAINT_ROW_WIDTH-1:0]  row;
   } maint_request_t;
 
-  // Outcome of a read or a scrub; mismatch fields are zero for a scrub
+  // Outcome of a read or a scrub, whose mismatch fields are zero for a scrub
   typedef struct packed {
     maint_op_e                   op;
     logic [MAINT_BANK_WIDTH-1:0] bank;
@@ -118,6 +125,7 @@ package kh_safety_pkg;
   localparam int unsigned ERROR_UNITS = 32;
   localparam int unsigned ERROR_INDEX_WIDTH = 11;
   localparam int unsigned ERROR_INCREMENT_WIDTH = 7;
+  localparam int unsigned ERROR_COUNT_WIDTH = 16;
 
   typedef struct packed {
     logic                         valid;
@@ -212,8 +220,8 @@ package kh_safety_pkg;
 
   localparam logic [APB_DATA_WIDTH-1:0] REG_ID_VALUE = 32'h4B48_0100;
 
-  // Register values seen by the controller; safe_request, reenable and error_clear are the
-  // strobes of a write in its access phase
+  // Register values seen by the controller. The fields safe_request, reenable and error_clear
+  // are the strobes of a write in its access phase.
   typedef struct packed {
     logic                                        predict_enable;
     logic                                        ucache_enable;
@@ -225,10 +233,10 @@ package kh_safety_pkg;
     logic                                        bist_enable;
     fault_bits_t                                 error_status;
     fault_bits_t                                 error_clear;
-    logic [15:0]                                 corrected_count;
-    logic [15:0]                                 detected_count;
-    logic [15:0]                                 corrected_limit;
-    logic [15:0]                                 detected_limit;
+    logic [ERROR_COUNT_WIDTH-1:0]                corrected_count;
+    logic [ERROR_COUNT_WIDTH-1:0]                detected_count;
+    logic [ERROR_COUNT_WIDTH-1:0]                corrected_limit;
+    logic [ERROR_COUNT_WIDTH-1:0]                detected_limit;
     logic [RETIRE_WAYS-1:0][WAY_COUNT_WIDTH-1:0] way_count;
     logic [WAY_COUNT_WIDTH-1:0]                  way_limit;
     retire_mask_t                                retired_ways;
@@ -236,7 +244,8 @@ package kh_safety_pkg;
     uncorrectable_record_t [RETIRE_WAYS-1:0]     last_uncorrectable;
   } regs_control_t;
 
-  // Hardware updates from the controller; the record, set and increment fields act for one cycle
+  // Hardware updates from the controller. The record, set and increment fields act for one
+  // cycle.
   typedef struct packed {
     logic                                            init_done;
     logic                                            safe_state;

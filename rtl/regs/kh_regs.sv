@@ -28,14 +28,13 @@ module kh_regs
     input logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count
 );
 
-  localparam int unsigned COUNT_WIDTH = 16;
   localparam int unsigned LATE_WIDTH = 8;
   localparam int unsigned SET_FIELD_SPACING = 16;
   localparam int unsigned VALID_FIELD_BIT = 15;
   localparam int unsigned BIST_FAULT_VALID_BIT = 31;
   localparam logic [APB_DATA_WIDTH/8-1:0] FULL_STROBE = '1;
 
-  typedef logic [COUNT_WIDTH-1:0] count_t;
+  typedef logic [ERROR_COUNT_WIDTH-1:0] count_t;
   typedef logic [WAY_COUNT_WIDTH-1:0] way_count_t;
   typedef logic [APB_DATA_WIDTH-1:0] word_t;
 
@@ -47,9 +46,9 @@ module kh_regs
 
   // Counter steps
   function automatic count_t add_saturate(count_t base, logic [ERROR_INCREMENT_WIDTH-1:0] step);
-    logic [COUNT_WIDTH:0] sum;
-    sum = {1'b0, base} + (COUNT_WIDTH + 1)'(step);
-    return sum[COUNT_WIDTH] ? '1 : sum[COUNT_WIDTH-1:0];
+    logic [ERROR_COUNT_WIDTH:0] sum;
+    sum = {1'b0, base} + (ERROR_COUNT_WIDTH + 1)'(step);
+    return sum[ERROR_COUNT_WIDTH] ? '1 : sum[ERROR_COUNT_WIDTH-1:0];
   endfunction
 
   function automatic way_count_t add_way_saturate(way_count_t base, logic [1:0] step);

@@ -86,12 +86,6 @@ module kh_bist
     return array_bank_rows(array) < MAINT_SLICE_ROWS ? array_bank_rows(array) : MAINT_SLICE_ROWS;
   endfunction
 
-  // RAM arrays of the prediction pipeline: swept after reset, and their runs may be forced
-  function automatic logic prediction_ram(array_id_e array);
-    return array inside {ARRAY_BTB, ARRAY_BIMODAL, ARRAY_TAGGED_1, ARRAY_TAGGED_2, ARRAY_TAGGED_3,
-                         ARRAY_TAGGED_4, ARRAY_ITC};
-  endfunction
-
   // Slice order: arrays in this order, then bank by bank, then by row
   function automatic array_id_e order_array(int unsigned position);
     case (position)
@@ -501,7 +495,7 @@ module kh_bist
       STATE_DRAIN: if (drain_end) state_next = STATE_FINISH;
       default: state_next = STATE_IDLE;
     endcase
-    // A new pass ends the running slice at once; its late responses are ignored.
+    // A new pass ends the running slice at once, and its late responses are ignored
     if (safety_bist_new_pass && run_active) state_next = STATE_IDLE;
   end
 

@@ -46,32 +46,39 @@ module kh_safety
     input logic [PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count
 );
 
-  // Arrays with a scrub queue: the BTB, the bimodal table, the tagged tables and the ITC
-  localparam int unsigned SCRUB_FIRST = int'(ARRAY_BTB);
-  localparam int unsigned SCRUB_LAST = int'(ARRAY_ITC);
-  localparam int unsigned COUNT_WIDTH = 16;
   localparam int unsigned RETIRED_COUNT_WIDTH = $clog2(RETIRE_WAYS + 1);
 
-  // Units each array reports; the BTB alone reports corrected units
+  // Units each array reports, of which only the BTB's can be corrected
   function automatic logic [ERROR_UNITS-1:0] array_units(array_id_e array);
     case (array)
-      ARRAY_BTB:                         return ERROR_UNITS'((1 << (2 * RETIRE_WAYS)) - 1);
+      ARRAY_BTB: return ERROR_UNITS'((1 << (2 * RETIRE_WAYS)) - 1);
       ARRAY_BIMODAL, ARRAY_TAGGED_1, ARRAY_TAGGED_2, ARRAY_TAGGED_3, ARRAY_TAGGED_4:
       return ERROR_UNITS'(2'b11);
-      ARRAY_ITC:                         return ERROR_UNITS'(1'b1);
-      ARRAY_UOP_TAG, ARRAY_UOP_LINE:     return ERROR_UNITS'(16'hFFFF);
-      default:                           return '1;
+      ARRAY_ITC: return ERROR_UNITS'(1'b1);
+      ARRAY_UOP_TAG, ARRAY_UOP_LINE: return ERROR_UNITS'(16'hFFFF);
+      default: return '1;
     endcase
   endfunction
 
   // Units set in a report
-  function automatic logic [ERROR_INCREMENT_WIDTH-1:0] count_units(logic [ERROR_UNITS-1:0] unit_mask);
+  function automatic logic [ERROR_INCREMENT_WIDTH-1:0] count_units(
+      logic [ERROR_UNITS-1:0] unit_mask);
     logic [ERROR_INCREMENT_WIDTH-1:0] count;
     count = '0;
     for (int unsigned u = 0; u < ERROR_UNITS; u++) begin
       count = count + ERROR_INCREMENT_WIDTH'(unit_mask[u]);
     end
     return count;
+  endfunction
+
+  // A stored count plus this cycle's increment reaches a nonzero limit
+  function automatic logic limit_reached(logic [ERROR_COUNT_WIDTH-1:0] count,
+                                         logic [ERROR_INCREMENT_WIDTH-1:0] increment,
+                                         logic [ERROR_COUNT_WIDTH-1:0] limit);
+    logic [ERROR_COUNT_WIDTH:0] sum;
+    sum = {1'b0, count} + (ERROR_COUNT_WIDTH + 1)'(increment);
+    return increment != '0 && limit != '0 &&
+        (sum[ERROR_COUNT_WIDTH] || sum[ERROR_COUNT_WIDTH-1:0] >= limit);
   endfunction
 
   // Sticky bits of every source at the severities of a mask
@@ -107,8 +114,8 @@ module kh_safety
   logic                                   safe_q;
   logic                                   new_pass_q;
   logic                                   bist_slice_clear;
-  array_maint_t  [            ARRAYS-1:0] bist_maint;
-  array_report_t [            ARRAYS-1:0] bist_report;
+  array_maint_t   [           ARRAYS-1:0] bist_maint;
+  array_report_t  [           ARRAYS-1:0] bist_report;
   logic                                   bist_slice_valid;
   array_id_e                              bist_slice_array;
   maint_offline_t                         bist_slice;
@@ -125,47 +132,47 @@ module kh_safety
   logic                                   bist_late_valid;
   logic                                   bist_pass_start;
   logic                                   bist_pass_end;
-  logic          [ SLICE_INDEX_WIDTH-1:0] bist_slice_index;
+  logic           [SLICE_INDEX_WIDTH-1:0] bist_slice_index;
   logic                                   bist_rerun;
 
   kh_bist u_bist (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .safety_bist_enable          (control.bist_enable),
-      .safety_bist_safe_state      (safe_q),
-      .safety_bist_new_pass        (new_pass_q),
-      .safety_bist_interval        (control.slice_interval),
-      .safety_bist_retired_ways    (control.retired_ways),
-      .safety_bist_retire_refused  (bist_retire_refused),
-      .bist_safety_maint           (bist_maint),
-      .safety_bist_report          (bist_report),
-      .bist_safety_slice_valid     (bist_slice_valid),
-      .bist_safety_slice_array     (bist_slice_array),
-      .bist_safety_slice           (bist_slice),
-      .safety_bist_slice_clear     (bist_slice_clear),
-      .bist_safety_hold_p0         (bist_hold_p0),
-      .bist_safety_init_done       (bist_init_done),
-      .bist_safety_running         (bist_running),
-      .bist_safety_transient_valid (bist_transient_valid),
-      .bist_safety_transient_array (bist_transient_array),
-      .bist_safety_fault_valid     (bist_fault_valid),
-      .bist_safety_fault           (bist_fault),
-      .bist_safety_fault_retire    (bist_fault_retire),
-      .bist_safety_fault_way       (bist_fault_way),
-      .bist_safety_late_valid      (bist_late_valid),
-      .bist_safety_pass_start      (bist_pass_start),
-      .bist_safety_pass_end        (bist_pass_end),
-      .bist_safety_slice_index     (bist_slice_index),
-      .bist_safety_rerun           (bist_rerun)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .safety_bist_enable         (control.bist_enable),
+      .safety_bist_safe_state     (safe_q),
+      .safety_bist_new_pass       (new_pass_q),
+      .safety_bist_interval       (control.slice_interval),
+      .safety_bist_retired_ways   (control.retired_ways),
+      .safety_bist_retire_refused (bist_retire_refused),
+      .bist_safety_maint          (bist_maint),
+      .safety_bist_report         (bist_report),
+      .bist_safety_slice_valid    (bist_slice_valid),
+      .bist_safety_slice_array    (bist_slice_array),
+      .bist_safety_slice          (bist_slice),
+      .safety_bist_slice_clear    (bist_slice_clear),
+      .bist_safety_hold_p0        (bist_hold_p0),
+      .bist_safety_init_done      (bist_init_done),
+      .bist_safety_running        (bist_running),
+      .bist_safety_transient_valid(bist_transient_valid),
+      .bist_safety_transient_array(bist_transient_array),
+      .bist_safety_fault_valid    (bist_fault_valid),
+      .bist_safety_fault          (bist_fault),
+      .bist_safety_fault_retire   (bist_fault_retire),
+      .bist_safety_fault_way      (bist_fault_way),
+      .bist_safety_late_valid     (bist_late_valid),
+      .bist_safety_pass_start     (bist_pass_start),
+      .bist_safety_pass_end       (bist_pass_end),
+      .bist_safety_slice_index    (bist_slice_index),
+      .bist_safety_rerun          (bist_rerun)
   );
 
   // Scrub queues, and the units counted in each array
-  logic          [ARRAYS-1:0]                  scrub_offer;
-  logic          [ARRAYS-1:0]                  scrub_hold;
-  logic          [ARRAYS-1:0]                  scrub_slice_busy;
-  maint_request_t [ARRAYS-1:0]                 scrub_request;
-  logic          [ARRAYS-1:0][ERROR_UNITS-1:0] counted_corrected;
-  logic          [ARRAYS-1:0][ERROR_UNITS-1:0] counted_detected;
+  logic           [ARRAYS-1:0]                  scrub_offer;
+  logic           [ARRAYS-1:0]                  scrub_hold;
+  logic           [ARRAYS-1:0]                  scrub_slice_busy;
+  maint_request_t [ARRAYS-1:0]                  scrub_request;
+  logic           [ARRAYS-1:0][ERROR_UNITS-1:0] counted_corrected;
+  logic           [ARRAYS-1:0][ERROR_UNITS-1:0] counted_detected;
 
   for (genvar a = 0; a < ARRAYS; a++) begin : g_array
     array_error_t error;
@@ -174,9 +181,10 @@ module kh_safety
     logic         scrub_response;
 
     always_comb begin
-      error           = array_safety_report[a].error;
-      error.corrected = a == ARRAY_BTB ? error.corrected & array_units(array_id_e'(ARRAY_ID_WIDTH'(a))) : '0;
-      error.detected  = error.detected & array_units(array_id_e'(ARRAY_ID_WIDTH'(a)));
+      error = array_safety_report[a].error;
+      error.corrected = a == ARRAY_BTB ?
+          error.corrected & array_units(array_id_e'(ARRAY_ID_WIDTH'(a))) : '0;
+      error.detected = error.detected & array_units(array_id_e'(ARRAY_ID_WIDTH'(a)));
     end
 
     // A forced BIST or init request first, else the scrub head, else the BIST idle request
@@ -196,7 +204,8 @@ module kh_safety
       bist_report[a].response_valid = array_safety_report[a].response_valid && !scrub_response;
     end
 
-    if (a >= SCRUB_FIRST && a <= SCRUB_LAST) begin : g_scrub
+    // The RAM arrays of the prediction pipeline have a scrub queue
+    if (prediction_ram(array_id_e'(ARRAY_ID_WIDTH'(a)))) begin : g_scrub
       kh_safety_scrub #(
           .TWO_SETS(a == ARRAY_BTB)
       ) u_scrub (
@@ -217,26 +226,26 @@ module kh_safety
       );
     end else begin : g_no_scrub
       // The flop arrays and the micro-op cache repair their own entries
-      assign head_valid             = 1'b0;
-      assign scrub_request[a]       = '0;
-      assign scrub_hold[a]          = 1'b0;
-      assign scrub_slice_busy[a]    = 1'b0;
-      assign counted_corrected[a]   = error.valid ? error.corrected : '0;
-      assign counted_detected[a]    = error.valid ? error.detected : '0;
+      assign head_valid           = 1'b0;
+      assign scrub_request[a]     = '0;
+      assign scrub_hold[a]        = 1'b0;
+      assign scrub_slice_busy[a]  = 1'b0;
+      assign counted_corrected[a] = error.valid ? error.corrected : '0;
+      assign counted_detected[a]  = error.valid ? error.detected : '0;
 
       logic unused_response;
       assign unused_response = ^{array_safety_report[a].response, scrub_response, error.index};
     end
   end
 
-  // The hold comes from the queue flops: a BTB scrub queued or in progress, or any queue at the
-  // hold level
+  // Hold P0 for a forced BIST run and, from the queue flops, for a BTB scrub queued or in progress
+  // or any queue at the hold level
   assign safety_bpu_hold_p0 = |scrub_hold || bist_hold_p0;
 
   // A slice starts only with no scrub queued or in progress to its rows
   always_comb begin
     bist_slice_clear = 1'b1;
-    for (int unsigned a = SCRUB_FIRST; a <= SCRUB_LAST; a++) begin
+    for (int unsigned a = 0; a < ARRAYS; a++) begin
       if (bist_slice_valid && bist_slice_array == array_id_e'(a) && scrub_slice_busy[a]) begin
         bist_slice_clear = 1'b0;
       end
@@ -248,11 +257,11 @@ module kh_safety
   logic [ERROR_INCREMENT_WIDTH-1:0] detected_total;
   logic [ERROR_INCREMENT_WIDTH-1:0] corrected_total_q;
   logic [ERROR_INCREMENT_WIDTH-1:0] detected_total_q;
-  logic [ARRAYS-1:0]                corrected_arrays_q;
-  logic [ARRAYS-1:0]                detected_arrays_q;
-  logic [2*RETIRE_WAYS-1:0]         btb_corrected_q;
-  logic [2*RETIRE_WAYS-1:0]         btb_detected_q;
-  logic [BTB_SET_INDEX_WIDTH-1:0]   btb_set_q;
+  logic [               ARRAYS-1:0] corrected_arrays_q;
+  logic [               ARRAYS-1:0] detected_arrays_q;
+  logic [        2*RETIRE_WAYS-1:0] btb_corrected_q;
+  logic [        2*RETIRE_WAYS-1:0] btb_detected_q;
+  logic [  BTB_SET_INDEX_WIDTH-1:0] btb_set_q;
   logic                             btb_half_q;
 
   always_comb begin
@@ -289,45 +298,44 @@ module kh_safety
     btb_half_q <= array_safety_report[ARRAY_BTB].error.index[BTB_SET_INDEX_WIDTH];
   end
 
-  // Error limits: the stored count plus this cycle's increment reaches a nonzero limit
-  logic [COUNT_WIDTH:0] corrected_sum;
-  logic [COUNT_WIDTH:0] detected_sum;
-  logic                 corrected_limit_hit;
-  logic                 detected_limit_hit;
+  // Error limits
+  logic corrected_limit_hit;
+  logic detected_limit_hit;
 
-  assign corrected_sum = {1'b0, control.corrected_count} + (COUNT_WIDTH + 1)'(corrected_total_q);
-  assign detected_sum = {1'b0, control.detected_count} + (COUNT_WIDTH + 1)'(detected_total_q);
-  assign corrected_limit_hit = corrected_total_q != '0 && control.corrected_limit != '0 &&
-      (corrected_sum[COUNT_WIDTH] || corrected_sum[COUNT_WIDTH-1:0] >= control.corrected_limit);
-  assign detected_limit_hit = detected_total_q != '0 && control.detected_limit != '0 &&
-      (detected_sum[COUNT_WIDTH] || detected_sum[COUNT_WIDTH-1:0] >= control.detected_limit);
+  assign corrected_limit_hit = limit_reached(
+      control.corrected_count, corrected_total_q, control.corrected_limit
+  );
+  assign detected_limit_hit = limit_reached(
+      control.detected_count, detected_total_q, control.detected_limit
+  );
 
   // Retirement of BTB ways: the way count reaching its limit, an uncorrectable error at the set of
   // the way's record, or a BIST hard fault confined to the way. Ways retire in way order while
   // fewer than the retire limit are retired, and the rest are refused.
-  logic [RETIRE_WAYS-1:0][1:0]                     way_increment;
-  logic [RETIRE_WAYS-1:0]                          way_count_hit;
-  logic [RETIRE_WAYS-1:0]                          record_hit;
-  logic [RETIRE_WAYS-1:0]                          record_write;
-  logic [RETIRE_WAYS-1:0][BTB_SET_INDEX_WIDTH-1:0] record_set;
-  logic [RETIRE_WAYS-1:0]                          retire_want;
-  logic [RETIRE_WAYS-1:0]                          retire_accept;
-  logic [RETIRE_WAYS-1:0]                          retire_refuse;
-  logic [BTB_SET_INDEX_WIDTH-1:0]                  btb_set_b_q;
-  logic [RETIRED_COUNT_WIDTH-1:0]                  retired_count;
+  logic [        RETIRE_WAYS-1:0][                    1:0] way_increment;
+  logic [        RETIRE_WAYS-1:0]                          way_count_hit;
+  logic [        RETIRE_WAYS-1:0]                          record_hit;
+  logic [        RETIRE_WAYS-1:0]                          record_write;
+  logic [        RETIRE_WAYS-1:0][BTB_SET_INDEX_WIDTH-1:0] record_set;
+  logic [        RETIRE_WAYS-1:0]                          retire_want;
+  logic [        RETIRE_WAYS-1:0]                          retire_accept;
+  logic [        RETIRE_WAYS-1:0]                          retire_refuse;
+  logic [BTB_SET_INDEX_WIDTH-1:0]                          btb_set_b_q;
+  logic [RETIRED_COUNT_WIDTH-1:0]                          retired_count;
 
   assign btb_set_b_q = kh_bpu_pkg::btb_next_set(btb_set_q, btb_half_q);
 
   always_comb begin
     for (int unsigned w = 0; w < RETIRE_WAYS; w++) begin
-      logic                       unc_a;
-      logic                       unc_b;
-      logic [WAY_COUNT_WIDTH:0]   way_sum;
-      uncorrectable_record_t      record;
+      logic                  unc_a;
+      logic                  unc_b;
+      uncorrectable_record_t record;
       way_increment[w] = 2'(btb_corrected_q[w]) + 2'(btb_corrected_q[RETIRE_WAYS+w]);
-      way_sum = {1'b0, control.way_count[w]} + (WAY_COUNT_WIDTH + 1)'(way_increment[w]);
-      way_count_hit[w] = way_increment[w] != '0 && control.way_limit != '0 &&
-          (way_sum[WAY_COUNT_WIDTH] || way_sum[WAY_COUNT_WIDTH-1:0] >= control.way_limit);
+      way_count_hit[w] = limit_reached(
+        ERROR_COUNT_WIDTH'(control.way_count[w]),
+        ERROR_INCREMENT_WIDTH'(way_increment[w]),
+        ERROR_COUNT_WIDTH'(control.way_limit)
+      );
       unc_a = btb_detected_q[w];
       unc_b = btb_detected_q[RETIRE_WAYS+w];
       record = control.last_uncorrectable[w];
@@ -472,8 +480,12 @@ module kh_safety
   always_comb begin
     error_set = '0;
     for (int unsigned a = 0; a < ARRAYS; a++) begin
-      if (corrected_arrays_q[a]) error_set[fault_bit(fault_source_e'(a), SEVERITY_CORRECTED)] = 1'b1;
-      if (detected_arrays_q[a]) error_set[fault_bit(fault_source_e'(a), SEVERITY_DETECTED)] = 1'b1;
+      if (corrected_arrays_q[a]) begin
+        error_set[fault_bit(fault_source_e'(a), SEVERITY_CORRECTED)] = 1'b1;
+      end
+      if (detected_arrays_q[a]) begin
+        error_set[fault_bit(fault_source_e'(a), SEVERITY_DETECTED)] = 1'b1;
+      end
     end
     if (bist_transient_valid) begin
       error_set[fault_bit(fault_source_e'(bist_transient_array), SEVERITY_DETECTED)] = 1'b1;
@@ -493,9 +505,11 @@ module kh_safety
   // The pick reads the queue flops alone, to keep the APB decode off the priority chain, so an
   // event that software clears in the cycle it is picked is still presented.
   fault_bits_t  event_q;
+  fault_bits_t  event_enabled;
   fault_bits_t  event_new;
   fault_bits_t  event_left;
   fault_bits_t  event_pick;
+  fault_bits_t  event_taken;
   logic         event_found;
   logic         pick_take;
   logic         fault_valid_q;
@@ -503,8 +517,8 @@ module kh_safety
   logic         fault_load;
   logic         pending_q;
 
-  assign event_new = error_set & (~control.error_status | control.error_clear) &
-      severity_bits(control.event_enable);
+  assign event_enabled = severity_bits(control.event_enable);
+  assign event_new = error_set & (~control.error_status | control.error_clear) & event_enabled;
   assign event_left = event_q & ~(control.error_clear & ~error_set);
   assign fault_load = !fault_valid_q || sm_ifu_fault_ready;
 
@@ -521,7 +535,8 @@ module kh_safety
     end
   end
 
-  assign pick_take = fault_load && event_found;
+  assign pick_take   = fault_load && event_found;
+  assign event_taken = pick_take ? event_pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -530,7 +545,7 @@ module kh_safety
       fault_q       <= '0;
       pending_q     <= 1'b0;
     end else begin
-      event_q <= (event_left & ~(event_pick & {FAULT_BITS{pick_take}})) | event_new;
+      event_q <= (event_left & ~event_taken) | event_new;
       if (fault_load) begin
         fault_valid_q <= pick_take;
       end
