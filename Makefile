@@ -41,7 +41,7 @@ TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
 
 help:
 	@echo "make lint           Verilator and slang on the design, alone and with its checkers,"
-	@echo "                    and the register header and offsets against $(REGS_TABLE)"
+	@echo "                    and the register header, offsets, ID and document against $(REGS_TABLE)"
 	@echo "make regs-header    generate $(REGS_HEADER) from $(REGS_TABLE)"
 	@echo "make elab           synthesis elaboration check of $(TOP)"
 	@echo "make test           every unit test and every line of $(TEST_LIST)"

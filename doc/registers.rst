@@ -447,28 +447,28 @@ retired and 3 fatal.
      - 7:0
      - RW
      - 0x00
-     - Corrected errors of BTB way 0 (saturating)
+     - Recent corrected errors of BTB way 0 (saturating; one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY1``
      - 15:8
      - RW
      - 0x00
-     - Corrected errors of BTB way 1 (saturating)
+     - Recent corrected errors of BTB way 1 (saturating; one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY2``
      - 23:16
      - RW
      - 0x00
-     - Corrected errors of BTB way 2 (saturating)
+     - Recent corrected errors of BTB way 2 (saturating; one less every 32768 cycles)
    * - 0x038
      - ``WAY_COUNT``
      - ``WAY3``
      - 31:24
      - RW
      - 0x00
-     - Corrected errors of BTB way 3 (saturating)
+     - Recent corrected errors of BTB way 3 (saturating; one less every 32768 cycles)
    * - 0x03C
      - ``WAY_LIMIT``
      - ``LIMIT``

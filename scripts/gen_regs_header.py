@@ -3,9 +3,10 @@
 
 Usage:
   gen_regs_header.py [--csv CSV] [--header HEADER]            write the header
-  gen_regs_header.py [--csv CSV] [--header HEADER] --check [--package PKG]
-      compare the committed header with a fresh generation and the package's REG_* offsets with
-      the table; exit 1 on any difference
+  gen_regs_header.py [--csv CSV] [--header HEADER] --check [--package PKG] [--doc DOC]
+      compare the committed header with a fresh generation, the package's REG_* offsets and
+      REG_ID_VALUE, and the field table of the register document with the table; exit 1 on any
+      difference
 """
 
 import argparse
@@ -88,9 +89,7 @@ def render_header(csv_path, order, registers):
     ]
     for name in order:
         register = registers[name]
-        reset = 0
-        for field in register["fields"]:
-            reset |= field["reset"] << field["lsb"]
+        reset = register_reset(register)
         lines.append(f"/* {name} */")
         lines.append(f"#define {PREFIX}_{name}_OFFSET 0x{register['offset']:03X}u")
         lines.append(f"#define {PREFIX}_{name}_RESET 0x{reset:08X}u")
@@ -115,6 +114,91 @@ def package_offsets(path):
         for match in pattern.finditer(handle.read()):
             offsets[match.group(1)] = int(match.group(2).replace("_", ""), 16)
     return offsets
+
+
+def register_reset(register):
+    reset = 0
+    for field in register["fields"]:
+        reset |= field["reset"] << field["lsb"]
+    return reset
+
+
+def package_id_value(path):
+    """REG_ID_VALUE of the package, or None."""
+    pattern = re.compile(
+        r"localparam\s+logic\s*\[[^]]*\]\s*REG_ID_VALUE\s*=\s*\d*'h([0-9A-Fa-f_]+)\s*;")
+    with open(path) as handle:
+        match = pattern.search(handle.read())
+    return int(match.group(1).replace("_", ""), 16) if match else None
+
+
+def document_fields(path):
+    """Rows of the field table of the register document: offset, register, field, bits, access,
+    reset and meaning, each a list-table row of seven cells that starts with an offset."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    rows = []
+    number = 0
+    while number < len(lines):
+        match = re.match(r"^\s*\* - (0x[0-9A-Fa-f]+)\s*$", lines[number])
+        if not match:
+            number += 1
+            continue
+        cells = [match.group(1)]
+        number += 1
+        while number < len(lines) and len(cells) < 7:
+            cell = re.match(r"^\s+- (.*)$", lines[number])
+            if not cell:
+                break
+            cells.append(cell.group(1).strip())
+            number += 1
+        rows.append(cells)
+    return rows
+
+
+def check_document(args, order, registers):
+    expected = []
+    for name in order:
+        register = registers[name]
+        for field in register["fields"]:
+            bits = (f"{field['msb']}" if field["msb"] == field["lsb"]
+                    else f"{field['msb']}:{field['lsb']}")
+            expected.append((register["offset"], name, field["name"], bits, field["access"],
+                             field["reset"], field["description"]))
+    try:
+        rows = document_fields(args.doc)
+    except OSError as error:
+        print(f"regs: cannot read {args.doc}: {error}")
+        return 1
+    if not rows:
+        print(f"regs: no field rows found in {args.doc}")
+        return 1
+    status = 0
+    for index, cells in enumerate(rows):
+        if len(cells) != 7:
+            print(f"regs: field row {index + 1} of {args.doc} has {len(cells)} cells, expected 7")
+            status = 1
+            continue
+        try:
+            found = (int(cells[0], 16), cells[1].strip("`"), cells[2].strip("`"), cells[3],
+                     cells[4], int(cells[5], 16), cells[6])
+        except ValueError as error:
+            print(f"regs: field row {index + 1} of {args.doc}: {error}")
+            status = 1
+            continue
+        if index >= len(expected):
+            print(f"regs: {args.doc} lists {found[1]}.{found[2]}, which {args.csv} does not hold")
+            status = 1
+        elif found != expected[index]:
+            print(f"regs: field row {index + 1} of {args.doc} is {found}, {args.csv} gives"
+                  f" {expected[index]}")
+            status = 1
+    if len(rows) < len(expected):
+        print(f"regs: {args.doc} lists {len(rows)} fields, {args.csv} {len(expected)}")
+        status = 1
+    if status == 0:
+        print(f"regs: the {len(rows)} field rows of {args.doc} equal {args.csv}")
+    return status
 
 
 def check(args, order, registers, text):
@@ -151,7 +235,22 @@ def check(args, order, registers, text):
             status = 1
     if status == 0:
         print(f"regs: the {len(offsets)} offsets of {args.package} equal {args.csv}")
-    return status
+
+    id_value = package_id_value(args.package)
+    if "ID" not in registers:
+        print(f"regs: {args.csv} has no ID register")
+        status = 1
+    elif id_value is None:
+        print(f"regs: no REG_ID_VALUE found in {args.package}")
+        status = 1
+    elif id_value != register_reset(registers["ID"]):
+        print(f"regs: REG_ID_VALUE is {id_value:#010x} in {args.package},"
+              f" {register_reset(registers['ID']):#010x} in {args.csv}")
+        status = 1
+    else:
+        print(f"regs: REG_ID_VALUE of {args.package} equals the ID of {args.csv}")
+
+    return check_document(args, order, registers) or status
 
 
 def main():
@@ -160,6 +259,7 @@ def main():
     parser.add_argument("--csv", default="rtl/regs/kh_regs.csv")
     parser.add_argument("--header", default="include/kh_ifu_regs.h")
     parser.add_argument("--package", default="rtl/pkg/kh_safety_pkg.sv")
+    parser.add_argument("--doc", default="doc/registers.rst")
     parser.add_argument("--check", action="store_true")
     args = parser.parse_args()
 
