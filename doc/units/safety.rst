@@ -3,12 +3,14 @@ Safety controller
 
 The safety controller protects the predictor arrays and the micro-op cache, tests them while the
 unit runs, retires worn BTB ways and takes the unit into safe-state fetch when a fault cannot be
-contained. It has three modules. ``kh_safety`` takes the error reports of the arrays, keeps the scrub
-queues, the retirement state and the safe-state sequence, and sends fault events to the safety
-manager. ``kh_bist`` runs the init sweep after reset and the BIST slices. ``kh_regs`` is the APB
-register block (``doc/registers.rst``). ``kh_ifu`` instantiates ``kh_safety``, which instantiates the
-other two. Types are in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``, compiled after
-``kh_bpu_pkg``).
+contained. It has five modules. ``kh_safety`` takes the error reports of the arrays, keeps the
+scrub queues (a ``kh_safety_scrub`` for each RAM array of the prediction pipeline), the retirement
+state and the safe-state sequence, and sends fault events to the safety manager. ``kh_bist`` runs
+the init sweep after reset and the BIST slices, whose March C- operations ``kh_bist_march`` steps.
+``kh_regs`` is the APB register block (``doc/registers.rst``). ``kh_ifu`` instantiates
+``kh_safety``, which instantiates ``kh_bist`` and ``kh_regs``. The modules are in ``rtl/safety/``
+and ``rtl/regs/``, and the types in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``,
+compiled after ``kh_bpu_pkg``).
 
 ``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
 mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
