@@ -134,15 +134,13 @@ module kh_ifu
   // Fill from the decode path and flush from the back end
   logic                     [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
   logic                                                be_ucache_flush_valid;
-  logic                                                regs_ucache_enable;
 
   // Delivered uops by path
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count;
 
   // Safe-state request pin
-  logic                                                safe_request_sync;
-
+  logic                                                sync_safety_safe_request;
 
   // Safety controller
   array_maint_t             [              ARRAYS-1:0] safety_array_maint;
@@ -150,6 +148,7 @@ module kh_ifu
   retire_mask_t                                        safety_retired_ways;
   logic                                                safety_bpu_enable;
   logic                                                safety_bpu_hold_p0;
+  logic                                                safety_ucache_enable;
   logic                                                safety_ucache_flush_valid;
   logic                                                safety_safe_state;
   logic                                                safety_ftq_restart_valid;
@@ -177,12 +176,12 @@ module kh_ifu
   kh_bpu u_bpu (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .safety_bpu_maint       (safety_array_maint[BPU_ARRAYS-1:0]),
-      .bpu_safety_report      (array_safety_report[BPU_ARRAYS-1:0]),
-      .safety_bpu_retired_ways(safety_retired_ways),
-      .safety_bpu_enable      (safety_bpu_enable),
-      .safety_bpu_hold_p0     (safety_bpu_hold_p0),
-      .bpu_ftq_trainable_p3   (bpu_ftq_trainable_p3),
+      .safety_bpu_maint            (safety_array_maint[BPU_ARRAYS-1:0]),
+      .bpu_safety_report           (array_safety_report[BPU_ARRAYS-1:0]),
+      .safety_bpu_retired_ways     (safety_retired_ways),
+      .safety_bpu_enable           (safety_bpu_enable),
+      .safety_bpu_hold_p0          (safety_bpu_hold_p0),
+      .bpu_ftq_trainable_p3        (bpu_ftq_trainable_p3),
       .soc_bpu_boot_pc             (soc_ifu_boot_pc),
       .ftq_bpu_restart_valid       (ftq_bpu_restart_valid),
       .ftq_bpu_restart             (ftq_bpu_restart),
@@ -209,12 +208,12 @@ module kh_ifu
   kh_ftq u_ftq (
       .clk                              (clk),
       .rst_n                            (rst_n),
-      .safety_ftq_restart_valid(safety_ftq_restart_valid),
-      .safety_ftq_safe_state   (safety_safe_state),
-      .fetch_ftq_idle          (fetch_ftq_idle),
-      .deliver_ftq_resume      (deliver_ftq_resume),
-      .bpu_ftq_trainable_p3    (bpu_ftq_trainable_p3),
-      .safety_ftq_retired_ways (safety_retired_ways),
+      .safety_ftq_restart_valid         (safety_ftq_restart_valid),
+      .safety_ftq_safe_state            (safety_safe_state),
+      .fetch_ftq_idle                   (fetch_ftq_idle),
+      .deliver_ftq_resume               (deliver_ftq_resume),
+      .bpu_ftq_trainable_p3             (bpu_ftq_trainable_p3),
+      .safety_ftq_retired_ways          (safety_retired_ways),
       .be_ftq_redirect_valid            (be_ifu_redirect_valid),
       .be_ftq_redirect                  (be_ifu_redirect),
       .be_ftq_commit_valid              (be_ifu_commit_valid),
@@ -314,7 +313,7 @@ module kh_ifu
       .ucache_safety_report      (array_safety_report[ARRAYS-1:UOP_CACHE_ARRAY_BASE]),
       .ftq_squash                (ftq_squash),
       .be_ucache_flush_valid     (be_ucache_flush_valid),
-      .regs_ucache_enable        (regs_ucache_enable),
+      .regs_ucache_enable        (safety_ucache_enable),
       .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
       .fetch_ucache_lookup       (fetch_ucache_lookup),
       .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
@@ -398,7 +397,7 @@ module kh_ifu
       .clk     (clk),
       .rst_n   (rst_n),
       .async_in(sm_ifu_safe_request_async),
-      .sync_out(safe_request_sync)
+      .sync_out(sync_safety_safe_request)
   );
 
   // Safety controller and register block
@@ -415,7 +414,7 @@ module kh_ifu
       .ifu_apb_prdata           (ifu_apb_prdata),
       .ifu_apb_pready           (ifu_apb_pready),
       .ifu_apb_pslverr          (ifu_apb_pslverr),
-      .sync_safety_safe_request (safe_request_sync),
+      .sync_safety_safe_request (sync_safety_safe_request),
       .ifu_sm_fault_valid       (ifu_sm_fault_valid),
       .sm_ifu_fault_ready       (sm_ifu_fault_ready),
       .ifu_sm_fault             (ifu_sm_fault),
@@ -426,7 +425,7 @@ module kh_ifu
       .safety_retired_ways      (safety_retired_ways),
       .safety_bpu_enable        (safety_bpu_enable),
       .safety_bpu_hold_p0       (safety_bpu_hold_p0),
-      .safety_ucache_enable     (regs_ucache_enable),
+      .safety_ucache_enable     (safety_ucache_enable),
       .safety_ucache_flush_valid(safety_ucache_flush_valid),
       .safety_safe_state        (safety_safe_state),
       .safety_ftq_restart_valid (safety_ftq_restart_valid),

@@ -99,7 +99,8 @@ module kh_bist_checker
   assert property (bist_safety_init_done |=> bist_safety_init_done);
 
   sweep_requests :
-  assert property (!bist_safety_init_done |-> !bist_safety_slice_valid && (offered & ~forcible) == '0);
+  assert property (!bist_safety_init_done |->
+                   !bist_safety_slice_valid && (offered & ~forcible) == '0);
 
   for (genvar array = 0; array < ARRAYS; array++) begin : g_array
     sweep_invalidates :
@@ -201,7 +202,7 @@ module kh_bist_checker
   assert property (bist_safety_pass_end |-> bist_safety_slice_index ==
                    SLICE_INDEX_WIDTH'(SLICES - 1));
 
-  // Cover the cases of the page
+  // Cover the run outcomes
   forced_run_seen :
   cover property (bist_safety_hold_p0);
 

@@ -33,11 +33,11 @@ module kh_bist_slot_checker
   // Follow a run that starts with its slot the operations and the margin ahead, stays forcible,
   // runs without a break and waits STALL_LIMIT cycles at most once forced. Other runs, such as a
   // run cut by a new pass or started late, are not judged here.
-  logic      running_q;
-  logic      in_rules_q;
-  logic [7:0] stall_count_q;
-  logic      in_rules;
-  interval_t slack;
+  logic            running_q;
+  logic            in_rules_q;
+  logic      [7:0] stall_count_q;
+  logic            in_rules;
+  interval_t       slack;
 
   assign in_rules = in_rules_q && bist_march_may_force && bist_march_active &&
       int'(stall_count_q) <= STALL_LIMIT;
@@ -76,8 +76,8 @@ module kh_bist_slot_checker
 
   bist_forced_margin_kept :
   assert property (in_rules && march_bist_forced |->
-                   bist_march_slot_left + interval_t'(stall_count_q) >= interval_t'(operations_left_q)
-                   && slack >= interval_t'(FORCE_MARGIN - 2));
+                   bist_march_slot_left + interval_t'(stall_count_q) >=
+                   interval_t'(operations_left_q) && slack >= interval_t'(FORCE_MARGIN - 2));
 
   bist_forced_within_slot :
   assert property (in_rules && march_bist_last && march_bist_forced |->

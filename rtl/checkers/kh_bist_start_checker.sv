@@ -24,15 +24,17 @@ module kh_bist_start_checker
   // keep it while offline
   for (genvar a = 0; a < ARRAYS; a++) begin : g_array
     bist_slice_start_clean :
-    assert property (bist_safety_maint[a].offline.valid && !$past(bist_safety_maint[a].offline.valid)
-                     |-> $past(bist_safety_slice_valid && bist_safety_slice_array == array_id_e'(a)
-                               && safety_bist_slice_clear) &&
+    assert property (bist_safety_maint[a].offline.valid &&
+                     !$past(bist_safety_maint[a].offline.valid) |->
+                     $past(bist_safety_slice_valid && bist_safety_slice_array == array_id_e'(a) &&
+                           safety_bist_slice_clear) &&
                      $past(bist_safety_slice.bank) == bist_safety_maint[a].offline.bank &&
                      $past(bist_safety_slice.slice) == bist_safety_maint[a].offline.slice);
 
     bist_slice_kept_offline :
-    assert property (bist_safety_maint[a].offline.valid && $past(bist_safety_maint[a].offline.valid)
-                     |-> $stable(bist_safety_maint[a].offline));
+    assert property (bist_safety_maint[a].offline.valid &&
+                     $past(bist_safety_maint[a].offline.valid) |->
+                     $stable(bist_safety_maint[a].offline));
   end
 
 endmodule

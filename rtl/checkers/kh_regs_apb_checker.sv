@@ -7,15 +7,15 @@ module kh_regs_apb_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                        apb_ifu_psel,
-    input logic                        apb_ifu_penable,
-    input logic                        apb_ifu_pwrite,
-    input logic [  APB_ADDR_WIDTH-1:0] apb_ifu_paddr,
-    input logic [APB_DATA_WIDTH/8-1:0] apb_ifu_pstrb,
-    input logic [  APB_DATA_WIDTH-1:0] ifu_apb_prdata,
-    input logic                        ifu_apb_pready,
-    input logic                        ifu_apb_pslverr,
-    input regs_control_t               regs_safety_control
+    input logic                                 apb_ifu_psel,
+    input logic                                 apb_ifu_penable,
+    input logic                                 apb_ifu_pwrite,
+    input logic          [  APB_ADDR_WIDTH-1:0] apb_ifu_paddr,
+    input logic          [APB_DATA_WIDTH/8-1:0] apb_ifu_pstrb,
+    input logic          [  APB_DATA_WIDTH-1:0] ifu_apb_prdata,
+    input logic                                 ifu_apb_pready,
+    input logic                                 ifu_apb_pslverr,
+    input regs_control_t                        regs_safety_control
 );
 
   default clocking checker_clock @(posedge clk);

@@ -32,7 +32,6 @@ bind kh_safety_scrub kh_safety_scrub_checker #(
     .rst_n               (rst_n),
     .scrub_taken         (scrub_taken),
     .scrub_response_valid(scrub_response_valid),
-    .scrub_response      (scrub_response),
     .head_valid          (head_valid),
     .valid_q             (valid_q),
     .row_push            (row_push),

@@ -40,7 +40,8 @@ module kh_safety_progress_checker
 
   // Present a queued event whenever the output is free, and hold it until it is taken
   fault_event_presented :
-  assert property ((|event_q) && (!ifu_sm_fault_valid || sm_ifu_fault_ready) |=> ifu_sm_fault_valid);
+  assert property ((|event_q) && (!ifu_sm_fault_valid || sm_ifu_fault_ready) |=>
+                   ifu_sm_fault_valid);
 
   fault_event_held :
   assert property (ifu_sm_fault_valid && !sm_ifu_fault_ready |=>

@@ -10,10 +10,9 @@ module kh_safety_scrub_checker
     input logic rst_n,
 
     // Ports
-    input logic            scrub_taken,
-    input logic            scrub_response_valid,
-    input maint_response_t scrub_response,
-    input logic            head_valid,
+    input logic scrub_taken,
+    input logic scrub_response_valid,
+    input logic head_valid,
 
     // Queue
     input logic [SCRUB_QUEUE_DEPTH-1:0] valid_q,
@@ -24,17 +23,14 @@ module kh_safety_scrub_checker
     input logic                         progress_any
 );
 
-  localparam int unsigned BANKS = TWO_SETS ? 4 : 2;
-
   default clocking checker_clock @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  logic [SCRUB_QUEUE_DEPTH:0] free;
-  int unsigned                kept;
+  int unsigned kept;
 
-  // Entries left after the head and the offline rows go
+  // Valid entries, less a head taken in this cycle
   always_comb begin
     kept = 0;
     for (int unsigned i = 0; i < SCRUB_QUEUE_DEPTH; i++) kept += valid_q[i];
@@ -72,8 +68,5 @@ module kh_safety_scrub_checker
 
   offline_report_seen :
   cover property (row_reported[0] && row_offline[0]);
-
-  logic unused_banks;
-  assign unused_banks = ^{BANKS, scrub_response};
 
 endmodule

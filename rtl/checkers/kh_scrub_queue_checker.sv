@@ -21,14 +21,14 @@ module kh_scrub_queue_checker
     input logic            slice_busy,
 
     // Queue
-    input logic [SCRUB_QUEUE_DEPTH-1:0]                     valid_q,
-    input logic [SCRUB_QUEUE_DEPTH-1:0][      ROW_BITS-1:0] entry_q,
-    input logic [            BANKS-1:0]                     progress_valid_q,
+    input logic [SCRUB_QUEUE_DEPTH-1:0]                      valid_q,
+    input logic [SCRUB_QUEUE_DEPTH-1:0][       ROW_BITS-1:0] entry_q,
+    input logic [            BANKS-1:0]                      progress_valid_q,
     input logic [            BANKS-1:0][MAINT_ROW_WIDTH-1:0] progress_row_q,
-    input logic                                             taken_q,
-    input logic [                  1:0]                     row_reported,
-    input logic [                  1:0]                     row_push,
-    input logic [                  1:0][      ROW_BITS-1:0] report_row
+    input logic                                              taken_q,
+    input logic [                  1:0]                      row_reported,
+    input logic [                  1:0]                      row_push,
+    input logic [                  1:0][       ROW_BITS-1:0] report_row
 );
 
   localparam int unsigned BANK_SELECT_WIDTH = TWO_SETS ? 2 : 1;
@@ -100,7 +100,9 @@ module kh_scrub_queue_checker
       keep_valid[SCRUB_QUEUE_DEPTH+BANKS+r] = row_reported[r];
     end
     for (int unsigned k = 0; k < KEPT_ROWS; k++) begin
-      if (released(keep_row[k], offline, scrub_response_valid, scrub_response)) keep_valid[k] = 1'b0;
+      if (released(keep_row[k], offline, scrub_response_valid, scrub_response)) begin
+        keep_valid[k] = 1'b0;
+      end
     end
   end
 
@@ -179,7 +181,8 @@ module kh_scrub_queue_checker
           entry_q[i][MAINT_ROW_WIDTH-1:0]) begin
         duplicate = 1'b1;
       end
-      if (valid_q[i] && bank_of(entry_q[i]) == slice.bank && slice_of(entry_q[i]) == slice.slice) begin
+      if (valid_q[i] && bank_of(entry_q[i]) == slice.bank &&
+          slice_of(entry_q[i]) == slice.slice) begin
         slice_pending = 1'b1;
       end
     end
@@ -223,8 +226,8 @@ module kh_scrub_queue_checker
   assert property (!row_lost);
 
   scrub_no_overflow :
-  assert property (queued_count - int'(taken_q && valid_q[0]) + int'(row_push[0]) + int'(row_push[1])
-                   <= SCRUB_QUEUE_DEPTH);
+  assert property (queued_count - int'(taken_q && valid_q[0]) + int'(row_push[0]) +
+                   int'(row_push[1]) <= SCRUB_QUEUE_DEPTH);
 
   // Show the slice busy exactly while a row of it is pending
   scrub_slice_busy_exact :
@@ -235,7 +238,8 @@ module kh_scrub_queue_checker
   assert property (clean_start |-> !offline_progress);
 
   scrub_no_offer_offline :
-  assert property (clean_start |-> !(head_valid && offline.valid && head_request.bank == offline.bank &&
+  assert property (clean_start |->
+                   !(head_valid && offline.valid && head_request.bank == offline.bank &&
                      head_request.row[MAINT_ROW_WIDTH-1:MAINT_SLICE_ROW_WIDTH] == offline.slice));
 
 endmodule

@@ -10,9 +10,9 @@ package kh_ecc_pkg;
     return $clog2(value + 1) - 1;
   endfunction
 
-  // The columns of data bits skip the powers of two, which belong to the check bits. This closed form
-  // gives the index-th such value (3, 5, 6, 7, 9, ...) without a search loop, which keeps synthesis
-  // from unrolling one per bit.
+  // The columns of data bits skip the powers of two, which belong to the check bits. This closed
+  // form gives the index-th such value (3, 5, 6, 7, 9, ...) without a search loop, which keeps
+  // synthesis from unrolling one per bit.
   function automatic int unsigned hamming_column(int unsigned index);
     return index + 2 + floor_log2(index + 2 + floor_log2(index + 2));
   endfunction
@@ -108,11 +108,11 @@ package kh_ecc_pkg;
   typedef logic [INTERLEAVE_MAX_HAMMING_WIDTH-1:0] interleave_hamming_t;
   typedef logic [INTERLEAVE_GROUPS-1:0] interleave_flags_t;
 
-  // The code word is {check, data}, and its bit j belongs to group j modulo 8, check bits included, so a
-  // burst of up to 24 bits puts at most three in any group. Each group carries an extended Hamming code
-  // (distance 4) used only to detect. Row r of a group sits at the r-th check bit of that group, and the
-  // row after its Hamming rows is the group's overall parity. The functions take data and check bits
-  // zero-extended to the maximum widths, and data_width must be a constant.
+  // The code word is {check, data}, and its bit j belongs to group j modulo 8, check bits included,
+  // so a burst of up to 24 bits puts at most three in any group. Each group carries an extended
+  // Hamming code (distance 4) used only to detect. Row r of a group sits at the r-th check bit of
+  // that group, and the row after its Hamming rows is the group's overall parity. The functions
+  // take data and check bits zero-extended to the maximum widths. data_width must be a constant.
   function automatic int unsigned interleave_check_index(int unsigned data_width,
                                                          int unsigned group, int unsigned row);
     return (INTERLEAVE_GROUPS * row)

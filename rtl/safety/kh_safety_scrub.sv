@@ -17,12 +17,12 @@ module kh_safety_scrub
     input maint_offline_t offline,
     input maint_offline_t slice,
 
-    // The head was offered and taken; scrub responses of the array
+    // Head taken, and the scrub responses of the array
     input logic            scrub_taken,
     input logic            scrub_response_valid,
     input maint_response_t scrub_response,
 
-    // Head of the queue, offered while no forced request is
+    // Head of the queue, offered unless its bank is busy or its row is offline
     output logic           head_valid,
     output maint_request_t head_request,
 
@@ -38,7 +38,7 @@ module kh_safety_scrub
 
   localparam int unsigned BANKS = TWO_SETS ? 4 : 2;
   localparam int unsigned BANK_SELECT_WIDTH = TWO_SETS ? 2 : 1;
-  
+
   typedef struct packed {
     logic [MAINT_BANK_WIDTH-1:0] bank;
     logic [MAINT_ROW_WIDTH-1:0]  row;
@@ -52,16 +52,16 @@ module kh_safety_scrub
 
   // Queue: entries 0 to the fill level are valid, entry 0 is the head. One scrub a bank is in
   // progress at a time, from the cycle it is taken to its response.
-  scrub_row_t [SCRUB_QUEUE_DEPTH-1:0]       entry_q;
-  logic       [SCRUB_QUEUE_DEPTH-1:0]       valid_q;
-  logic       [            BANKS-1:0]       progress_valid_q;
+  scrub_row_t [SCRUB_QUEUE_DEPTH-1:0]                      entry_q;
+  logic       [SCRUB_QUEUE_DEPTH-1:0]                      valid_q;
+  logic       [            BANKS-1:0]                      progress_valid_q;
   logic       [            BANKS-1:0][MAINT_ROW_WIDTH-1:0] progress_row_q;
 
   // Rows of the report: the BTB's set A in units 3:0 and set B in units 7:4, every other
   // array one row from index bit 0 for the bank and the bits above for the row
-  scrub_row_t [                  1:0]       report_row;
-  logic       [                  1:0][ERROR_UNITS-1:0] row_corrected;
-  logic       [                  1:0][ERROR_UNITS-1:0] row_detected;
+  scrub_row_t [                  1:0]                      report_row;
+  logic       [                  1:0][    ERROR_UNITS-1:0] row_corrected;
+  logic       [                  1:0][    ERROR_UNITS-1:0] row_detected;
 
   if (TWO_SETS) begin : g_two_sets
     localparam int unsigned SET_UNITS = RETIRE_WAYS;
@@ -126,10 +126,10 @@ module kh_safety_scrub
   assign head_valid   = valid_q[0] && !progress_valid_q[head_bank] && !head_offline;
 
   always_comb begin
-    head_request            = '0;
-    head_request.op         = MAINT_SCRUB;
-    head_request.bank       = entry_q[0].bank;
-    head_request.row        = entry_q[0].row;
+    head_request      = '0;
+    head_request.op   = MAINT_SCRUB;
+    head_request.bank = entry_q[0].bank;
+    head_request.row  = entry_q[0].row;
   end
 
   // Next queue: shift out a head that is taken or offline, then append the pushes at the first
@@ -146,11 +146,11 @@ module kh_safety_scrub
   logic                               push_second_valid;
   scrub_row_t [SCRUB_QUEUE_DEPTH-1:0] entry_d;
   logic       [SCRUB_QUEUE_DEPTH-1:0] valid_d;
+  logic                               taken_q;
 
   // The taken head leaves the queue one cycle later, from a flop, which keeps the array's ready off
-  // the queue shift. Its bank shows the scrub in progress meanwhile, so the head is not offered again.
-  logic taken_q;
-
+  // the queue shift. Its bank shows the scrub in progress meanwhile, so the head is not offered
+  // again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q <= 1'b0;

@@ -377,7 +377,8 @@ module kh_ram_1rw #(
     logic [WIDTH-1:0] stuck_mask [DEPTH];
     logic [WIDTH-1:0] stuck_value[DEPTH];
 
-    assign stored_data = (write_data & ~stuck_mask[address]) | (stuck_value[address] & stuck_mask[address]);
+    assign stored_data = (write_data & ~stuck_mask[address]) |
+        (stuck_value[address] & stuck_mask[address]);
 `endif
 
     // The array is written with a plain always block, because the backdoor writes it too
