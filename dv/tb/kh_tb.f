@@ -27,4 +27,5 @@ dv/tb/kh_review_tests.sv
 dv/tb/kh_review_restart_tests.sv
 dv/tb/kh_review_predict_tests.sv
 dv/tb/kh_interface_tests.sv
+dv/tb/kh_interface_more_tests.sv
 dv/tb/tb.sv

@@ -325,6 +325,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_interface_more_tests interface_more_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_review_predict_tests review_predict_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -554,7 +559,7 @@ module tb;
             && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name)
             && !restart_tests.set_knobs(test_name) && !review_tests.set_knobs(test_name)
             && !review_restart_tests.set_knobs(test_name) && !review_predict_tests.set_knobs(test_name)
-            && !interface_tests.set_knobs(test_name))
+            && !interface_tests.set_knobs(test_name) && !interface_more_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -603,7 +608,8 @@ module tb;
         if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
         else if (review_predict_tests.is_test(test_name)) review_predict_tests.build(test_name);
         else if (!safety_tests.build(test_name) && !reg_tests.build(test_name) && !review_tests.build(test_name)
-                 && !review_restart_tests.build(test_name) && !interface_tests.build(test_name))
+                 && !review_restart_tests.build(test_name) && !interface_tests.build(test_name)
+                 && !interface_more_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -669,6 +675,7 @@ module tb;
         review_restart_tests.final_checks(test_name);
         review_predict_tests.final_checks(test_name);
         interface_tests.final_checks(test_name);
+        interface_more_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -715,6 +722,7 @@ module tb;
     review_restart_tests.report();
     review_predict_tests.report();
     interface_tests.report();
+    interface_more_tests.report();
   endfunction
 
   initial begin
@@ -757,8 +765,10 @@ module tb;
         review_restart_tests.run_events(test_name);
         review_predict_tests.run_events(test_name);
         interface_tests.run_events(test_name);
+        interface_more_tests.run_events(test_name);
       join_none
-      while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy) && error_count < max_errors) begin
+      while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
+             || interface_more_tests.busy) && error_count < max_errors) begin
         @(posedge clk);
         if (committed_uops >= next_progress) begin
           $display("progress: %0d uops committed at cycle %0d, trace position %0d of %0d",
