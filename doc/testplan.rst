@@ -59,7 +59,7 @@ later fetch.
    * - ``dv/tb/kh_review_tests.sv``, ``kh_review_predict_tests.sv``, ``kh_review_restart_tests.sv``
      - Top-level tests of the design review's cases of the safety controller, prediction and the
        restart path
-   * - ``dv/tb/kh_interface_tests.sv``
+   * - ``dv/tb/kh_interface_tests.sv``, ``kh_interface_more_tests.sv``
      - Tests of requests that meet and of port rules that no other test checks
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
@@ -1225,13 +1225,16 @@ from ``bist_loss_*`` are the firmer figures.
 Interface tests
 ---------------
 
-The tests of ``dv/tb/kh_interface_tests.sv`` place requests that meet in one cycle, or check a port
+The tests of ``dv/tb/kh_interface_tests.sv`` and ``dv/tb/kh_interface_more_tests.sv`` place requests
+that meet in one cycle, or check a port
 rule that no other test checks, and compare the outcome with ``doc/interface.rst`` and
 ``doc/registers.rst``. Each runs with seed 1 and the scoreboard checks every uop throughout. A test
 that places two events times them by the cycle of an APB access phase, the back-end model's
 pending mispredict or a pin edge raised between clock edges, confirms the placement afterwards and
-retries a placement that moved. In every test of this file the observer also fails a cycle after
-the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready`` is low.
+retries a placement that moved. In every test of the first file the observer also fails a cycle after
+the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready`` is low. In every
+test of the second file the observer fails a back-end redirect whose first uop taken by rename after
+the redirect's cycle is not at its target.
 
 .. list-table::
    :header-rows: 1
@@ -1351,6 +1354,31 @@ the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready
        slots of 1,024 cycles must stay low and ``BIST_SLICE.SLICE`` must not change. Set again with
        ``SLICE_INTERVAL`` at 100, slices 2 to 12 must start at least 924 cycles apart on average,
        with no late run, and the interval must read back as written
+   * - ``meet_exit_decoder``
+     - A loop of three instructions and a jump back, with iTLB and L1I latencies of one cycle, so
+       that safe-state fetch ends every pass of the loop in a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``) at a fixed spacing. After a clean pass, up to four
+       times, ``REENABLE`` is written so that the exit's restart (``u_ftq.safety_ftq_restart_valid``)
+       falls on a predicted decoder redirect. The first exit measures the cycles from the access
+       phase to the restart. After every exit the first iTLB request that starts after the restart's
+       cycle must be for the loop's window and the unit must be out of safe state. At least one
+       restart in the cycle of a decoder redirect is required
+   * - ``meet_forced_redirect``
+     - A random program with 12 % control transfers and slots of 1,024 cycles. In a cycle where BIST
+       holds prediction for a forced operation (``u_safety.u_bist.bist_safety_hold_p0``), the back
+       end is asked for a flush with ``cache_flush``, which comes in the next cycle. Three flushes in
+       the cycle of a forced operation are required, and after each the first iTLB request must be
+       for the target's window. Afterwards ``BIST_SLICE.SLICE`` must have moved, and
+       ``BIST_SLICE.LATE``, ``BIST_STATUS.TRANSIENTS``, ``BIST_FAULT.VALID`` and
+       ``SAFE_STATUS.ENTRIES`` must be unchanged
+   * - ``meet_redirect_response``
+     - A random program with 20 % control transfers, iTLB and L1I latencies up to 12 cycles,
+       mispredicts, flushes and flush pairs. At least 20 iTLB and 20 L1I responses must come in the
+       cycle of a back-end redirect. No L1I request may carry the ID of an iTLB response that came
+       with a redirect until the iTLB takes a new request with that ID
+   * - ``target_fault_no_l1i``
+     - The ``target_fault`` knobs. No L1I request may start after a redirect with a target fault
+       until the next redirect
 
 Traceability
 ~~~~~~~~~~~~
@@ -1422,8 +1450,9 @@ top-level test checks.
      - ``target_fault``, ``restart_target_fault``
      - Both kinds, cause 1 or 12, tval equal to the target
    * - ``target_fault``: no request at or after the target
-     - ``target_fault_stop``; every test for the target's window
-     - No new iTLB request until the next redirect
+     - ``target_fault_stop``, ``target_fault_no_l1i``; every test for the target's window
+     - No new iTLB request (``target_fault_stop``) and no new L1I request (``target_fault_no_l1i``)
+       until the next redirect
    * - Commit port and its ignored updates
      - Every test, ``reset_first_cycle``, ``meet_commit_younger``
      - The model sends the documented updates, repeated indices included; a random index in the
@@ -1529,8 +1558,10 @@ top-level test checks.
      - ``redirect_offsets``, ``random_*``
      - Flush pairs; the first uop after them is at the second target
    * - Meet: back-end redirect and an iTLB or L1I response
-     - ``random_*``, ``redirect_offsets``
-     - Responses to squashed requests give no uop (scoreboard); the cycle is not placed
+     - ``meet_redirect_response``, ``random_*``, ``redirect_offsets``
+     - Responses in the redirect's cycle, found by a probe: no L1I request for a dropped translation,
+       the first uop after the redirect at its target; an L1I response is seen only through the
+       uop stream, where it gives no uop (scoreboard)
    * - Meet: back-end redirect and a request not yet taken
      - Every test
      - The request stays valid and unchanged (port monitor, checker)
@@ -1563,9 +1594,9 @@ top-level test checks.
        at the target's window for 3 to 0 cycles before. Exit: the first request after the redirect
        at the target's window for an exit one cycle before, in and one cycle after it
    * - Meet: safe-state entry or exit and a decoder redirect
-     - ``meet_decoder_redirect``
+     - ``meet_decoder_redirect``, ``meet_exit_decoder``
      - An entry's restart in the cycle of a decoder redirect, found by a probe; the stream after it.
-       An exit: none
+       An exit's restart placed on a decoder redirect; the first iTLB request at the resume window
    * - Meet: safe-state entry while delivery is halted behind a trap uop
      - ``meet_entry_halted``
      - The mode changes within 20 cycles and the trap's flush restarts fetch at its target
@@ -1591,9 +1622,10 @@ top-level test checks.
      - ``bist_r9_upset``
      - A rerun, one transient and the bimodal detected bit
    * - Meet: back-end redirect and a BIST slice start or forced operation
-     - ``bist_slice_redirect``
+     - ``bist_slice_redirect``, ``meet_forced_redirect``
      - Flushes from 3 cycles before to 3 after a slice's start; no wrong uop, late run, transient
-       or entry. A forced operation is not placed
+       or entry. Flushes in the cycle of a forced operation (``meet_forced_redirect``): the first iTLB
+       request at the target's window, slices go on, no late run, transient, hard fault or entry
    * - Meet: a software write and a hardware update
      - ``reg_races``, ``reg_race_rules``, ``reg_reenable_exit``
      - Every rule of ``doc/registers.rst`` in its update cycle
