@@ -637,7 +637,9 @@ Test plan
    * - Straddle at a window end through the micro-op cache
      - ``ucache_r1_straddle_loop``
      - A loop whose first window ends with a 32-bit load straddling into the next 64-byte line, 120
-       passes. The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
+       passes. The loop starts at halfword 10 to 14, so its first line ends with the load and each
+       lookup of the loop reads the continuation line as its second line (a third line is never
+       read). The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
        must rise over passes 3 to 40. After pass 40 an eviction notice for the continuation line
        rewrites the load's upper half and the instructions after it, followed by a flush without
        ``cache_flush``. After pass 80 one bit of the cached continuation line is flipped, and the
@@ -650,9 +652,10 @@ Test plan
        be delivered, and the detected-error count must rise by exactly one
    * - Errors in lines and tags
      - ``ucache_r7_line_errors``
-     - 48 backdoor injections into the lines of a hot straddle loop and, every third one, into their
-       tags: 1, 2 or 3 random bits or a burst of 2 to 24 adjacent bits. Every injection must raise the
-       detected-error count within 3000 cycles, and no wrong uop may be delivered
+     - 48 backdoor injections into the two lines of a hot straddle loop, laid out as in
+       ``ucache_r1_straddle_loop``, and, every third one, into their tags: 1, 2 or 3 random bits or
+       a burst of 2 to 24 adjacent bits. Every injection must raise the detected-error count within
+       3000 cycles, and no wrong uop may be delivered
    * - FENCE.I during a fill
      - ``ucache_flush_during_fill``
      - Dense loops run in rounds. After 30 % of the L1I answers, once the decode path delivers that

@@ -164,7 +164,10 @@ module kh_cache_tests
     loop_window = CODE_BASE + 40'h1020;
     region_low = CODE_BASE + 40'h1000;
     region_high = CODE_BASE + 40'h1080;
-    loop_start = build_straddle_loop(loop_window, 2 * pick(0, 10), pick(2, 4), load_pc);
+    // Start at halfword 10 or later, so that at most six uops reach the load and the loop's first
+    // line is the straddling one. A lookup then reads the continuation line as its second line. From
+    // an earlier start the block can need a third line, which no lookup reads.
+    loop_start = build_straddle_loop(loop_window, 2 * pick(10, 14), pick(2, 4), load_pc);
     trace.delete();
     void'(append_loop(loop_start, 1, '0));
     loop_length = trace.size();
