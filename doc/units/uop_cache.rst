@@ -267,12 +267,21 @@ same cycle, or a line that finds the queue full, is dropped.
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
 data bank is free too, the line is written. Otherwise the write waits with its way kept. The way is,
-in order: the way that already holds a line with the same entry PC, the first way with both valid
-flops clear, the first way whose not-recently-used bit is clear, and otherwise the first allowed
-way.
+in order: the way that already holds a line with the same entry PC unless the line must move
+(below), the first allowed way with both valid flops clear, the first allowed way whose
+not-recently-used bit is clear, and otherwise the first allowed way.
+
+A line that continues another is allowed only ways in the other data bank, so that one lookup reads
+both. The fill knows two such predecessors: the previous line written, and the last line of the last
+hit that ended before its block end (its end PC and bank are kept from the result the router took).
+If the set already holds the line in the bank it must avoid, the line moves: it is written into a way
+of the other bank and the copy's valid flops are cleared in the same cycle. A move waits until no
+lookup is left in U1 or U2, because such a lookup could still hit the copy. Rewriting the copy in
+place would keep both lines in one bank for good, with the rest of every block taken from decode and
+the copy rewritten on every pass.
+
 Replacement is NRU. A hit or a fill sets a line's bit, and when every bit of a set is set, only the
-new ones stay. A line that continues the previous line written is allowed only ways in the other
-data bank. A write sets both valid flops, the straddle flop and the NRU bit of the line.
+new ones stay. A write sets both valid flops, the straddle flop and the NRU bit of the line.
 
 Protection
 ----------
@@ -407,6 +416,7 @@ follow only an accepted hit, taken as a result or by an early routing, and none 
 squash's target, and never together with a result, that a squash empties the pipeline, that every
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
+that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
 ``next_window``, the window after the window of its PC, because the result stage forms the windows

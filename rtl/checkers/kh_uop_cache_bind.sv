@@ -33,6 +33,8 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .tag_read_word             (tag_read_word),
     .fill_write_set            (fill_write_set),
     .fill_write_way            (fill_write_way),
+    .fill_write_move           (fill_write_move),
+    .fill_old_way              (fill_old_way),
     .fill_tag_word             (fill_tag_word),
     .blocked_set               (blocked_set),
     .blocked_straddle          (blocked_straddle),

@@ -44,6 +44,8 @@ module kh_uop_cache_checker
     input tag_word_t [          TAG_BANKS-1:0][UOP_CACHE_WAYS-1:0] tag_read_word,
     input logic      [UOP_CACHE_SET_WIDTH-1:0]                     fill_write_set,
     input logic      [UOP_CACHE_WAY_WIDTH-1:0]                     fill_write_way,
+    input logic                                                    fill_write_move,
+    input logic      [UOP_CACHE_WAY_WIDTH-1:0]                     fill_old_way,
     input tag_word_t                                               fill_tag_word,
     input logic      [     UOP_CACHE_SETS-1:0]                     blocked_set,
     input logic      [     UOP_CACHE_SETS-1:0]                     blocked_straddle,
@@ -328,6 +330,7 @@ module kh_uop_cache_checker
     duplicate_tag = 1'b0;
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (UOP_CACHE_WAY_WIDTH'(way) != fill_write_way && !compared_corrupt[way] &&
+          !(fill_write_move && UOP_CACHE_WAY_WIDTH'(way) == fill_old_way) &&
           line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
           shadow_tag_q[fill_write_set*WAYS+way] == {fill_entry.high, fill_entry.offset}) begin
         duplicate_tag = 1'b1;
@@ -337,6 +340,22 @@ module kh_uop_cache_checker
 
   a_one_line_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
+
+  // A move writes the other bank than its copy's, with no lookup in flight, and clears the copy
+  logic [LINE_INDEX_WIDTH-1:0] moved_line;
+  assign moved_line = {fill_write_set, fill_old_way};
+
+  a_move_other_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_write && fill_write_move |-> fill_old_way[0] != fill_write_way[0] && !lookup_read_busy);
+
+  a_move_clears_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_write && fill_write_move |=> !line_valid_a[$past(
+      moved_line
+  )] && !line_valid_b[$past(
+      moved_line
+  )]);
 
   // Detected errors: tag errors on port 0, line errors on port 1, each line once, entry set first
   a_error_reported :

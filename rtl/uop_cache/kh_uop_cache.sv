@@ -91,6 +91,9 @@ module kh_uop_cache
   tag_word_t                                       fill_tag_word;
   line_word_t                                      fill_line_word;
   logic                                            fill_write_straddle;
+  logic                                            fill_write_move;
+  logic       [ WAY_WIDTH-1:0]                     fill_old_way;
+  logic                                            last_bank_u2;
   logic                                            tag_port_free;
   logic                                            fill_port_request;
   logic       [DATA_BANKS-1:0]                     data_bank_free;
@@ -171,10 +174,38 @@ module kh_uop_cache
       .tag_error_second_set_u2 (tag_error_second_set_u2),
       .line_error_first_set_u2 (line_error_first_set_u2),
       .line_error_second_set_u2(line_error_second_set_u2),
-      .hit_lines_u2            (hit_lines_u2)
+      .hit_lines_u2            (hit_lines_u2),
+      .last_bank_u2            (last_bank_u2)
   );
 
   assign error_first_set_u2 = tag_error_first_set_u2 | line_error_first_set_u2;
+
+  // Remember where the last hit that ended before its block end stopped, and the data bank of its
+  // last line, so that the fill places the line that continues it in the other bank
+  logic                stop_valid_q;
+  logic [PC_WIDTH-1:0] stop_end_pc_q;
+  logic                stop_bank_q;
+  logic                stop_load;
+
+  assign stop_load = ucache_fetch_result_valid && fetch_ucache_result_ready &&
+      ucache_fetch_result.hit && !ucache_fetch_result.block_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_valid_q <= 1'b0;
+    end else if (be_ucache_flush_valid) begin
+      stop_valid_q <= 1'b0;
+    end else if (stop_load) begin
+      stop_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stop_load) begin
+      stop_end_pc_q <= ucache_fetch_result.end_pc;
+      stop_bank_q   <= last_bank_u2;
+    end
+  end
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
 
   // Lookups own the ports; a fill takes what is left or asks for them, and waits while offline
@@ -208,6 +239,12 @@ module kh_uop_cache
       .write_tag_word  (fill_tag_word),
       .write_line_word (fill_line_word),
       .write_straddle  (fill_write_straddle),
+      .write_move      (fill_write_move),
+      .write_old_way   (fill_old_way),
+      .stop_valid      (stop_valid_q),
+      .stop_end_pc     (stop_end_pc_q),
+      .stop_bank       (stop_bank_q),
+      .lookup_busy     (lookup_read_busy),
       .blocked_set     (blocked_set),
       .blocked_straddle(blocked_straddle)
   );
@@ -420,6 +457,7 @@ module kh_uop_cache
   logic [LINES-1:0] error_clear;
   logic [LINES-1:0] offline_clear;
   logic [LINES-1:0] fill_mask;
+  logic [LINES-1:0] move_clear;
 
   // Lines of the rows under test: a tag bank holds every way of the sets with set bit 0 equal to
   // the bank, and a 64-row data slice the ways with way bit 0 equal to the bank of the sets with
@@ -448,6 +486,7 @@ module kh_uop_cache
     notice_clear = '0;
     error_clear = '0;
     fill_mask = '0;
+    move_clear = '0;
     if (notice_valid) begin
       notice_clear[{notice_pair, 1'b0}*WAYS+:2*WAYS] = '1;
       notice_clear[previous_set*WAYS+:WAYS] = line_straddle_q[previous_set*WAYS+:WAYS];
@@ -458,9 +497,10 @@ module kh_uop_cache
     error_clear[check_set_u2*WAYS+:WAYS] = error_first_set_u2;
     error_clear[second_set*WAYS+:WAYS] = error_second_set_u2;
     fill_mask[{fill_write_set, fill_write_way}] = fill_write;
+    move_clear[{fill_write_set, fill_old_way}] = fill_write && fill_write_move;
   end
 
-  // Valid flop pairs: set by a fill, cleared by a flush, a notice or a detected error
+  // Valid flop pairs: set by a fill, cleared by a flush, a notice, a detected error or a move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_a_q <= '0;
@@ -470,9 +510,9 @@ module kh_uop_cache
       line_valid_b_q <= '0;
     end else begin
       line_valid_a_q <= (line_valid_a_q | fill_mask) & ~notice_clear & ~error_clear &
-          ~offline_clear;
+          ~offline_clear & ~move_clear;
       line_valid_b_q <= (line_valid_b_q | fill_mask) & ~notice_clear & ~error_clear &
-          ~offline_clear;
+          ~offline_clear & ~move_clear;
     end
   end
 

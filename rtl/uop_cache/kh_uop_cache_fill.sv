@@ -42,6 +42,14 @@ module kh_uop_cache_fill
     output tag_word_t                            write_tag_word,
     output line_word_t                           write_line_word,
     output logic                                 write_straddle,
+    output logic                                 write_move,
+    output logic       [UOP_CACHE_WAY_WIDTH-1:0] write_old_way,
+
+    // End and data bank of the last hit that stopped before its block end, and lookups in flight
+    input logic                stop_valid,
+    input logic [PC_WIDTH-1:0] stop_end_pc,
+    input logic                stop_bank,
+    input logic                lookup_busy,
 
     // Sets closed to fills until the next squash
     output logic [UOP_CACHE_SETS-1:0] blocked_set,
@@ -277,6 +285,10 @@ module kh_uop_cache_fill
   logic          [  WAY_WIDTH-1:0] chosen_way_q;
   logic          [  WAY_WIDTH-1:0] choice_way;
   logic          [  WAY_WIDTH-1:0] way;
+  logic                            chosen_move_q;
+  logic                            choice_move;
+  logic          [  WAY_WIDTH-1:0] chosen_old_way_q;
+  logic          [  WAY_WIDTH-1:0] choice_old_way;
   logic          [  SET_WIDTH-1:0] head_set;
   logic                            last_valid_q;
   logic          [   PC_WIDTH-1:0] last_end_pc_q;
@@ -336,40 +348,67 @@ module kh_uop_cache_fill
     endcase
   end
 
-  // Way choice: the line with the same entry PC, else a free way, else one not recently used.
-  // A line that continues the previous write avoids that line's data bank.
-  always_comb begin
-    tag_entry_t [WAYS-1:0] entry;
-    logic       [WAYS-1:0] present;
-    logic       [WAYS-1:0] match;
-    logic       [WAYS-1:0] allowed;
-    logic       [WAYS-1:0] free;
-    logic       [WAYS-1:0] unused;
-    logic                  constrained;
+  // Pick a free way, else one not recently used, else the first, among the allowed ways
+  function automatic logic [WAY_WIDTH-1:0] pick_way(
+      input logic [WAYS-1:0] allowed, input logic [WAYS-1:0] present, input logic [WAYS-1:0] used);
+    if ((allowed & ~present) != '0) return way_index(first_way(allowed & ~present));
+    if ((allowed & ~used) != '0) return way_index(first_way(allowed & ~used));
+    return way_index(first_way(allowed));
+  endfunction
 
-    constrained = last_valid_q && (last_end_pc_q == head_pc);
+  // Choose the way: the line with the same entry PC, else a free way, else one not recently used.
+  // A line that continues the previous write, or the last hit that stopped before its block end,
+  // avoids the data bank of that line, so that one lookup reads both. A copy with the same entry PC
+  // in the avoided bank moves: the line goes to the other bank and the copy is cleared in the write
+  // cycle. Rewriting the copy in place would keep both lines in one bank for good.
+  localparam logic [WAYS-1:0] EVEN_WAYS = {(WAYS / 2) {2'b01}};
+  localparam logic [WAYS-1:0] ODD_WAYS = {(WAYS / 2) {2'b10}};
+
+  always_comb begin
+    tag_entry_t [     WAYS-1:0] entry;
+    logic       [     WAYS-1:0] present;
+    logic       [     WAYS-1:0] match;
+    logic       [     WAYS-1:0] allowed;
+    logic       [     WAYS-1:0] used;
+    logic       [WAY_WIDTH-1:0] copy_way;
+    logic       [WAY_WIDTH-1:0] other_way;
+    logic                       after_write;
+    logic                       after_stop;
+    logic                       constrained;
+    logic                       avoid_bank;
+
+    after_write = last_valid_q && (last_end_pc_q == head_pc);
+    after_stop  = stop_valid && (stop_end_pc == head_pc);
+    constrained = after_write || after_stop;
+    avoid_bank  = after_write ? last_bank_q : stop_bank;
     for (int unsigned index = 0; index < WAYS; index++) begin
       entry[index] = tag_entry_t'(tag_read_word[head_set[0]][index][TAG_DATA_WIDTH-1:0]);
       present[index] = line_valid_a[head_set*WAYS+index] || line_valid_b[head_set*WAYS+index];
       match[index] = present[index] &&
           (entry[index].high == head.window[WINDOW_WIDTH-1:SET_WIDTH]) &&
           (entry[index].offset == head.offset);
-      allowed[index] = !constrained || (index[0] != last_bank_q);
+      allowed[index] = !constrained || (index[0] != avoid_bank);
     end
-    free   = allowed & ~present;
-    unused = allowed & ~line_used[head_set*WAYS+:WAYS];
-    if (|match) begin
-      choice_way = way_index(first_way(match));
-    end else if (|free) begin
-      choice_way = way_index(first_way(free));
-    end else if (|unused) begin
-      choice_way = way_index(first_way(unused));
+    used = line_used[head_set*WAYS+:WAYS];
+
+    // Pick the way of a moved line in parallel with the tag compare
+    other_way = avoid_bank ? pick_way(EVEN_WAYS, present, used) : pick_way(ODD_WAYS, present, used);
+
+    copy_way = way_index(first_way(match));
+    choice_old_way = copy_way;
+    choice_move = (match != '0) && constrained && (copy_way[0] == avoid_bank);
+    if (match == '0) begin
+      choice_way = pick_way(allowed, present, used);
+    end else if (choice_move) begin
+      choice_way = other_way;
     end else begin
-      choice_way = way_index(first_way(allowed));
+      choice_way = copy_way;
     end
   end
 
   assign way = (engine_q == ENGINE_COMPARE) ? choice_way : chosen_way_q;
+  assign write_move = (engine_q == ENGINE_COMPARE) ? choice_move : chosen_move_q;
+  assign write_old_way = (engine_q == ENGINE_COMPARE) ? choice_old_way : chosen_old_way_q;
 
   // Drop a head that can no longer be written
   // A notice of this cycle drops the head from the queue but does not stop its write, so that the
@@ -383,8 +422,10 @@ module kh_uop_cache_fill
   assign notice_head = notice_names(notice_valid, notice_pair, head_set);
   assign head_drop = head_stale || (queue_valid_q[0] && notice_head);
 
+  // A move waits until no lookup in U1 or U2 can still hit the copy it clears
   assign write_valid = queue_valid_q[0] && !head_stale && !flush_valid &&
-      (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]];
+      (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]] &&
+      !(write_move && lookup_busy);
   assign pop = write_valid || head_drop;
 
   assign tag_read = queue_valid_q[0] && !head_stale && (engine_q == ENGINE_IDLE) && tag_port_free;
@@ -421,7 +462,16 @@ module kh_uop_cache_fill
 
   always_ff @(posedge clk) begin
     if (engine_q == ENGINE_COMPARE) begin
-      chosen_way_q <= choice_way;
+      chosen_way_q     <= choice_way;
+      chosen_old_way_q <= choice_old_way;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_move_q <= 1'b0;
+    end else if (engine_q == ENGINE_COMPARE) begin
+      chosen_move_q <= choice_move;
     end
   end
 

@@ -62,7 +62,8 @@ module kh_uop_cache_lookup
     output logic [     UOP_CACHE_WAYS-1:0] tag_error_second_set_u2,
     output logic [     UOP_CACHE_WAYS-1:0] line_error_first_set_u2,
     output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
-    output logic [              LINES-1:0] hit_lines_u2
+    output logic [              LINES-1:0] hit_lines_u2,
+    output logic                           last_bank_u2
 );
 
   localparam int unsigned WAYS = UOP_CACHE_WAYS;
@@ -499,7 +500,8 @@ module kh_uop_cache_lookup
       .tag_error_second_set_u2 (tag_error_second_set_u2),
       .line_error_first_set_u2 (line_error_first_set_u2),
       .line_error_second_set_u2(line_error_second_set_u2),
-      .hit_lines_u2            (hit_lines_u2)
+      .hit_lines_u2            (hit_lines_u2),
+      .last_bank_u2            (last_bank_u2)
   );
 
 endmodule
