@@ -22,6 +22,7 @@ module kh_cache_tests
   localparam logic [PC_WIDTH-1:0] CODE_BASE = 40'h00_8000_0000;
   localparam logic [PC_WIDTH-1:0] HIGH_OFFSET = 40'h80_0000_0000;
   localparam int unsigned DETECT_WAIT = 3000;
+  localparam int unsigned FILL_QUIET = 64;
 
   // Size the R7 run by instructions. The hot loop runs from the micro-op cache at about 3 uops a
   // cycle and an injection takes 30 to 100 cycles, so a run of a few hundred passes ends too early.
@@ -274,6 +275,17 @@ module kh_cache_tests
     repeat (cycles) if (running()) @(posedge clk);
   endtask
 
+  // Wait until the fill has written no line for the given number of cycles, because a refill
+  // that still rewrites the loop's lines would overwrite an injected error before a lookup reads it
+  task automatic wait_fill_quiet(int cycles);
+    /*verilator no_inline_task*/
+    int quiet = 0;
+    for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running() && quiet < cycles; wait_cycle++) begin
+      @(posedge clk);
+      quiet = tb.dut.u_uop_cache.fill_write ? 0 : quiet + 1;
+    end
+  endtask
+
   task automatic flush_now(bit cache_flush);
     /*verilator no_inline_task*/
     directed_flush_cache = cache_flush;
@@ -419,6 +431,7 @@ module kh_cache_tests
       for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running() && tb.probe.cache_count == cache_before; wait_cycle++)
         @(posedge clk);
       wait_cycles($urandom_range(60, 20));
+      wait_fill_quiet(FILL_QUIET);
       if (!running()) return;
       if (!tb.probe.find_line(lookups[injection % 2], set, way) && !tb.probe.find_line(lookups[1 - injection % 2], set, way)) begin
         fail($sformatf("injection %0d: no valid line holds the loop at %h or %h", injection, lookups[0], lookups[1]));
