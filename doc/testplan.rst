@@ -692,10 +692,12 @@ Test plan
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
        where the layout allows, are planted every 50 to 400 cycles from the 500th committed uop on,
        in the window of the next expected PC, the window after it and the window of the next JALR on
-       the committed path (a wrong target or another JALR kind). The trace is replayed until 60
-       planting rounds have run. Every uop must match the reference, the unit must never stop
-       delivering, at least 60 rounds must run, and every kind must be planted, at least 20 entries
-       in all, with a planted target followed by a JALR at least once
+       the committed path (another JALR kind). A plant at a JALR clears the lower
+       ways of its sets that hold an entry at the same position, because the lowest way there is the
+       one predicted and an older plant would hide it. The trace is replayed until 60 planting
+       rounds have run. Every uop must match the reference, the unit must never stop delivering, at
+       least 60 rounds must run, and every kind must be planted, at least 20 entries in all, with a
+       planted target followed by a JALR at least once
    * - Bogus BTB entries in random code
      - ``btb_bogus_random_*``
      - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time

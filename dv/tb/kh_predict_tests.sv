@@ -294,7 +294,8 @@ module kh_predict_tests
 
   // Plant the way in the window's set for every start half, so that any block reading the
   // window meets it
-  function automatic void plant_way(logic [PC_WIDTH-1:0] window, btb_entry_t entry, int way);
+  function automatic void plant_way(logic [PC_WIDTH-1:0] window, btb_entry_t entry, int way,
+                                    bit first_at_position = 1'b0);
     /*verilator no_inline_task*/
     for (int start = 0; start < BTB_START_CLASSES; start++) begin
       logic [BTB_SET_WIDTH-1:0] set;
@@ -303,6 +304,19 @@ module kh_predict_tests
       set = btb_set(window + PC_WIDTH'(BTB_START_BYTES * start), window);
       row = set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
       row_bits = btb_bank[set[BTB_BANK_WIDTH-1:0]].peek(row);
+
+      // Clear lower ways at the same position, because the lowest way there is the one predicted
+      // and an earlier plant would otherwise hide this one
+      if (first_at_position) begin
+        for (int lower = 0; lower < way; lower++) begin
+          logic [BTB_CODE_WIDTH-1:0] code;
+          btb_entry_t held;
+          code = row_bits[BTB_CODE_WIDTH*lower+:BTB_CODE_WIDTH];
+          held = btb_entry_t'(code[kh_ecc_pkg::SECDED_DATA_WIDTH-1:0]);
+          if (held.valid && held.offset == entry.offset)
+            row_bits[BTB_CODE_WIDTH*lower+:BTB_CODE_WIDTH] = kh_ecc_pkg::secded_encode(btb_entry_t'('0));
+        end
+      end
       row_bits[BTB_CODE_WIDTH*way+:BTB_CODE_WIDTH] = kh_ecc_pkg::secded_encode(entry);
       btb_bank[set[BTB_BANK_WIDTH-1:0]].poke(row, row_bits);
     end
@@ -446,7 +460,7 @@ module kh_predict_tests
 
   // Plant one bogus entry of a chosen kind in a window, given the instruction starts from a known start
   function automatic void plant_in_window(logic [PC_WIDTH-1:0] window, logic [PC_WIDTH-1:0] first_start,
-                                          plant_kind_e kind);
+                                          plant_kind_e kind, bit jalr_kind = 1'b0);
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] starts[$];
     int mid_starts[$];
@@ -502,11 +516,11 @@ module kh_predict_tests
         int position;
         cfi_kind_e kind_now, wrong;
         position = at_start[$urandom_range(at_start.size() - 1, 0)];
-        if (jalrs.size() > 0 && $urandom_range(1, 0)) position = jalrs[$urandom_range(jalrs.size() - 1, 0)];
+        if (jalrs.size() > 0 && (jalr_kind || $urandom_range(1, 0))) position = jalrs[$urandom_range(jalrs.size() - 1, 0)];
         kind_now = real_kind(window + 2 * position);
         wrong = random_transfer();
         // At a JALR, half of the wrong kinds are another JALR kind, whose target the unit can follow
-        if (is_jalr(kind_now) && $urandom_range(1, 0)) begin
+        if (is_jalr(kind_now) && (jalr_kind || $urandom_range(1, 0))) begin
           wrong = kind_now == CFI_RETURN ? cfi_kind_e'($urandom_range(1, 0) ? CFI_INDIRECT : CFI_CALL_INDIRECT) :
                   kind_now == CFI_INDIRECT ? cfi_kind_e'($urandom_range(1, 0) ? CFI_RETURN : CFI_CALL_INDIRECT) :
                   cfi_kind_e'($urandom_range(1, 0) ? CFI_RETURN : CFI_INDIRECT);
@@ -515,7 +529,7 @@ module kh_predict_tests
         if (wrong == kind_now) wrong = cfi_kind_e'(wrong == CFI_RETURN ? CFI_BRANCH : wrong + 1);
         plant_way(window, make_entry(window, position, wrong,
                                      kh_ref_pkg::instruction_length(window + 2 * position) == 2,
-                                     bogus_target(is_jalr(kind_now))), way);
+                                     bogus_target(is_jalr(kind_now))), way, is_jalr(kind_now));
       end
       PLANT_WRONG_TARGET: begin
         int position;
@@ -526,7 +540,7 @@ module kh_predict_tests
         end else position = transfers[$urandom_range(transfers.size() - 1, 0)];
         plant_way(window, make_entry(window, position, real_kind(window + 2 * position),
                                      kh_ref_pkg::instruction_length(window + 2 * position) == 2,
-                                     bogus_target(1'b1)), way);
+                                     bogus_target(1'b1)), way, jalrs.size() > 0);
       end
       default:
       plant_way(window, make_entry(window, 15, CFI_JUMP, 1'b1, straddle_self ? window + 30 : bogus_target()), way);
@@ -534,8 +548,9 @@ module kh_predict_tests
     plants[kind]++;
   endfunction
 
-  // A wrong target or a wrong JALR kind at the next JALR that the committed path meets ahead of the
-  // back end
+  // Another JALR kind at the next JALR that the committed path meets ahead of the back end. Each
+  // round plants here again, so the last plant before the JALR is fetched decides, and a wrong
+  // return target would lose to the return stack.
   function automatic void plant_at_next_jalr();
     /*verilator no_inline_task*/
     while (jalr_positions.size() > 0 && jalr_positions[0] < tb.backend.position) void'(jalr_positions.pop_front());
@@ -543,7 +558,7 @@ module kh_predict_tests
     begin
       logic [PC_WIDTH-1:0] pc;
       pc = trace[jalr_positions[0]];
-      plant_in_window(window_base(pc), pc, $urandom_range(1, 0) ? PLANT_WRONG_TARGET : PLANT_WRONG_KIND);
+      plant_in_window(window_base(pc), pc, PLANT_WRONG_KIND, 1'b1);
     end
   endfunction
 
