@@ -395,9 +395,16 @@ module kh_uop_cache_checker
       detected_error_count
   ));
 
+  // Loop signals sampled through vectors
+  // The loops below take $past of these vectors, not of their own signals, because Verilator 5.052
+  // samples a loop-local signal in the loop's first iteration (dv/verilator_cases).
+  logic [kh_safety_pkg::UOP_CACHE_ARRAYS-1:0] take_reads;
+  logic [2*WAYS-1:0][LINE_INDEX_WIDTH-1:0] error_line_index;
+
   // Maintenance: writes and reads only, taken only while the cache uses no array
   for (genvar array = 0; array < kh_safety_pkg::UOP_CACHE_ARRAYS; array++) begin : g_maint
     logic take_read;
+    assign take_reads[array] = take_read;
     assign take_read = safety_ucache_maint[array].request_valid &&
         ucache_safety_report[array].request_ready &&
         safety_ucache_maint[array].request.op == kh_safety_pkg::MAINT_READ;
@@ -422,7 +429,7 @@ module kh_uop_cache_checker
     a_response_from_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       ucache_safety_report[array].response_valid |-> $past(
-        take_read, 2
+        take_reads[array], 2
     ));
 
     a_offline_ready :
@@ -463,15 +470,16 @@ module kh_uop_cache_checker
   for (genvar way = 0; way < 2 * WAYS; way++) begin : g_error_line
     logic [UOP_CACHE_SET_WIDTH-1:0] set;
     logic [   LINE_INDEX_WIDTH-1:0] line;
-    assign set  = check_set + UOP_CACHE_SET_WIDTH'(way / WAYS);
+    assign set = check_set + UOP_CACHE_SET_WIDTH'(way / WAYS);
     assign line = {set, UOP_CACHE_WAY_WIDTH'(way % WAYS)};
+    assign error_line_index[way] = line;
 
     a_error_clears_line :
     assert property (@(posedge clk) disable iff (!rst_n)
       error_lines_u2[way] |=> !line_valid_a[$past(
-        line
+        error_line_index[way]
     )] && !line_valid_b[$past(
-        line
+        error_line_index[way]
     )]);
   end
 
