@@ -648,7 +648,9 @@ Test plan
    * - Straddle at a window end through the micro-op cache
      - ``ucache_r1_straddle_loop``
      - A loop whose first window ends with a 32-bit load straddling into the next 64-byte line, 120
-       passes. The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
+       passes. The loop starts at halfword 10 to 14, so its first line ends with the load and each
+       lookup of the loop reads the continuation line as its second line (a third line is never
+       read). The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
        must rise over passes 3 to 40. After pass 40 an eviction notice for the continuation line
        rewrites the load's upper half and the instructions after it, followed by a flush without
        ``cache_flush``. After pass 80 one bit of the cached continuation line is flipped, and the
@@ -661,9 +663,10 @@ Test plan
        be delivered, and the detected-error count must rise by exactly one
    * - Errors in lines and tags
      - ``ucache_r7_line_errors``
-     - 48 backdoor injections into the lines of a hot straddle loop and, every third one, into their
-       tags: 1, 2 or 3 random bits or a burst of 2 to 24 adjacent bits. Every injection must raise the
-       detected-error count within 3000 cycles, and no wrong uop may be delivered
+     - 48 backdoor injections into the two lines of a hot straddle loop, laid out as in
+       ``ucache_r1_straddle_loop``, and, every third one, into their tags: 1, 2 or 3 random bits or
+       a burst of 2 to 24 adjacent bits. Every injection must raise the detected-error count within
+       3000 cycles, and no wrong uop may be delivered
    * - FENCE.I during a fill
      - ``ucache_flush_during_fill``
      - Dense loops run in rounds. After 30 % of the L1I answers, once the decode path delivers that
@@ -700,10 +703,12 @@ Test plan
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
        where the layout allows, are planted every 50 to 400 cycles from the 500th committed uop on,
        in the window of the next expected PC, the window after it and the window of the next JALR on
-       the committed path (a wrong target or another JALR kind). The trace is replayed until 60
-       planting rounds have run. Every uop must match the reference, the unit must never stop
-       delivering, at least 60 rounds must run, and every kind must be planted, at least 20 entries
-       in all, with a planted target followed by a JALR at least once
+       the committed path (another JALR kind). A plant at a JALR clears the lower
+       ways of its sets that hold an entry at the same position, because the lowest way there is the
+       one predicted and an older plant would hide it. The trace is replayed until 60 planting
+       rounds have run. Every uop must match the reference, the unit must never stop delivering, at
+       least 60 rounds must run, and every kind must be planted, at least 20 entries in all, with a
+       planted target followed by a JALR at least once
    * - Bogus BTB entries in random code
      - ``btb_bogus_random_*``
      - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time
