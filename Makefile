@@ -60,6 +60,7 @@ help:
 	@echo "make netlist-sim-planted   the reset test on a copy of the netlist with a planted bug, which must fail"
 	@echo "make bist-pass      a full BIST pass at the reset interval under kernel load (long, not in CI)"
 	@echo "make decay-run      millions of cycles at one upset every 10,000 cycles, WAY_COUNT decay (long, not in CI)"
+	@echo "make soak           the random test lines again on SOAK_SEEDS (default 1001 to 1020), table in $(SOAK_DIR)"
 	@echo "make coverage       the testbenches again in Verilator: line, branch and cover-point report in build/coverage"
 	@echo "make clean          remove what these targets built"
 
@@ -405,7 +406,32 @@ decay-run: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
 
 include dv/coverage/coverage.mk
 
+# Seed soak, kept out of CI: each template line of the test list again with other seeds, a
+# recipe per run as for the list's own lines. The seed is the part of a run's name after "_seed".
+SOAK_DIR       := $(BUILD)/soak
+SOAK_TEMPLATES ?= random_101 random_start_11 ucache_random_201 btb_bogus_random_301 garbage_1 loops isa \
+                  illegal poison access_fault redirect_offsets rename_backpressure reset_mid \
+                  reset_first_cycle target_fault apb_safety
+SOAK_SEEDS     ?= $(shell seq 1001 1020)
+SOAK_RUNS      := $(foreach template,$(SOAK_TEMPLATES),$(foreach seed,$(SOAK_SEEDS),$(SOAK_DIR)/$(template)_seed$(seed).result))
+
+.PHONY: soak
+
+$(SOAK_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@template=$$(echo '$*' | sed 's/_seed[0-9]*$$//'); seed=$$(echo '$*' | sed 's/.*_seed//'); \
+	line=$$(awk -v name="$$template" '!/^[[:space:]]*#/ && $$1 == name' $(TEST_LIST)); \
+	test -n "$$line" || { echo "soak: $$template is not a line of $(TEST_LIST)"; exit 1; }; \
+	plusargs=$$(echo "$$line" | awk '{for (i = 2; i < NF; i++) printf "%s ", $$i}'); \
+	extra=""; \
+	case " $$plusargs " in *" +random_start "*) extra="$(call sim_random_start,$$seed,$(TOP))";; esac; \
+	scripts/run_test.sh $* $(SOAK_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,$$seed,$$extra +kernel_dir=$(KERNEL_DIR) $$plusargs)
+
+soak: $(SOAK_RUNS)
+	@python3 scripts/soak_summary.py --list $(TEST_LIST) --templates '$(SOAK_TEMPLATES)' $(SOAK_RUNS) \
+	  | tee $(SOAK_DIR)/summary.txt
+
 clean:
-	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants $(FORMAL_DIR) $(BUILD)/coverage
+	rm -rf $(TEST_DIR) $(KERNEL_DIR) $(BUILD)/mutants $(FORMAL_DIR) $(BUILD)/coverage $(SOAK_DIR)
 
 FORCE:
