@@ -775,6 +775,16 @@ Test plan
        planted jumps are cleared on every pass and a one-block loop that reads the bank of the
        allocating set on every lookup. The same follow check runs, and a write dropped on a full
        BTB queue is required
+   * - Commit burst into one BTB bank
+     - ``train_queue_burst``
+     - Twenty rounds, each a chain of 12 one-window blocks in sets of BTB bank 0 that no earlier
+       round used, each ending in a jump to the next, so that every jump is found by a decoder
+       redirect. A loop of two blocks in bank 0 follows, whose lookups read the bank in every
+       cycle, and leaves through an indirect jump to the next round. Commit is held while the chain
+       fills the FTQ and then released in one burst. 300 cycles after the release, every chain jump
+       that a decoder redirect found (source valid, no retry, no back-end redirect in that cycle)
+       must be in its set, unless as many BTB writes were dropped on a full queue in the burst. A
+       write dropped on a full BTB queue is required
    * - Redirect latency
      - ``redirect_latency``
      - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random
@@ -1141,6 +1151,23 @@ list never sets it.
      - BTB bank 0, row 7, way 2 stuck at zero: way 2 retired by BIST with one retired event and
        ``BIST_FAULT`` naming the bit, then two passes with no entry, no new transient and the mask
        unchanged. ``safe_bist_fault`` covers the stuck bit in another array
+   * - Retirement refused at the limit
+     - ``bist_retire_refused``
+     - Way 0 retired through ``RETIRE``, a ``RETIRE_LIMIT`` of 1, a ``WAY_LIMIT`` of 0 and BTB bank 0,
+       row 7, way 2 stuck at zero. BIST finds the bit and its retirement is refused: safe state with
+       source ``RETIRE_LIMIT``, ``BIST_FAULT`` naming the bit, the mask unchanged, the fatal bit of
+       the retirement limit set and neither the retired nor the fatal bit of the BTB. After
+       ``REENABLE`` two passes refuse the way again and keep safe state with ``CLEAN_PASS`` and the
+       permission clear. A limit of 2 then lets BIST retire way 2, ``REENABLE`` is written again,
+       and safe state ends after a clean pass, with exactly one fatal event of the retirement limit
+       and one retired event of the BTB
+   * - All FTQ entries
+     - ``safe_ftq_all_entries``
+     - Commit held until the FTQ holds 15 entries whose uops have all been delivered, then a register
+       request. The restart keeps the 15 entries and its first block takes the sixteenth. In every
+       cycle with 16 entries held, safe state must be on and ``ftq_bpu_ready`` low. The resume window
+       must be requested within 64 cycles of the request, and after commit is released the queue must
+       drain below 15 entries within 500 cycles, with every uop checked to the end of the trace
    * - R9
      - ``bist_r9_upset``
      - A bit flipped in every row of slice 16 while it runs: a rerun, one transient and the bimodal
@@ -1182,6 +1209,10 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
    * - Safe-state entry, FTQ full, commit stalled, slow L1I
      - 9 cycles (limit 64)
      - ``make run-test TEST=safe_r10_full``
+   * - Safe-state entry with 15 delivered entries held, register request to the resume window's
+       iTLB request
+     - 9 cycles (limit 64)
+     - ``make run-test TEST=safe_ftq_all_entries``
    * - Full BIST pass at a SLICE_INTERVAL of 1,024
      - 94,058 cycles, 92 slices
      - ``make run-test TEST=bist_full_pass``

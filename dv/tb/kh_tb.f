@@ -26,4 +26,5 @@ dv/tb/kh_reg_tests.sv
 dv/tb/kh_review_tests.sv
 dv/tb/kh_review_restart_tests.sv
 dv/tb/kh_review_predict_tests.sv
+dv/tb/kh_cover_tests.sv
 dv/tb/tb.sv

@@ -327,6 +327,11 @@ module tb;
       .redirect      (be_ifu_redirect)
   );
 
+  kh_cover_tests cover_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -548,7 +553,8 @@ module tb;
             && !latency_tests.set_knobs(test_name) && !train_tests.set_knobs(test_name)
             && !safety_tests.set_knobs(test_name) && !reg_tests.set_knobs(test_name)
             && !restart_tests.set_knobs(test_name) && !review_tests.set_knobs(test_name)
-            && !review_restart_tests.set_knobs(test_name) && !review_predict_tests.set_knobs(test_name))
+            && !review_restart_tests.set_knobs(test_name) && !review_predict_tests.set_knobs(test_name)
+            && !cover_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -597,7 +603,7 @@ module tb;
         if (ecc_tests.is_test(test_name)) ecc_tests.build(test_name);
         else if (review_predict_tests.is_test(test_name)) review_predict_tests.build(test_name);
         else if (!safety_tests.build(test_name) && !reg_tests.build(test_name) && !review_tests.build(test_name)
-                 && !review_restart_tests.build(test_name))
+                 && !review_restart_tests.build(test_name) && !cover_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -662,6 +668,7 @@ module tb;
         review_tests.final_checks(test_name);
         review_restart_tests.final_checks(test_name);
         review_predict_tests.final_checks(test_name);
+        cover_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -707,6 +714,7 @@ module tb;
     review_tests.report();
     review_restart_tests.report();
     review_predict_tests.report();
+    cover_tests.report();
   endfunction
 
   initial begin
@@ -748,8 +756,10 @@ module tb;
         review_tests.run_events(test_name);
         review_restart_tests.run_events(test_name);
         review_predict_tests.run_events(test_name);
+        cover_tests.run_events(test_name);
       join_none
-      while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy) && error_count < max_errors) begin
+      while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || cover_tests.busy)
+             && error_count < max_errors) begin
         @(posedge clk);
         if (committed_uops >= next_progress) begin
           $display("progress: %0d uops committed at cycle %0d, trace position %0d of %0d",
