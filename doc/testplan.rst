@@ -776,15 +776,17 @@ Test plan
        allocating set on every lookup. The same follow check runs, and a write dropped on a full
        BTB queue is required
    * - Commit burst into one BTB bank
-     - ``train_queue_burst``
-     - Twenty rounds, each a chain of 12 one-window blocks in sets of BTB bank 0 that no earlier
+     - ``train_queue_burst``, ``train_queue_burst_short``
+     - Twenty rounds, each a chain of 12 one-window blocks (5 with ``+short_chain``) in sets of BTB bank 0 that no earlier
        round used, each ending in a jump to the next, so that every jump is found by a decoder
        redirect. A loop of two blocks in bank 0 follows, whose lookups read the bank in every
        cycle, and leaves through an indirect jump to the next round. Commit is held while the chain
        fills the FTQ and then released in one burst. 300 cycles after the release, every chain jump
        that a decoder redirect found (source valid, no retry, no back-end redirect in that cycle)
        must be in its set, unless as many BTB writes were dropped on a full queue in the burst. A
-       write dropped on a full BTB queue is required
+       write dropped on a full BTB queue is required. Only the short chain fits the FTQ while commit
+       is held, so that the loop runs through the whole burst. Each round uses new windows, so the
+       relearning of a dropped allocation at the next redirect at its jump is not checked
    * - Redirect latency
      - ``redirect_latency``
      - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random

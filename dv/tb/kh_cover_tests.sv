@@ -33,6 +33,7 @@ module kh_cover_tests
   localparam logic [PC_WIDTH-1:0] QUEUE_BASE = 40'h00_800a_0000;
   localparam int unsigned BANK_STRIDE = WINDOW_BYTES * BTB_BANKS;
   localparam int unsigned CHAIN_BLOCKS = 12;
+  localparam int unsigned CHAIN_SHORT = 5;
   localparam int unsigned HOLD_PASSES = 200;
   localparam int unsigned QUEUE_ROUNDS = 20;
   localparam int unsigned FILL_LIMIT_CYCLES = 600;
@@ -96,15 +97,19 @@ module kh_cover_tests
   // one-window blocks, also in bank 0, that leaves through an indirect jump to the next round's chain.
   // Each lookup of the loop names a set that the last lookup did not, so the loop reads bank 0 in
   // every cycle. Fresh windows keep the chain out of the uBTB and the BTB, so that every chain jump
-  // is found by the decoder, whose redirect is what makes training allocate it.
+  // is found by the decoder, whose redirect is what makes training allocate it. With +short_chain
+  // the chain has five blocks, which fit the FTQ while commit is held, so the loop runs during the
+  // whole burst. The long chain leaves its later blocks to come after the release.
   logic [PC_WIDTH-1:0] chain_windows[QUEUE_ROUNDS][CHAIN_BLOCKS];
   logic [PC_WIDTH-1:0] hold_first;
   logic [PC_WIDTH-1:0] hold_second;
   int round_starts[$];
   int chain_block_of[logic [PC_WIDTH-1:0]];
+  int unsigned chain_length = CHAIN_BLOCKS;
 
   function automatic void queue_program();
     /*verilator no_inline_task*/
+    if ($test$plusargs("short_chain")) chain_length = CHAIN_SHORT;
     hold_first = QUEUE_BASE + BANK_STRIDE * (QUEUE_ROUNDS * CHAIN_BLOCKS + 2);
     hold_second = hold_first + BANK_STRIDE;
 
@@ -112,9 +117,9 @@ module kh_cover_tests
     for (int round = 0; round < QUEUE_ROUNDS; round++) begin
       for (int block = 0; block < CHAIN_BLOCKS; block++)
         chain_windows[round][block] = QUEUE_BASE + BANK_STRIDE * (round * CHAIN_BLOCKS + block + 1);
-      for (int block = 0; block < CHAIN_BLOCKS; block++) begin
+      for (int block = 0; block < chain_length; block++) begin
         logic [PC_WIDTH-1:0] window = chain_windows[round][block];
-        logic [PC_WIDTH-1:0] next = block < CHAIN_BLOCKS - 1 ? chain_windows[round][block + 1] : hold_first;
+        logic [PC_WIDTH-1:0] next = block < chain_length - 1 ? chain_windows[round][block + 1] : hold_first;
         for (int slot = 0; slot < 7; slot++) add_slot(window + 4 * slot, enc_i(slot + 1, 1, 0, 1, 7'h13), SLOT_PLAIN);
         add_slot(window + 28, enc_j(int'(next - (window + 28)), 0), SLOT_PLAIN);
         chain_block_of[window + 28] = block;
@@ -133,7 +138,7 @@ module kh_cover_tests
     trace.delete();
     for (int round = 0; round < QUEUE_ROUNDS; round++) begin
       round_starts.push_back(trace.size());
-      for (int block = 0; block < CHAIN_BLOCKS; block++)
+      for (int block = 0; block < chain_length; block++)
         for (int slot = 0; slot < 8; slot++) trace.push_back(chain_windows[round][block] + 4 * slot);
       for (int pass = 0; pass < HOLD_PASSES; pass++) begin
         trace.push_back(hold_first);
@@ -142,7 +147,7 @@ module kh_cover_tests
       trace.push_back(hold_second + 4);
     end
     $display("program: %0d rounds of %0d chain jumps, each in its own set of BTB bank 0, and a loop of two blocks in sets %0d and %0d",
-             QUEUE_ROUNDS, CHAIN_BLOCKS, first_set(hold_first), first_set(hold_second));
+             QUEUE_ROUNDS, chain_length, first_set(hold_first), first_set(hold_second));
   endfunction
 
   function automatic logic [BTB_SET_WIDTH-1:0] first_set(logic [PC_WIDTH-1:0] window);
@@ -503,7 +508,7 @@ module kh_cover_tests
       foreach (redirected[block]) redirected[block] = 0;
       commit_latency = 100_000;
       start = cycle;
-      while (tb.backend.position < round_starts[round] + 8 * CHAIN_BLOCKS + 2 && cycle - start < FILL_LIMIT_CYCLES)
+      while (tb.backend.position < round_starts[round] + 8 * chain_length + 2 && cycle - start < FILL_LIMIT_CYCLES)
         @(posedge clk);
       wait_cycles(20);
       drops_before = tb.dut.u_ftq.btb_drop_count;
@@ -518,7 +523,7 @@ module kh_cover_tests
       // Allocations that redirects asked for, held against drops
       missing = 0;
       due = 0;
-      for (int block = 0; block < CHAIN_BLOCKS; block++) begin
+      for (int block = 0; block < chain_length; block++) begin
         if (!redirected[block]) continue;
         due++;
         if (jump_way(chain_windows[round][block]) < 0) begin
