@@ -1,4 +1,4 @@
-// Top-level cases for the rare cover points
+// Top-level cases for rare cover points and training bursts
 
 module kh_cover_tests
   import kh_pkg::*;
