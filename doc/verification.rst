@@ -202,6 +202,144 @@ the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up
 deliberate test bug, never applied to the product), and the target passes only if
 ``netlist_reset_known`` fails on that copy with the unknown output.
 
+Seed soak
+---------
+
+``make soak`` runs the randomized lines of the test list again on seeds other than their own, to look
+for corrupted uops and hangs that the listed seeds miss. It is not part of CI. Each line that
+``SOAK_TEMPLATES`` names runs once for every seed in ``SOAK_SEEDS`` (1001 to 1020 unless you give
+others), with the line's plusargs and, for a ``+random_start`` line, a random start state drawn from
+that seed. The logs go to ``build/soak/LINE_seedN.log``. ``scripts/soak_summary.py`` then prints the
+runs, passes and failures of each line, the uops committed and cycles run by the passing runs, and the
+first error of every failing run, and it fails on a failed run or a result it cannot read. Every run
+checks each delivered uop against the reference model, and a hang ends it at the cycle watchdog or
+the cycle limit. A failing seed becomes a line of the test list.
+
+The default lines are ``random``, ``random_start``, ``ucache_random`` and ``btb_bogus_random``, and the
+tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``loops``, ``isa``,
+``illegal``, ``poison``, ``access_fault``, ``redirect_offsets``, ``rename_backpressure``,
+``reset_mid``, ``reset_first_cycle``, ``target_fault`` and ``apb_safety``. The other lines also
+draw latencies and stalls from the seed, but they are not in the soak.
+
+The soak below ran on the tree of commit ``2428f18``. The first four lines ran on seeds 1001 to 1030, ``garbage`` on 1001 to 1020 and the others on 1001 to
+1010 (``make -j2 soak`` with ``SOAK_TEMPLATES`` and ``SOAK_SEEDS`` set to each group). No run failed,
+so no seed was added to the test list. Every run of ``random_start`` took exactly the cycles of the
+``random`` run with the same seed, so the random start state changed no cycle of those runs after
+reset.
+
+.. list-table:: Seed soak (``make soak``)
+   :header-rows: 1
+   :widths: 30 12 12 12 17 17
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Uops committed
+     - Cycles
+   * - ``random``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,365,825
+   * - ``random_start``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,365,825
+   * - ``ucache_random``
+     - 30
+     - 30
+     - 0
+     - 137,649
+     - 551,164
+   * - ``btb_bogus_random``
+     - 30
+     - 30
+     - 0
+     - 248,000
+     - 632,819
+   * - ``garbage``
+     - 20
+     - 20
+     - 0
+     - 40,000
+     - 310,242
+   * - ``loops``
+     - 10
+     - 10
+     - 0
+     - 200,000
+     - 359,594
+   * - ``isa``
+     - 10
+     - 10
+     - 0
+     - 60,000
+     - 148,278
+   * - ``illegal``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 246,990
+   * - ``poison``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 73,176
+   * - ``access_fault``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 74,162
+   * - ``redirect_offsets``
+     - 10
+     - 10
+     - 0
+     - 80,000
+     - 150,903
+   * - ``rename_backpressure``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 213,501
+   * - ``reset_mid``
+     - 10
+     - 10
+     - 0
+     - 88,075
+     - 270,149
+   * - ``reset_first_cycle``
+     - 10
+     - 10
+     - 0
+     - 70,064
+     - 215,723
+   * - ``target_fault``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 156,980
+   * - ``apb_safety``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 183,800
+   * - All
+     - 250
+     - 250
+     - 0
+     - 1,613,788
+     - 6,319,131
+
 Formal proofs
 -------------
 
