@@ -511,14 +511,14 @@ module kh_cover_tests
       while (tb.backend.position < round_starts[round] + 8 * chain_length + 2 && cycle - start < FILL_LIMIT_CYCLES)
         @(posedge clk);
       wait_cycles(20);
-      drops_before = tb.dut.u_ftq.btb_drop_count;
+      drops_before = tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count;
 
       // Release in a burst, and let the chain train
       $display("progress: round %0d, commit released in cycle %0d", round, cycle);
       commit_latency = saved_commit;
       foreach (tb.backend.commit_queue[i]) tb.backend.commit_queue[i].due = tb.backend.cycle + commit_latency;
       wait_cycles(DRAIN_CYCLES);
-      drops = int'(PERF_COUNTER_WIDTH'(tb.dut.u_ftq.btb_drop_count - drops_before));
+      drops = int'(PERF_COUNTER_WIDTH'(tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count - drops_before));
 
       // Allocations that redirects asked for, held against drops
       missing = 0;
