@@ -55,6 +55,7 @@ module tb;
   int unsigned data_column[DATA_WIDTH];
 
   function automatic void build_columns();
+    /*verilator no_inline_task*/
     int unsigned column;
     column = 1;
     for (int unsigned index = 0; index < DATA_WIDTH; index++) begin
@@ -65,6 +66,7 @@ module tb;
   endfunction
 
   function automatic logic [CHECK_WIDTH-1:0] hamming(data_t data);
+    /*verilator no_inline_task*/
     logic [CHECK_WIDTH-1:0] check;
     check = '0;
     for (int unsigned index = 0; index < DATA_WIDTH; index++) begin
@@ -74,22 +76,26 @@ module tb;
   endfunction
 
   function automatic code_t encode(data_t data);
+    /*verilator no_inline_task*/
     logic [CHECK_WIDTH-1:0] check;
     check = hamming(data);
     return {^{check, data}, check, data};
   endfunction
 
   function automatic bit code_error(code_t code);
+    /*verilator no_inline_task*/
     return code != encode(code[DATA_WIDTH-1:0]);
   endfunction
 
   function automatic bit code_odd(code_t code);
+    /*verilator no_inline_task*/
     return ^code;
   endfunction
 
   // Scrub result of one way: a single flipped bit is corrected, an even error with a nonzero
   // syndrome is zeroed
   function automatic code_t repair(code_t code);
+    /*verilator no_inline_task*/
     logic  [CHECK_WIDTH-1:0] syndrome;
     data_t                   data;
     syndrome = hamming(code[DATA_WIDTH-1:0]) ^ code[DATA_WIDTH+:CHECK_WIDTH];
@@ -175,26 +181,31 @@ module tb;
   int unsigned coverage[string];
 
   function automatic void fail(string message);
+    /*verilator no_inline_task*/
     failures++;
     if (failures <= 20) $error("%0t: %s", $time, message);
   endfunction
 
   function automatic void count(string name);
+    /*verilator no_inline_task*/
     if (coverage.exists(name)) coverage[name]++;
     else coverage[name] = 1;
   endfunction
 
   function automatic int unsigned set_of(int unsigned bank, int unsigned row);
+    /*verilator no_inline_task*/
     return row * BTB_BANKS + bank;
   endfunction
 
   function automatic bit is_offline(int unsigned bank, int unsigned row);
+    /*verilator no_inline_task*/
     return maint.offline.valid && maint.offline.bank == bank &&
         maint.offline.slice == MAINT_SLICE_WIDTH'(row / MAINT_SLICE_ROWS);
   endfunction
 
   // Backdoor on one bank
   function automatic void bank_poke(int unsigned bank, int unsigned row, row_t data);
+    /*verilator no_inline_task*/
     case (bank)
       0: dut.g_bank[0].u_ram.poke(row, data);
       1: dut.g_bank[1].u_ram.poke(row, data);
@@ -204,6 +215,7 @@ module tb;
   endfunction
 
   function automatic row_t bank_peek(int unsigned bank, int unsigned row);
+    /*verilator no_inline_task*/
     case (bank)
       0: return dut.g_bank[0].u_ram.peek(row);
       1: return dut.g_bank[1].u_ram.peek(row);
@@ -213,6 +225,7 @@ module tb;
   endfunction
 
   function automatic void bank_flip(int unsigned bank, int unsigned row, int unsigned bit_index);
+    /*verilator no_inline_task*/
     case (bank)
       0: dut.g_bank[0].u_ram.flip_bit(row, bit_index);
       1: dut.g_bank[1].u_ram.flip_bit(row, bit_index);
@@ -222,6 +235,7 @@ module tb;
   endfunction
 
   function automatic void flip(int unsigned set, int unsigned bit_index);
+    /*verilator no_inline_task*/
     bank_flip(set % BTB_BANKS, set / BTB_BANKS, bit_index);
     memory[set][bit_index/CODE_WIDTH][bit_index%CODE_WIDTH] ^= 1'b1;
   endfunction
@@ -230,17 +244,20 @@ module tb;
   localparam logic [PC_WIDTH-1:0] POOL_BASE = 40'h00_1234_5000;
 
   function automatic logic [PC_WIDTH-1:0] pool_window(int unsigned index);
+    /*verilator no_inline_task*/
     return POOL_BASE + PC_WIDTH'(index * WINDOW_BYTES);
   endfunction
 
   // Set of a pool window as a block starting in a random half of it reads it
   function automatic int unsigned pool_set(int unsigned index);
+    /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] window;
     window = pool_window(index);
     return btb_set(window + PC_WIDTH'(BTB_START_BYTES * $urandom_range(BTB_START_CLASSES - 1, 0)), window);
   endfunction
 
   function automatic btb_entry_t random_entry(logic [PC_WIDTH-1:0] window);
+    /*verilator no_inline_task*/
     btb_entry_t entry;
     entry = btb_entry_t'({$urandom, $urandom});
     entry.valid = $urandom_range(3, 0) != 0;
@@ -250,6 +267,7 @@ module tb;
   endfunction
 
   function automatic row_t random_row(logic [PC_WIDTH-1:0] window);
+    /*verilator no_inline_task*/
     row_t row;
     for (int unsigned way = 0; way < BTB_WAYS; way++)
     row[way] = encode(data_t'(random_entry(window)));
@@ -258,6 +276,7 @@ module tb;
 
   // Fill every row with clean entries, then give the pool windows their rows in every start half
   function automatic void fill_table();
+    /*verilator no_inline_task*/
     for (int unsigned set = 0; set < BTB_SETS; set++) begin
       memory[set] = random_row(POOL_BASE + PC_WIDTH'((set - btb_set(POOL_BASE, POOL_BASE)) * WINDOW_BYTES));
       bank_poke(set % BTB_BANKS, set / BTB_BANKS, memory[set]);
@@ -274,6 +293,7 @@ module tb;
 
   // One cycle of the model: check the outputs, then take the actions of the cycle
   function automatic void model_cycle();
+    /*verilator no_inline_task*/
     logic [BTB_BANKS-1:0] hold_bank, write_bank, request_bank, blocked, maint_bank, high_bank;
     logic [BTB_BANKS-1:0] lookup_bank, busy_bank, update_bank_mask;
     bit request_high, request_repair, expected_request_ready, request_taken;
@@ -589,6 +609,7 @@ module tb;
   bit          launched_before = 0;
 
   task automatic drive_cycle(bit directed);
+    /*verilator no_inline_task*/
     bit forced_now;
 
     // Flip one or two bits of a pool row now and then
@@ -683,6 +704,7 @@ module tb;
 
   // Directed scrub of one row: one flipped bit or two in a way, the other ways clean
   task automatic directed_scrub(int unsigned way, int unsigned bits, bit retire);
+    /*verilator no_inline_task*/
     int unsigned set, first;
     @(negedge clk);
     set = btb_set(pool_window(3), pool_window(3));

@@ -94,12 +94,14 @@ module tb;
 
   // Report a mismatch, up to a limit
   function automatic void report(string message);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= REPORT_LIMIT) $display("ERROR: %0t: %s", $time, message);
   endfunction
 
   // Split a line of the table at its commas
   function automatic void split(string line, ref string parts[$]);
+    /*verilator no_inline_task*/
     int unsigned start;
     parts.delete();
     start = 0;
@@ -114,6 +116,7 @@ module tb;
 
   // Read the register table, the source of the reset values and access types
   task automatic read_table();
+    /*verilator no_inline_task*/
     int    file;
     string line;
     string parts[$];
@@ -153,38 +156,45 @@ module tb;
   endtask
 
   function automatic int unsigned offset_of(string register);
+    /*verilator no_inline_task*/
     foreach (fields[i]) if (fields[i].register == register) return fields[i].offset;
     report($sformatf("register %s is not in the table", register));
     return 32'hFFFF_FFFF;
   endfunction
 
   function automatic field_t field_of(string register, string name);
+    /*verilator no_inline_task*/
     foreach (fields[i]) if (fields[i].register == register && fields[i].name == name) return fields[i];
     report($sformatf("field %s.%s is not in the table", register, name));
     return fields[0];
   endfunction
 
   function automatic word_t mask_of(field_t field);
+    /*verilator no_inline_task*/
     return ((word_t'(1) << (field.msb - field.lsb + 1)) - 1) << field.lsb;
   endfunction
 
   function automatic word_t get(string register, string name);
+    /*verilator no_inline_task*/
     field_t field = field_of(register, name);
     return (stored[field.offset] & mask_of(field)) >> field.lsb;
   endfunction
 
   function automatic void put(string register, string name, word_t value);
+    /*verilator no_inline_task*/
     field_t field = field_of(register, name);
     stored[field.offset] = (stored[field.offset] & ~mask_of(field)) |
         ((value << field.lsb) & mask_of(field));
   endfunction
 
   function automatic word_t saturate(longint unsigned value, longint unsigned maximum);
+    /*verilator no_inline_task*/
     return word_t'(value > maximum ? maximum : value);
   endfunction
 
   // Model: the table's reset values
   function automatic void model_reset();
+    /*verilator no_inline_task*/
     foreach (offsets[i]) stored[offsets[i]] = '0;
     foreach (fields[i]) begin
       stored[fields[i].offset] |= (fields[i].reset << fields[i].lsb) & mask_of(fields[i]);
@@ -194,6 +204,7 @@ module tb;
 
   // Model: access refused as the error responses list them
   function automatic bit model_refused(stimulus_t in);
+    /*verilator no_inline_task*/
     bit known;
     bit writable;
     known = 1'b0;
@@ -210,6 +221,7 @@ module tb;
 
   // Model: the value a read returns, stored fields with the live status fields over them
   function automatic word_t model_read(stimulus_t in);
+    /*verilator no_inline_task*/
     word_t value;
     regs_status_t status = in.status;
     if (!stored.exists(in.paddr)) return '0;
@@ -247,6 +259,7 @@ module tb;
 
   // Model: the control values shown in this cycle
   function automatic regs_control_t model_control(stimulus_t in);
+    /*verilator no_inline_task*/
     regs_control_t control;
     bit taken;
     taken = model_ready && in.psel && in.penable && in.pwrite && !model_refused(in);
@@ -281,6 +294,7 @@ module tb;
 
   // Model: the clock edge, a software write first and the hardware rules over it
   function automatic void model_edge(stimulus_t in);
+    /*verilator no_inline_task*/
     regs_status_t status = in.status;
     bit taken;
     int unsigned address;
@@ -373,6 +387,7 @@ module tb;
 
   // Compare the outputs of this cycle with the model
   function automatic void check_cycle(stimulus_t in);
+    /*verilator no_inline_task*/
     regs_control_t want_control;
     bit access;
     checks++;
@@ -408,6 +423,7 @@ module tb;
 
   // Random hardware updates of one cycle
   function automatic regs_status_t random_status();
+    /*verilator no_inline_task*/
     regs_status_t status;
     status = '0;
     status.init_done = 1'($urandom);
@@ -445,6 +461,7 @@ module tb;
 
   // One cycle: inputs set after the edge, outputs checked errors_before the next
   task automatic cycle(stimulus_t in);
+    /*verilator no_inline_task*/
     stimulus = in;
     #3;
     check_cycle(in);
@@ -454,6 +471,7 @@ module tb;
   endtask
 
   function automatic stimulus_t quiet();
+    /*verilator no_inline_task*/
     stimulus_t in;
     in = '0;
     in.status = random_status();
@@ -467,6 +485,7 @@ module tb;
   // One APB access, setup then access phase; the status of the access phase may be given
   task automatic apb(bit write, int unsigned address, word_t data, logic [3:0] strobe = 4'hF,
                      bit given = 1'b0, regs_status_t status = '0);
+    /*verilator no_inline_task*/
     stimulus_t in;
     in = quiet();
     in.psel = 1'b1;
@@ -483,11 +502,13 @@ module tb;
   endtask
 
   task automatic idle(int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) cycle(quiet());
   endtask
 
   // A status with no updates and fixed levels
   function automatic regs_status_t still_status();
+    /*verilator no_inline_task*/
     regs_status_t status;
     status = '0;
     return status;
@@ -495,6 +516,7 @@ module tb;
 
   // Reset values: read every listed register with the levels low
   task automatic check_reset_values();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     $display("test regs: reset values of %0d fields in %0d registers", fields.size(),
              offsets.size());
@@ -504,6 +526,7 @@ module tb;
 
   // Access types: every field written with ones and with zeros, read back with no updates
   task automatic check_access_types();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     $display("test regs: access types");
     foreach (offsets[i]) begin
@@ -519,6 +542,7 @@ module tb;
 
   // Error responses: unlisted and unaligned addresses, partial strobes, read-only registers
   task automatic check_error_responses();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     int unsigned refused_before = refusals;
     $display("test regs: error responses");
@@ -538,6 +562,7 @@ module tb;
 
   // Each rule of a write meeting a hardware update, forced into one cycle
   task automatic check_meets();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     regs_status_t status;
     $display("test regs: writes meeting hardware updates");
@@ -601,6 +626,7 @@ module tb;
 
   // Random traffic over the listed registers and around them, with random updates
   task automatic random_traffic(int unsigned count);
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     $display("test regs: %0d random accesses", count);
     for (int unsigned access = 0; access < count; access++) begin
@@ -620,6 +646,7 @@ module tb;
 
   // Saturating and wrapping counts
   task automatic check_saturation();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     word_t passes_before = get("BIST_STATUS", "PASSES");
     stimulus_t in;
@@ -646,6 +673,7 @@ module tb;
 
   // Reset during traffic, then an access in the first cycle after reset
   task automatic check_reset_in_traffic();
+    /*verilator no_inline_task*/
     int unsigned errors_before = errors;
     stimulus_t in;
     $display("test regs: reset in mid-traffic");

@@ -109,6 +109,7 @@ module tb;
   int unsigned checks;
 
   function automatic void report_error(string message);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= REPORT_LIMIT) $display("ERROR: cycle %0d: %s", cycle, message);
   endfunction
@@ -119,6 +120,7 @@ module tb;
 
   // Units each array reports
   function automatic logic [ERROR_UNITS-1:0] units_of(int unsigned a);
+    /*verilator no_inline_task*/
     case (a)
       1: return 32'h0000_00FF;
       2, 3, 4, 5, 6: return 32'h0000_0003;
@@ -129,16 +131,19 @@ module tb;
   endfunction
 
   function automatic bit has_queue(int unsigned a);
+    /*verilator no_inline_task*/
     return a >= BTB && a <= ITC;
   endfunction
 
   function automatic int unsigned ones(logic [63:0] bits);
+    /*verilator no_inline_task*/
     int unsigned n = 0;
     for (int unsigned i = 0; i < 64; i++) n += bits[i];
     return n;
   endfunction
 
   function automatic bit in_rows(mrow_t r, logic [1:0] bank, logic [3:0] slice_number);
+    /*verilator no_inline_task*/
     return r.bank == bank && r.row[9:6] == slice_number;
   endfunction
 
@@ -224,6 +229,7 @@ module tb;
   int unsigned m_rearm_seen;
 
   function automatic void model_reset();
+    /*verilator no_inline_task*/
     for (int unsigned a = 0; a < ARRAYS; a++) begin
       m_queue[a].delete();
       for (int unsigned b = 0; b < 4; b++) m_prog_valid[a][b] = 1'b0;
@@ -283,6 +289,7 @@ module tb;
   function automatic void register_read(input logic [11:0] addr, input bit write,
                                         input logic [3:0] strb, output logic [31:0] value,
                                         output bit error);
+    /*verilator no_inline_task*/
     bit known = 1'b1;
     bit read_only = 1'b0;
     value = '0;
@@ -342,17 +349,20 @@ module tb;
   endfunction
 
   function automatic int unsigned saturate(int unsigned value, int unsigned maximum);
+    /*verilator no_inline_task*/
     return value > maximum ? maximum : value;
   endfunction
 
   // Compare one value and count the check
   function automatic void expect_value(string name, logic [63:0] got, logic [63:0] want);
+    /*verilator no_inline_task*/
     checks++;
     if (got !== want) report_error($sformatf("%s is %0h, expected %0h", name, got, want));
   endfunction
 
   // One cycle of the model: compare the outputs of the cycle, then step the state
   function automatic void model_cycle();
+    /*verilator no_inline_task*/
     array_maint_t [ARRAYS-1:0] bist_maint;
     logic [ARRAYS-1:0] scrub;
     logic [ARRAYS-1:0] taken;
@@ -842,12 +852,14 @@ module tb;
 
 
   function automatic bit row_was_pending(int unsigned a, mrow_t r);
+    /*verilator no_inline_task*/
     if (snapshot_prog_valid[a][r.bank] && snapshot_prog_row[a][r.bank] == r.row) return 1'b1;
     for (int i = 0; i < snapshot_queue[a].size(); i++) if (snapshot_queue[a][i] == r) return 1'b1;
     return 1'b0;
   endfunction
 
   function automatic void take_snapshot();
+    /*verilator no_inline_task*/
     for (int unsigned a = 0; a < ARRAYS; a++) begin
       snapshot_queue[a] = m_queue[a];
       snapshot_head[a] = m_queue[a].size() > 0 ? m_queue[a][0] : '{bank: 0, row: 0};
@@ -945,10 +957,12 @@ module tb;
   bit hold_d2;
 
   function automatic bit chance(int unsigned percent);
+    /*verilator no_inline_task*/
     return $urandom_range(99) < percent;
   endfunction
 
   function automatic int unsigned banks_of(int unsigned a);
+    /*verilator no_inline_task*/
     if (a == 1) return 4;
     if (a == 0 || a == 8) return 1;
     return 2;
@@ -956,6 +970,7 @@ module tb;
 
   // A random error report of an array from a small pool of rows, so that rows repeat
   function automatic array_error_t random_error(int unsigned a);
+    /*verilator no_inline_task*/
     array_error_t e;
     logic [31:0] units;
     e = '0;
@@ -978,6 +993,7 @@ module tb;
 
   // Drive the inputs of one cycle at the falling edge
   function automatic void drive_cycle();
+    /*verilator no_inline_task*/
     array_maint_t [ARRAYS-1:0] bist_maint;
     bit any_offline;
     bit slice_clear;
@@ -1195,6 +1211,7 @@ module tb;
 
   // Random register traffic
   function automatic void random_apb();
+    /*verilator no_inline_task*/
     apb_t t;
     if (chance(apb_read_rate)) begin
       t.write = 1'b0;
@@ -1249,9 +1266,14 @@ module tb;
     end
   endfunction
 
-  // Record the requests that the arrays took, and the hold history
+  // Record the requests that the arrays took, and the hold history. The history is cleared here in
+  // reset and not by reset_unit, because Verilator refuses blocking and nonblocking assignments to
+  // one variable once reset_unit is compiled out of line.
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      hold_d2 <= 1'b0;
+      hold_d1 <= 1'b0;
+    end else begin
       hold_d2 <= hold_d1;
       hold_d1 <= bpu_hold;
       for (int unsigned a = 0; a < ARRAYS; a++) begin
@@ -1290,10 +1312,12 @@ module tb;
 
   // Wait for the rising edge, where the outputs of the cycle are settled
   task automatic at_edge();
+    /*verilator no_inline_task*/
     @(posedge clk);
   endtask
 
   task automatic step(int unsigned cycles = 1);
+    /*verilator no_inline_task*/
     repeat (cycles) begin
       @(negedge clk);
       cycle++;
@@ -1303,6 +1327,7 @@ module tb;
 
   // Quiet traffic: only what a phase asks for
   function automatic void quiet();
+    /*verilator no_inline_task*/
     report_rate = 0;
     report_pool = 8;
     bist_request_rate = 0;
@@ -1322,6 +1347,7 @@ module tb;
   endfunction
 
   task automatic reset_unit();
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     apb_psel = 1'b0;
@@ -1344,8 +1370,6 @@ module tb;
     offline_wait = 10;
     dir_halted = 1'b0;
     dir_ready_low = 1'b0;
-    hold_d1 = 1'b0;
-    hold_d2 = 1'b0;
     for (int unsigned a = 0; a < ARRAYS; a++) begin
       responses[a].delete();
       dir_error_valid[a] = 1'b0;
@@ -1359,12 +1383,14 @@ module tb;
 
   // Wait for the APB transactions queued so far
   task automatic apb_wait();
+    /*verilator no_inline_task*/
     int unsigned target;
     target = apb_done + apb_queue.size() + (apb_phase != 0 ? 1 : 0);
     while (apb_done < target) step();
   endtask
 
   task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    /*verilator no_inline_task*/
     apb_t t;
     t.write = 1'b1;
     t.addr = addr;
@@ -1375,6 +1401,7 @@ module tb;
   endtask
 
   task automatic apb_read(logic [11:0] addr);
+    /*verilator no_inline_task*/
     apb_t t;
     t.write = 1'b0;
     t.addr = addr;
@@ -1386,11 +1413,13 @@ module tb;
 
   // Read every register once; the model checks the data
   task automatic read_all();
+    /*verilator no_inline_task*/
     for (int unsigned r = 0; r < 22; r++) apb_read(12'(4 * r));
   endtask
 
   // BTB report of corrected or uncorrectable ways of a set, for the next cycle
   function automatic void btb_error(logic [9:0] set, logic [7:0] corrected, logic [7:0] detected);
+    /*verilator no_inline_task*/
     dir_error_valid[BTB] = 1'b1;
     dir_error[BTB] = '0;
     dir_error[BTB].valid = 1'b1;
@@ -1400,6 +1429,7 @@ module tb;
   endfunction
 
   function automatic void array_error(int unsigned a, logic [10:0] index, logic [31:0] detected);
+    /*verilator no_inline_task*/
     dir_error_valid[a] = 1'b1;
     dir_error[a] = '0;
     dir_error[a].valid = 1'b1;
@@ -1409,6 +1439,7 @@ module tb;
 
   // Wait until every scrub queue is empty and no scrub is in progress
   task automatic drain();
+    /*verilator no_inline_task*/
     bit busy;
     int unsigned limit;
     limit = 0;
@@ -1426,12 +1457,14 @@ module tb;
   endtask
 
   function automatic void expect_model(string name, int unsigned got, int unsigned want);
+    /*verilator no_inline_task*/
     checks++;
     if (got != want) report_error($sformatf("%s: %0d, expected %0d", name, got, want));
   endfunction
 
   // Leave safe state: a pass that starts after the entry and ends clean, a re-enable, pin low
   task automatic leave_safe_state();
+    /*verilator no_inline_task*/
     pin_level = 1'b0;
     step(2);
     dir_pass_start = 1'b1;
@@ -1445,6 +1478,7 @@ module tb;
 
   // Scrub queues: counting, dedup, two BTB rows a cycle, the hold levels
   task automatic phase_scrub();
+    /*verilator no_inline_task*/
     $display("phase scrub: counting, dedup, two rows a cycle, hold levels");
     quiet();
     reset_unit();
@@ -1503,6 +1537,7 @@ module tb;
 
   // Offline rows: the slice waits for the clear, queued and in-progress scrubs of offline rows go
   task automatic phase_offline();
+    /*verilator no_inline_task*/
     $display("phase offline: slice clear, dropped scrubs");
     quiet();
     reset_unit();
@@ -1568,6 +1603,7 @@ module tb;
 
   // Events: order, handshake, sticky bits against W1C writes
   task automatic phase_events();
+    /*verilator no_inline_task*/
     $display("phase events: order, handshake, W1C");
     quiet();
     reset_unit();
@@ -1620,6 +1656,7 @@ module tb;
 
   // Retirement by count, by a repeated uncorrectable set, by BIST, and the limit
   task automatic phase_retire();
+    /*verilator no_inline_task*/
     $display("phase retire: way count, uncorrectable record, BIST, retire limit");
     quiet();
     reset_unit();
@@ -1715,6 +1752,7 @@ module tb;
   // Fire a combination of entry causes in one cycle and check the source recorded
   task automatic fire_causes(bit bist, bit retire, bit limit, bit pin_cause, bit request,
                              int unsigned want_source);
+    /*verilator no_inline_task*/
     int unsigned entries;
     entries = m_entries_seen;
     // Retirement refused and error limit from a BTB report in the cycle before the access
@@ -1753,6 +1791,7 @@ module tb;
 
   // Every entry cause and the priority of the source recorded
   task automatic phase_causes();
+    /*verilator no_inline_task*/
     $display("phase causes: every cause, priority of the recorded source");
     quiet();
     reset_unit();
@@ -1789,6 +1828,7 @@ module tb;
 
   // Exit: a clean pass after the entry, a re-enable since the entry, the pin low
   task automatic phase_exit();
+    /*verilator no_inline_task*/
     $display("phase exit: clean pass, re-enable, pin, flush, halted delivery");
     quiet();
     reset_unit();
@@ -1850,6 +1890,7 @@ module tb;
 
   // Everything at once
   task automatic phase_decay();
+    /*verilator no_inline_task*/
     $display("phase decay: way counts lose one every 32,768 cycles");
     quiet();
     reset_unit();
@@ -1861,6 +1902,7 @@ module tb;
   endtask
 
   task automatic phase_random(int unsigned cycles, int unsigned seed);
+    /*verilator no_inline_task*/
     $display("phase random: %0d cycles, seed %0d", cycles, seed);
     void'($urandom(seed));
     quiet();

@@ -77,12 +77,14 @@ module tb;
   int unsigned cycle;
 
   task automatic fail(string what);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= REPORT_LIMIT) $display("cycle %0d: %s", cycle, what);
   endtask
 
   // Program: every instruction is 4 bytes, with an encoding that no BIST background gives
   function automatic logic [INST_WIDTH-1:0] inst_at(logic [PC_WIDTH-1:0] pc);
+    /*verilator no_inline_task*/
     logic [31:0] hash;
     hash = pc[31:0] * 32'h9E37_79B1;
     hash = hash ^ (hash >> 15);
@@ -91,6 +93,7 @@ module tb;
   endfunction
 
   function automatic logic [PC_WIDTH-1:0] window_pc(int unsigned window);
+    /*verilator no_inline_task*/
     return CODE_BASE + PC_WIDTH'(window * 32);
   endfunction
 
@@ -104,11 +107,13 @@ module tb;
   model_line_t model_line[SETS][WAYS];
 
   function automatic logic tag_row_covers(int unsigned bank, int unsigned set);
+    /*verilator no_inline_task*/
     return set % 2 == bank;
   endfunction
 
   function automatic logic data_slice_covers(int unsigned bank, int unsigned slice,
                                              int unsigned set, int unsigned way);
+    /*verilator no_inline_task*/
     int unsigned row;
     row = 4 * set + way / 2;
     return way % 2 == bank && row / 64 == slice;
@@ -214,6 +219,7 @@ module tb;
   logic                                fill_busy;
 
   task automatic drive_fill();
+    /*verilator no_inline_task*/
     fill_valid = '0;
     fill_uop   = '0;
     if (!fill_busy && $urandom_range(9) == 0) begin
@@ -243,6 +249,7 @@ module tb;
   logic [FTQ_INDEX_WIDTH-1:0] ftq_index;
 
   task automatic drive_lookup();
+    /*verilator no_inline_task*/
     if (!lookup_valid && $urandom_range(2) != 0) begin
       logic [PC_WIDTH-1:0] base;
       base = window_pc($urandom_range(WINDOWS - 1));
@@ -266,6 +273,7 @@ module tb;
   // A hit needs a line that the model holds valid and clean when the lookup reads the tags. The
   // line can go offline before the result is taken, but maintenance writes it only after that.
   function automatic int line_clean(logic [PC_WIDTH-1:0] pc);
+    /*verilator no_inline_task*/
     for (int unsigned way = 0; way < WAYS; way++) begin
       model_line_t line;
       line = model_line[pc[WINDOW_OFFSET_WIDTH+:UOP_CACHE_SET_WIDTH]][way];
@@ -277,6 +285,7 @@ module tb;
   // Check a result against the model: no hit while offline, and a hit only on a line filled since
   // its rows were last written by maintenance
   task automatic check_result();
+    /*verilator no_inline_task*/
     flight_t taken;
     if (flight.size() == 0) begin
       fail("result without a lookup");
@@ -298,6 +307,7 @@ module tb;
   endtask
 
   task automatic check_delivery();
+    /*verilator no_inline_task*/
     for (int unsigned lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
       if (deliver_valid[lane] && (deliver_uop[lane].uop.inst !== inst_at(
               deliver_uop[lane].uop.pc
@@ -317,6 +327,7 @@ module tb;
 
   // Take the array writes of this cycle into the model
   task automatic observe_writes(logic maint_write_taken);
+    /*verilator no_inline_task*/
     for (int unsigned bank = 0; bank < 2; bank++) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
         if (tag_write_seen[bank][way]) begin
@@ -346,6 +357,7 @@ module tb;
 
   // Expected compare of a read: rows hold the last background, with the one flipped bit
   function automatic due_t expect_read(int unsigned array, maint_request_t request);
+    /*verilator no_inline_task*/
     due_t expected;
     expected.array = array;
     expected.cycle = cycle + 2;
@@ -366,6 +378,7 @@ module tb;
 
   // Flip one bit of a valid line's tag or data between slices
   task automatic corrupt_line();
+    /*verilator no_inline_task*/
     int unsigned set;
     int unsigned way;
     set = $urandom_range(SETS - 1);
@@ -391,6 +404,7 @@ module tb;
 
   // Every reported line must be one the testbench corrupted, on the port of its kind
   task automatic check_error_reports();
+    /*verilator no_inline_task*/
     for (int unsigned array = 0; array < UOP_CACHE_ARRAYS; array++) begin
       array_error_t error;
       error = report[array].error;
@@ -428,6 +442,7 @@ module tb;
 
   // One clock: drive at the falling edge, check the outputs of this cycle, clock, update the model
   task automatic step();
+    /*verilator no_inline_task*/
     logic lookup_taken;
     logic result_taken;
     logic maint_taken;
@@ -555,6 +570,7 @@ module tb;
 
   // Offer one request and wait until it is taken
   task automatic offer(maint_op_e op, int unsigned row, logic background);
+    /*verilator no_inline_task*/
     maint_request = '0;
     maint_request.op = op;
     maint_request.bank = MAINT_BANK_WIDTH'(slice_bank);
@@ -566,6 +582,7 @@ module tb;
 
   // A request the cache must refuse: offered for a few cycles, then withdrawn
   task automatic offer_refused(maint_op_e op);
+    /*verilator no_inline_task*/
     maint_request = '0;
     maint_request.op = op;
     maint_request.bank = MAINT_BANK_WIDTH'(slice_bank);
@@ -581,6 +598,7 @@ module tb;
 
   // One run over a slice: write, flip one bit, read, write the other background, read, write zero
   task automatic run_slice();
+    /*verilator no_inline_task*/
     int unsigned rows;
     int unsigned first_row;
     int unsigned waited;
