@@ -520,9 +520,10 @@ module tb;
     stage_m1.background = maint.request.background;
     stage_m1.drop = request_bank == '0;
     stage_m1.data = memory[set_of(maint.request.bank, stage_m1.row)];
-    if (request_taken)
-      count($sformatf("%s %s", maint.request.op.name(), maint.request.forced ? "forced" : "unforced"
-            ));
+    // Name the mode through if and else, because a conditional of two string literals pads the
+    // shorter one with null bytes that some simulators print as spaces
+    if (request_taken && maint.request.forced) count({maint.request.op.name(), " forced"});
+    else if (request_taken) count({maint.request.op.name(), " unforced"});
     if (request_taken && maint.request.op == MAINT_INVALIDATE && maint.request.all_banks) begin
       count("invalidate of all banks");
     end

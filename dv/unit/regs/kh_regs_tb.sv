@@ -731,7 +731,8 @@ module tb;
     check_reset_in_traffic();
 
     foreach (meets[i]) begin
-      meet_e rule = meet_e'(i);
+      meet_e rule;
+      rule = meet_e'(i);
       $display("test regs: %0d writes met a hardware update under rule %s", meets[i], rule.name());
       if (meets[i] == 0) begin
         report($sformatf("no write met a hardware update under rule %s", rule.name()));
