@@ -31,6 +31,7 @@ bind kh_safety_scrub kh_safety_scrub_checker #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .scrub_taken         (scrub_taken),
+    .scrub_bank          (head_request.bank),
     .scrub_response_valid(scrub_response_valid),
     .scrub_response      (scrub_response),
     .head_valid          (head_valid),
@@ -38,6 +39,5 @@ bind kh_safety_scrub kh_safety_scrub_checker #(
     .row_push            (row_push),
     .row_reported        (row_reported),
     .row_pending         (row_pending),
-    .row_offline         (row_offline),
-    .progress_any        (|progress_valid_q)
+    .row_offline         (row_offline)
 );

@@ -10,29 +10,30 @@ module kh_safety_scrub_checker
     input logic rst_n,
 
     // Ports
-    input logic            scrub_taken,
-    input logic            scrub_response_valid,
-    input maint_response_t scrub_response,
-    input logic            head_valid,
+    input logic                                   scrub_taken,
+    input logic            [MAINT_BANK_WIDTH-1:0] scrub_bank,
+    input logic                                   scrub_response_valid,
+    input maint_response_t                        scrub_response,
+    input logic                                   head_valid,
 
     // Queue
     input logic [SCRUB_QUEUE_DEPTH-1:0] valid_q,
     input logic [                  1:0] row_push,
     input logic [                  1:0] row_reported,
     input logic [                  1:0] row_pending,
-    input logic [                  1:0] row_offline,
-    input logic                         progress_any
+    input logic [                  1:0] row_offline
 );
 
   localparam int unsigned BANKS = TWO_SETS ? 4 : 2;
+  localparam int unsigned PORT_BANKS = 1 << MAINT_BANK_WIDTH;
 
   default clocking checker_clock @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  logic [SCRUB_QUEUE_DEPTH:0] free;
-  int unsigned                kept;
+  logic        [SCRUB_QUEUE_DEPTH:0] free;
+  int unsigned                       kept;
 
   // Entries left after the head and the offline rows go
   always_comb begin
@@ -56,9 +57,42 @@ module kh_safety_scrub_checker
   taken_when_offered :
   assert property (scrub_taken |-> head_valid);
 
-  // Every scrub response belongs to a scrub in progress
+  // Scrubs taken and not yet answered, by bank and by cycles since the take. Track them apart from
+  // the queue's in-progress flops, because the queue forgets a scrub whose row goes offline while
+  // the array may still answer it within MAINT_SCRUB_LATENCY_MAX cycles.
+  logic [PORT_BANKS-1:0][MAINT_SCRUB_LATENCY_MAX-1:0] waiting_q;
+  logic [PORT_BANKS-1:0][MAINT_SCRUB_LATENCY_MAX-1:0] waiting_left;
+
+  // Drop the oldest waiting scrub of the answered bank
+  always_comb begin
+    waiting_left = waiting_q;
+    if (scrub_response_valid) begin
+      for (int age = MAINT_SCRUB_LATENCY_MAX - 1; age >= 0; age--) begin
+        if (waiting_q[scrub_response.bank][age]) begin
+          waiting_left[scrub_response.bank][age] = 1'b0;
+          break;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < PORT_BANKS; b++) begin
+        waiting_q[b] <= {
+          waiting_left[b][MAINT_SCRUB_LATENCY_MAX-2:0],
+          scrub_taken && scrub_bank == MAINT_BANK_WIDTH'(b)
+        };
+      end
+    end
+  end
+
+  // Every scrub response answers a scrub of its bank taken at most MAINT_SCRUB_LATENCY_MAX cycles
+  // before
   response_in_progress :
-  assert property (scrub_response_valid |-> $past(progress_any) || progress_any);
+  assert property (scrub_response_valid |-> waiting_q[scrub_response.bank] != '0);
 
   // Cover dedup, two rows a cycle, the hold level and dropped rows
   pending_row_seen :
@@ -74,6 +108,7 @@ module kh_safety_scrub_checker
   cover property (row_reported[0] && row_offline[0]);
 
   logic unused_banks;
-  assign unused_banks = ^{BANKS, scrub_response};
+  assign unused_banks = ^{BANKS, scrub_response.op, scrub_response.row, scrub_response.mismatch,
+                         scrub_response.mismatch_groups, scrub_response.mismatch_bit};
 
 endmodule

@@ -898,6 +898,7 @@ module tb;
   int unsigned pin_rate;
   bit          offline_on;
   int unsigned init_cycles;
+  int unsigned scrub_latency;
 
   // Directed inputs of the next cycle
   array_error_t dir_error[ARRAYS];
@@ -1285,8 +1286,9 @@ module tb;
           d.response.op = maint[a].request.op;
           d.response.bank = maint[a].request.bank;
           d.response.row = maint[a].request.row;
-          due = cycle + (maint[a].request.op == MAINT_READ ? MAINT_READ_LATENCY :
-                         $urandom_range(MAINT_SCRUB_LATENCY_MAX, 1));
+          if (maint[a].request.op == MAINT_READ) due = cycle + MAINT_READ_LATENCY;
+          else if (scrub_latency != 0) due = cycle + scrub_latency;
+          else due = cycle + $urandom_range(MAINT_SCRUB_LATENCY_MAX, 1);
           if (maint[a].request.op == MAINT_READ) begin
             d.response.mismatch = 1'($urandom());
           end
@@ -1344,6 +1346,7 @@ module tb;
     pin_rate = 0;
     offline_on = 1'b0;
     init_cycles = 8;
+    scrub_latency = 0;
   endfunction
 
   task automatic reset_unit();
@@ -1566,8 +1569,10 @@ module tb;
     step();
     expect_model("tagged queue with its rows offline", m_queue[3].size(), 0);
     dir_offline_valid = 1'b0;
-    // A scrub in progress whose row goes offline
+    // A scrub in progress whose row goes offline. The array answers at the latest cycle allowed,
+    // after the queue has forgotten the scrub.
     dir_ready_low = 1'b0;
+    scrub_latency = MAINT_SCRUB_LATENCY_MAX;
     array_error(4, 11'd130, 32'h1);
     step();
     step();
@@ -1578,6 +1583,7 @@ module tb;
     step(3);
     dir_offline_valid = 1'b0;
     ready_rate = 100;
+    scrub_latency = 0;
     drain();
     expect_model("detected count", r_detected, 3);
     // The slice waits while the scrub is in progress
