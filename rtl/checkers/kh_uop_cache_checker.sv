@@ -376,12 +376,17 @@ module kh_uop_cache_checker
       detected_error_count
   ));
 
-  // Maintenance: writes and reads only, taken only while the cache uses no array
+  // Maintenance: writes and reads only, taken only while the cache uses no array. The reads taken
+  // are kept outside the generate loop, because Verilator 5.052 takes $past of a signal declared
+  // inside the loop from the loop's first instance.
+  logic [kh_safety_pkg::UOP_CACHE_ARRAYS-1:0] maint_take_read;
+
   for (genvar array = 0; array < kh_safety_pkg::UOP_CACHE_ARRAYS; array++) begin : g_maint
     logic take_read;
     assign take_read = safety_ucache_maint[array].request_valid &&
         ucache_safety_report[array].request_ready &&
         safety_ucache_maint[array].request.op == kh_safety_pkg::MAINT_READ;
+    assign maint_take_read[array] = take_read;
 
     a_ready_ops :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -403,7 +408,7 @@ module kh_uop_cache_checker
     a_response_from_read :
     assert property (@(posedge clk) disable iff (!rst_n)
       ucache_safety_report[array].response_valid |-> $past(
-        take_read, 2
+        maint_take_read[array], 2
     ));
 
     a_offline_ready :
@@ -441,18 +446,20 @@ module kh_uop_cache_checker
       slice_lines
   )) == '0);
 
+  // Lines of the checked sets, outside the loop for the same reason as maint_take_read
+  logic [2*WAYS-1:0][LINE_INDEX_WIDTH-1:0] error_line;
+
   for (genvar way = 0; way < 2 * WAYS; way++) begin : g_error_line
     logic [UOP_CACHE_SET_WIDTH-1:0] set;
-    logic [   LINE_INDEX_WIDTH-1:0] line;
-    assign set  = check_set + UOP_CACHE_SET_WIDTH'(way / WAYS);
-    assign line = {set, UOP_CACHE_WAY_WIDTH'(way % WAYS)};
+    assign set             = check_set + UOP_CACHE_SET_WIDTH'(way / WAYS);
+    assign error_line[way] = {set, UOP_CACHE_WAY_WIDTH'(way % WAYS)};
 
     a_error_clears_line :
     assert property (@(posedge clk) disable iff (!rst_n)
       error_lines_u2[way] |=> !line_valid_a[$past(
-        line
+        error_line[way]
     )] && !line_valid_b[$past(
-        line
+        error_line[way]
     )]);
   end
 
