@@ -430,10 +430,12 @@ those of the Verilator runs.
 Verilator runs the top-level tests as well. By default it copies every task and function into
 each call site, and the testbench and reference model call theirs from many sites, so a build of
 ``tb`` that way took 17 minutes and 6.8 GB to verilate and wrote 1.6 GB of C++. Every task and
-function of ``dv/tb`` (the RAM registry and its backdoor classes apart) and of
-``dv/model/kh_ref_pkg.sv`` therefore carries the ``/*verilator no_inline_task*/`` metacomment below
-its header, and Verilator writes each one once as a C++ function. The simulator of ``make test``
-reads the metacomment as a plain comment. Two exceptions apply:
+function of ``dv/tb`` (the RAM registry and its backdoor classes apart), of
+``dv/model/kh_ref_pkg.sv`` and of the unit testbenches in ``dv/unit/regs``, ``dv/unit/safety``,
+``dv/unit/btb`` and ``dv/unit/uop_cache_offline`` therefore carries the
+``/*verilator no_inline_task*/`` metacomment below its header, and Verilator writes each one once as
+a C++ function. The simulator of ``make test`` reads the metacomment as a plain comment. Two
+exceptions apply:
 
 - a task that assigns a signal which an ``always_ff`` also drives (the ``preset_first_cycle`` tasks
   of the BFMs and ``set_valid_flop`` of the micro-op cache probe) has no metacomment, and neither
@@ -466,6 +468,41 @@ which ``COV_TOP_OPTIONS`` in ``dv/coverage/coverage.mk`` sets.
 The wall time is the whole build, verilation and C++ compile. For the inlined build only the
 verilation was timed. Peak memory is the largest resident size of any one process of the build, and
 Verilator itself allocated 0.5 GB of it.
+
+Four unit testbenches called their own tasks from many sites as well, and with every task inlined
+the build of ``unit_regs`` under the options of ``make coverage`` was still verilating after 15
+minutes. With the metacomments they build as follows, and each passes at the seed of ``make test`` (``make build/coverage/runs/unit_NAME.result``).
+Most of the C++ of ``unit_uop_cache_offline`` is the micro-op cache itself.
+
+.. list-table:: Unit builds of make coverage (``make build/coverage/unit_NAME/Vtb``, 4 build jobs, load average 70 to 97)
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Testbench
+     - Wall time
+     - CPU time
+     - Peak memory
+     - C++ written
+   * - ``unit_regs``
+     - 38 s
+     - 27 s
+     - 0.31 GB
+     - 0.5 MB
+   * - ``unit_safety``
+     - 2.1 min
+     - 82 s
+     - 0.35 GB
+     - 5.4 MB
+   * - ``unit_btb``
+     - 1.2 min
+     - 53 s
+     - 0.31 GB
+     - 3.7 MB
+   * - ``unit_uop_cache_offline``
+     - 3.0 min
+     - 135 s
+     - 0.43 GB
+     - 24 MB
 
 A Verilator run that stops on an error writes no coverage data, so a test listed as ``fails`` adds
 nothing to the figures.
@@ -523,6 +560,18 @@ The testbench holds two Verilator paths, each under ```ifdef VERILATOR``:
   parameterized unit. A wrapper without a handle fails the run at time 1 ns, so add a line there when
   you add a RAM. Verilator appends the name of the unnamed block to ``%m`` in the registrar, so the
   registrar cuts its path at ``.u_tb_registrar`` instead of at a fixed length.
+
+Three constructs give other results in Verilator 5.052 than in the simulator of ``make test``, so
+the testbenches and checkers avoid them:
+
+- ``$past`` of a signal declared inside a generate loop reads the signal of the loop's first
+  instance. A checker therefore declares a signal that it samples as an array outside the loop and
+  indexes it with the loop variable (``maint_take_read`` and ``error_line`` of
+  ``kh_uop_cache_checker``),
+- a conditional between two string literals of different lengths pads the shorter one with null
+  bytes, which ``%s`` prints as spaces in Verilator. Choose the string with ``if`` and ``else``,
+- a variable declared with an initializer in a loop of an ``initial`` block is static, and Verilator
+  initializes it once. Assign it in a statement of its own.
 
 Exclusions
 ~~~~~~~~~~
