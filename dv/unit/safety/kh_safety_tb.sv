@@ -1267,6 +1267,12 @@ module tb;
     end
   endfunction
 
+  function automatic bit response_due(int unsigned a, int unsigned due);
+    /*verilator no_inline_task*/
+    foreach (responses[a][i]) if (responses[a][i].due == due) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Record the requests that the arrays took, and the hold history. The history is cleared here in
   // reset and not by reset_unit, because Verilator refuses blocking and nonblocking assignments to
   // one variable once reset_unit is compiled out of line.
@@ -1292,14 +1298,19 @@ module tb;
           if (maint[a].request.op == MAINT_READ) begin
             d.response.mismatch = 1'($urandom());
           end
-          // One response a cycle: a later slot when the cycle is taken
-          forever begin
-            bit used;
-            used = 1'b0;
-            for (int i = 0; i < responses[a].size(); i++) if (responses[a][i].due == due) used = 1'b1;
-            if (!used) break;
-            due++;
+          // One response a cycle. A scrub whose cycle is taken moves to another free cycle within
+          // MAINT_SCRUB_LATENCY_MAX, and anything left moves to the next free cycle.
+          if (maint[a].request.op == MAINT_SCRUB && response_due(a, due)) begin
+            for (int unsigned offset = 1; offset < MAINT_SCRUB_LATENCY_MAX; offset++) begin
+              int unsigned slot;
+              slot = cycle + 1 + (due - cycle - 1 + offset) % MAINT_SCRUB_LATENCY_MAX;
+              if (!response_due(a, slot)) begin
+                due = slot;
+                break;
+              end
+            end
           end
+          while (response_due(a, due)) due++;
           d.due = due;
           responses[a].push_back(d);
           responses[a].sort() with (item.due);
