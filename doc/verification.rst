@@ -472,7 +472,8 @@ Verilator itself allocated 0.5 GB of it.
 Four unit testbenches called their own tasks from many sites as well, and with every task inlined
 the build of ``unit_regs`` under the options of ``make coverage`` was still verilating after 15
 minutes. With the metacomments they build as follows, and each passes at the seed of ``make test`` (``make build/coverage/runs/unit_NAME.result``).
-Most of the C++ of ``unit_uop_cache_offline`` is the micro-op cache itself.
+Most of the C++ of ``unit_uop_cache_offline`` is the micro-op cache itself. The machine was shared,
+so the CPU time of the build (verilation and C++ compile, user and system) is the steadier figure.
 
 .. list-table:: Unit builds of make coverage (``make build/coverage/unit_NAME/Vtb``, 4 build jobs, load average 70 to 97)
    :header-rows: 1
@@ -489,9 +490,9 @@ Most of the C++ of ``unit_uop_cache_offline`` is the micro-op cache itself.
      - 0.31 GB
      - 0.5 MB
    * - ``unit_safety``
-     - 2.1 min
-     - 82 s
-     - 0.35 GB
+     - 3.8 min
+     - 88 s
+     - 0.33 GB
      - 5.4 MB
    * - ``unit_btb``
      - 1.2 min
