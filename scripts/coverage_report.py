@@ -189,6 +189,39 @@ def check_pragmas(rtl_files):
         raise ReportError("coverage pragmas in the RTL, move them to the exclusion file: " + ", ".join(found))
 
 
+def read_times(paths, kind):
+    """Start and end of each build or run in seconds since the epoch, then its CPU seconds."""
+    times = {}
+    for path in paths:
+        path = Path(path)
+        if not path.is_file():
+            raise ReportError(f"no time file {path} for a {kind}")
+        values = path.read_text().split()
+        try:
+            start, end = int(values[0]), int(values[1])
+            cpu = sum(float(value) for value in values[2:])
+        except (ValueError, IndexError):
+            raise ReportError(f"{path}: cannot parse the times of the {kind}: {path.read_text()!r}")
+        if len(values) < 4 or len(values) % 2 or end < start:
+            raise ReportError(f"{path}: needs start, end and user and system seconds of the {kind}")
+        times[path.name.split(".")[0]] = (start, end, cpu)
+    return times
+
+
+def print_times(label, times):
+    if not times:
+        print(f"  {label}: none")
+        return
+    durations = sorted(((end - start, name) for name, (start, end, _cpu) in times.items()), reverse=True)
+    first = min(start for start, _end, _cpu in times.values())
+    last = max(end for _start, end, _cpu in times.values())
+    cpu = sum(cpu for _start, _end, cpu in times.values())
+    longest = ", ".join(f"{name} {seconds} s" for seconds, name in durations[:3])
+    print(f"  {len(times)} {label}: {sum(seconds for seconds, _name in durations)} s of wall time and "
+          f"{cpu:.0f} s of CPU summed, {last - first} s from the first start to the last end")
+    print(f"    longest: {longest}")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -206,10 +239,9 @@ def main():
     parser.add_argument("--cover-logs", nargs="*", default=[], help="logs of the simulator's top-level runs")
     parser.add_argument("--top-tests", default="", help="names of the top-level tests")
     parser.add_argument("--test-list", default="dv/tests/top_tests.txt", help="top-level test list")
-    parser.add_argument("--wall-seconds", help="file holding the wall time of the coverage target")
+    parser.add_argument("--build-times", nargs="*", default=[], help="NAME.build.time of every build: "
+                        "its start and end in seconds since the epoch, then its user and system CPU seconds")
     parser.add_argument("--missed", help="write every missed line and branch with its source text here")
-    parser.add_argument("--points", help="data of a model of the RTL alone that never ran, whose points "
-                        "make the full set of lines and branches")
     args = parser.parse_args()
 
     failures = []
@@ -230,13 +262,14 @@ def main():
                 data.append(path)
             elif not (listed and listed[0] == "fails"):
                 raise ReportError(f"no coverage data from {path}")
+        # A top-level run writes every point of kh_ifu, hit or not, so its data makes the full set
+        # of lines and branches, and a unit that no run reaches counts as missed
+        top_names = set(args.top_tests.split())
+        if top_names and not any(path.stem in top_names for path in data):
+            raise ReportError("no top-level run left coverage data, so the set of the RTL's points is unknown")
         points = read_coverage(data)
-        if args.points:
-            # Every point of the RTL, at zero, so that a unit no run reaches counts as missed
-            if not Path(args.points).is_file():
-                raise ReportError(f"no point list {args.points}")
-            points += [(fields, 0) for fields, _count in read_coverage([args.points])
-                       if not fields["page"].startswith("v_user/")]
+        builds = read_times(args.build_times, "build")
+        runs = read_times([Path(result).with_suffix(".time") for result in args.results], "run")
     except (ReportError, OSError, UnicodeDecodeError) as error:
         print(f"coverage: {error}")
         return 1
@@ -355,32 +388,40 @@ def main():
     plan = defaultdict(int)
     checker = defaultdict(int)
     for fields, count in covers:
-        hierarchy = fields.get("h", "")
+        # Verilator's data folds the cover points of a generate loop into one name, so the
+        # test-plan points are counted from the lines that every top-level run prints instead
         if fields["page"] == f"v_user/{args.cover_module}":
-            marker = ".u_cover_points."
-            name = hierarchy.split(marker, 1)[1] if marker in hierarchy else hierarchy
-            plan[name] += count
-        else:
-            module = fields["page"].split("/", 1)[1]
-            checker[f"{module}.{fields.get('o', '')}"] += count
-    logs_read = 0
-    for log in args.cover_logs:
-        path = Path(log)
-        if not path.is_file():
-            failures.append(f"no log {log} to count cover points from")
             continue
-        lines = [line for line in path.read_text(errors="replace").splitlines() if line.startswith("cover point: ")]
-        if not lines:
-            failures.append(f"{log} holds no cover point line")
-            continue
-        logs_read += 1
-        for line in lines:
-            match = re.fullmatch(r"cover point: \S*\.u_cover_points\.(\S+) (\d+)", line.strip())
-            if not match:
-                failures.append(f"{log}: cannot parse {line!r}")
+        module = fields["page"].split("/", 1)[1]
+        checker[f"{module}.{fields.get('o', '')}"] += count
+    # A run listed as failing in Verilator may stop before it prints its counts
+    verilator_logs = []
+    for result in args.results:
+        name = Path(result).stem
+        listed = verilator_tests.get(name)
+        if name in top_tests:
+            verilator_logs.append((Path(result).with_suffix(".log"), not (listed and listed[0] == "fails")))
+    logs_read = {"Verilator": 0, "simulator": 0}
+    for kind, logs in (("Verilator", verilator_logs), ("simulator", [(log, True) for log in args.cover_logs])):
+        for log, required in logs:
+            path = Path(log)
+            lines = []
+            if path.is_file():
+                lines = [line for line in path.read_text(errors="replace").splitlines()
+                         if line.startswith("cover point: ")]
+            if not lines:
+                if required:
+                    failures.append(f"no cover point line in {log}" if path.is_file() else f"no log {log}")
                 continue
-            plan[match.group(1)] += int(match.group(2))
-    print(f"  counted in {len(args.results)} Verilator runs and {logs_read} logs of the simulator's top-level runs")
+            logs_read[kind] += 1
+            for line in lines:
+                match = re.fullmatch(r"cover point: \S*\.u_cover_points\.(\S+) (\d+)", line.strip())
+                if not match:
+                    failures.append(f"{log}: cannot parse {line!r}")
+                    continue
+                plan[match.group(1)] += int(match.group(2))
+    print(f"  counted in {logs_read['Verilator']} logs of top-level Verilator runs and "
+          f"{logs_read['simulator']} logs of the simulator's top-level runs")
     if not plan:
         failures.append(f"no cover point of {args.cover_module} in the data")
     for name in sorted(plan):
@@ -403,9 +444,15 @@ def main():
     for name in sorted(checker):
         print(f"  {checker[name]:10}  {name}")
 
-    if args.wall_seconds and Path(args.wall_seconds).is_file():
-        print()
-        print(f"Wall time of the runs: {Path(args.wall_seconds).read_text().strip()} s")
+    print()
+    print("Time")
+    print_times("builds", builds)
+    print_times("Verilator runs", runs)
+    spans = list(builds.values()) + list(runs.values())
+    if spans:
+        first = min(start for start, _end, _cpu in spans)
+        last = max(end for _start, end, _cpu in spans)
+        print(f"  from the start of the first build to the end of the last run: {last - first} s")
 
     print()
     if failures:
