@@ -52,6 +52,17 @@ later fetch.
    * - ``dv/tb/kh_ecc_tests.sv``
      - Upsets in the predictor arrays and the micro-op cache, way retirement and the degraded
        throughput runs
+   * - ``dv/tb/kh_restart_tests.sv``, ``kh_latency_tests.sv``
+     - Redirect refill tests and the redirect-to-rename latency test
+   * - ``dv/tb/kh_train_tests.sv``
+     - Training tests of short loops and the BTB training tests
+   * - ``dv/tb/kh_review_tests.sv``, ``kh_review_predict_tests.sv``, ``kh_review_restart_tests.sv``
+     - Top-level tests of the design review's cases of the safety controller, prediction and the
+       restart path
+   * - ``dv/tb/kh_interface_tests.sv``, ``kh_interface_more_tests.sv``
+     - Tests of requests that meet and of port rules that no other test checks
+   * - ``dv/tb/kh_cycle_probe.sv``
+     - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
      - Registry of every ``kh_ram_1rw`` instance, bound into the wrapper, for backdoor access by path
    * - ``dv/tb/kh_ram_backdoor.sv``
@@ -255,8 +266,8 @@ Prediction tests
 ~~~~~~~~~~~~~~~~
 
 ``kh_ram_registry.sv`` binds a small module into every ``kh_ram_1rw``. It records the instance's
-path and shape and gives the tests ``peek`` and ``poke`` on it, so the testbench compiles whether or
-not an array exists yet, and a test that needs a missing array fails at run time with a list of the
+path and shape and gives the tests ``peek`` and ``poke`` on it, so the testbench names no array
+instance in its source, and a test whose array is not found fails at run time with a list of the
 arrays found. The prediction tests reach the BTB banks (``u_bpu.u_btb.g_bank[s % 4].u_ram``) and the
 bimodal banks (``u_bpu.u_tage.g_bimodal_bank[r % 2].u_ram``) at the places their backdoor maps give.
 
@@ -637,7 +648,9 @@ Test plan
    * - Straddle at a window end through the micro-op cache
      - ``ucache_r1_straddle_loop``
      - A loop whose first window ends with a 32-bit load straddling into the next 64-byte line, 120
-       passes. The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
+       passes. The loop starts at halfword 10 to 14, so its first line ends with the load and each
+       lookup of the loop reads the continuation line as its second line (a third line is never
+       read). The log gives each phase's counters. Passes 1 and 2 come from decode. The cache counter
        must rise over passes 3 to 40. After pass 40 an eviction notice for the continuation line
        rewrites the load's upper half and the instructions after it, followed by a flush without
        ``cache_flush``. After pass 80 one bit of the cached continuation line is flipped, and the
@@ -650,9 +663,10 @@ Test plan
        be delivered, and the detected-error count must rise by exactly one
    * - Errors in lines and tags
      - ``ucache_r7_line_errors``
-     - 48 backdoor injections into the lines of a hot straddle loop and, every third one, into their
-       tags: 1, 2 or 3 random bits or a burst of 2 to 24 adjacent bits. Every injection must raise the
-       detected-error count within 3000 cycles, and no wrong uop may be delivered
+     - 48 backdoor injections into the two lines of a hot straddle loop, laid out as in
+       ``ucache_r1_straddle_loop``, and, every third one, into their tags: 1, 2 or 3 random bits or
+       a burst of 2 to 24 adjacent bits. Every injection must raise the detected-error count within
+       3000 cycles, and no wrong uop may be delivered
    * - FENCE.I during a fill
      - ``ucache_flush_during_fill``
      - Dense loops run in rounds. After 30 % of the L1I answers, once the decode path delivers that
@@ -689,13 +703,22 @@ Test plan
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
        where the layout allows, are planted every 50 to 400 cycles from the 500th committed uop on,
        in the window of the next expected PC, the window after it and the window of the next JALR on
-       the committed path (a wrong target or another JALR kind). The trace is replayed until 60
-       planting rounds have run. Every uop must match the reference, the unit must never stop
-       delivering, at least 60 rounds must run, and every kind must be planted, at least 20 entries
-       in all, with a planted target followed by a JALR at least once
+       the committed path (another JALR kind). A plant at a JALR clears the lower
+       ways of its sets that hold an entry at the same position, because the lowest way there is the
+       one predicted and an older plant would hide it. The trace is replayed until 60 planting
+       rounds have run. Every uop must match the reference, the unit must never stop delivering, at
+       least 60 rounds must run, and every kind must be planted, at least 20 entries in all, with a
+       planted target followed by a JALR at least once
    * - Bogus BTB entries in random code
      - ``btb_bogus_random_*``
      - As ``btb_bogus_kernel_*`` on an 8 KiB random program with branches taken 70 % of the time
+   * - BTB cancel and replay
+     - ``btb_ecc_replay``
+     - The fir kernel runs while single-bit and double-bit flips are made in BTB ways that hit, with
+       no flip allowed to take a way to retirement. The trace is replayed until at least 10 flips of
+       each kind have run. Every uop must match the reference, P2 must cancel blocks for a BTB error
+       and write their replays into the FTQ, no way may retire and the unit must stay out of safe
+       state
    * - 2-byte jump at a straddle
      - ``btb_straddle_jump``
      - A loop of eight windows, each ending with a 32-bit instruction at halfword 15, 900 passes. Every
@@ -775,6 +798,18 @@ Test plan
        planted jumps are cleared on every pass and a one-block loop that reads the bank of the
        allocating set on every lookup. The same follow check runs, and a write dropped on a full
        BTB queue is required
+   * - Commit burst into one BTB bank
+     - ``train_queue_burst``, ``train_queue_burst_short``
+     - Twenty rounds, each a chain of 12 one-window blocks (5 with ``+short_chain``) in sets of BTB bank 0 that no earlier
+       round used, each ending in a jump to the next, so that every jump is found by a decoder
+       redirect. A loop of two blocks in bank 0 follows, whose lookups read the bank in every
+       cycle, and leaves through an indirect jump to the next round. Commit is held while the chain
+       fills the FTQ and then released in one burst. 300 cycles after the release, every chain jump
+       that a decoder redirect found (source valid, no retry, no back-end redirect in that cycle)
+       must be in its set, unless as many BTB writes were dropped on a full queue in the burst. A
+       write dropped on a full BTB queue is required. Only the short chain fits the FTQ while commit
+       is held, so that the loop runs through the whole burst. Each round uses new windows, so the
+       relearning of a dropped allocation at the next redirect at its jump is not checked
    * - Redirect latency
      - ``redirect_latency``
      - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random
@@ -972,7 +1007,7 @@ changes are not in the product and not in the mutant table.
      - Design run
      - What the test printed
    * - ``train_btb_cold_loop``
-     - The current RTL with BTB forwarding removed in ``kh_ftq_train``: each training is formed on
+     - The RTL of this tree with BTB forwarding removed in ``kh_ftq_train_btb``: each training is formed on
        the row read at prediction, with neither the BTB queue's look-up nor the write ahead in
        stage 3
      - ``BTB write 2 to set 0 at cycle 1831 drops the CFI_JUMP at 0080060000``. Writes 3 and 4 each
@@ -983,14 +1018,14 @@ changes are not in the product and not in the mutant table.
        4)``. ``TEST FAILED``. ``train_btb_cold_windows`` printed four drops for set 1, ended holding
        the first two jumps and failed the same two requirements
    * - ``train_short_loop``
-     - The current RTL with forwarding removed in ``kh_ftq_queue``: the push register is never
+     - The RTL of this tree with forwarding removed in ``kh_ftq_queue``: the push register is never
        offered for a follow and every look-up reports a miss, in all five training queues
      - ``train: mismatch: bimodal row 10 slot 0 holds 110, expected counter 3`` and ``4 bimodal, 532
        tagged (18 allocated) and 12 ITC entries compared, 1 mismatches``, so the requirement ``every
        array entry equals the model`` failed. No write was dropped and no recent write evicted.
        ``TEST FAILED``
 
-Against the current RTL both tests pass. ``train_short_loop`` found one wrong counter in that run,
+Against the RTL of this tree both tests pass. ``train_short_loop`` found one wrong counter in that run,
 so its margin against a design without forwarding is small.
 
 ``train_btb_set_b`` was run once in the same way against a copy of ``rtl/`` whose BTB training
@@ -1141,6 +1176,23 @@ list never sets it.
      - BTB bank 0, row 7, way 2 stuck at zero: way 2 retired by BIST with one retired event and
        ``BIST_FAULT`` naming the bit, then two passes with no entry, no new transient and the mask
        unchanged. ``safe_bist_fault`` covers the stuck bit in another array
+   * - Retirement refused at the limit
+     - ``bist_retire_refused``
+     - Way 0 retired through ``RETIRE``, a ``RETIRE_LIMIT`` of 1, a ``WAY_LIMIT`` of 0 and BTB bank 0,
+       row 7, way 2 stuck at zero. BIST finds the bit and its retirement is refused: safe state with
+       source ``RETIRE_LIMIT``, ``BIST_FAULT`` naming the bit, the mask unchanged, the fatal bit of
+       the retirement limit set and neither the retired nor the fatal bit of the BTB. After
+       ``REENABLE`` two passes refuse the way again and keep safe state with ``CLEAN_PASS`` and the
+       permission clear. A limit of 2 then lets BIST retire way 2, ``REENABLE`` is written again,
+       and safe state ends after a clean pass, with exactly one fatal event of the retirement limit
+       and one retired event of the BTB
+   * - All FTQ entries
+     - ``safe_ftq_all_entries``
+     - Commit held until the FTQ holds 15 entries whose uops have all been delivered, then a register
+       request. The restart keeps the 15 entries and its first block takes the sixteenth. In every
+       cycle with 16 entries held, safe state must be on and ``ftq_bpu_ready`` low. The resume window
+       must be requested within 64 cycles of the request, and after commit is released the queue must
+       drain below 15 entries within 500 cycles, with every uop checked to the end of the trace
    * - R9
      - ``bist_r9_upset``
      - A bit flipped in every row of slice 16 while it runs: a rerun, one transient and the bimodal
@@ -1182,6 +1234,10 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
    * - Safe-state entry, FTQ full, commit stalled, slow L1I
      - 9 cycles (limit 64)
      - ``make run-test TEST=safe_r10_full``
+   * - Safe-state entry with 15 delivered entries held, register request to the resume window's
+       iTLB request
+     - 9 cycles (limit 64)
+     - ``make run-test TEST=safe_ftq_all_entries``
    * - Full BIST pass at a SLICE_INTERVAL of 1,024
      - 94,058 cycles, 92 slices
      - ``make run-test TEST=bist_full_pass``
@@ -1203,6 +1259,423 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
 The run with BIST was faster than the run without it, so the loss that ``make bist-pass`` measures is
 below the noise of the two runs, whose random L1I latencies and mispredict delays differ. The bounds
 from ``bist_loss_*`` are the firmer figures.
+
+Interface tests
+---------------
+
+The tests of ``dv/tb/kh_interface_tests.sv`` and ``dv/tb/kh_interface_more_tests.sv`` place requests
+that meet in one cycle, or check a port
+rule that no other test checks, and compare the outcome with ``doc/interface.rst`` and
+``doc/registers.rst``. Each runs with seed 1 and the scoreboard checks every uop throughout. A test
+that places two events times them by the cycle of an APB access phase, the back-end model's
+pending mispredict or a pin edge raised between clock edges, confirms the placement afterwards and
+retries a placement that moved. In every test of the first file the observer also fails a cycle after
+the first cycle after reset in which ``ifu_l1i_evict_ready`` or ``ifu_apb_pready`` is low. In every
+test of the second file the observer fails a back-end redirect whose first uop taken by rename after
+the redirect's cycle is not at its target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``meet_first_cycle``
+     - Three times, from reset: ready on the iTLB and L1I, an eviction notice and the setup phase of
+       an ``ERROR_LIMIT`` write in the first cycle after reset. ``PREADY`` and
+       ``ifu_l1i_evict_ready`` must be low at the end of that cycle and high at the end of the next,
+       where the notice is still shown and taken, and the write must read back
+   * - ``meet_two_causes``
+     - A ``REQUEST`` write whose access phase falls one cycle before, in and one cycle after the
+       synchronized pin rise, each from reset: one entry, source ``PIN`` up to the same cycle and
+       ``REQUEST`` after it, both fatal sticky bits set, exactly one fatal event of each source,
+       and the pending and safe-state levels high
+   * - ``meet_limit_pin``
+     - From reset, with fixed latencies so that the run repeats exactly, ``DETECTED_LIMIT`` of 1 and
+       a parity upset in every bimodal row. A first run gives the cycle of the first error-limit
+       cause, and three more place the pin's synchronized rise one cycle before, in and one cycle
+       after it. The controller's cause nets (``u_safety.cause_limit`` and ``cause_pin``) confirm the
+       placement. One entry, source ``ERROR_LIMIT`` unless the pin came first, both fatal bits and
+       one fatal event of each source. A trial with both causes in one cycle is required
+   * - ``meet_bist_request``
+     - The same with bit 1 of bimodal bank 0, row 5 stuck at zero from a fixed cycle after reset, and
+       a ``REQUEST`` whose access phase falls one cycle before, in and one cycle after the BIST hard
+       fault's cause (``u_safety.cause_bist`` and ``cause_request``). One entry, source the bimodal
+       table unless the request came first, both fatal bits and one fatal event of each source. A
+       trial with both causes in one cycle is required
+   * - ``meet_retire_request``
+     - As ``meet_bist_request`` with bit 20 of way 2 of BTB bank 0, row 7 stuck at zero, while
+       ``RETIRE`` holds way 0 from software, ``RETIRE_LIMIT`` is 1 and ``WAY_LIMIT`` is 0, so that
+       BIST's retirement of way 2 is refused (``u_safety.cause_retire``). One entry, source
+       ``RETIRE_LIMIT`` unless the request came first, both fatal bits, one fatal event of each
+       source and ``RETIRE`` still holding way 0 alone. A trial with both causes in one cycle is
+       required
+   * - ``meet_request_reenable``
+     - ``SAFE_CONTROL`` written with 3 outside safe state enters with source ``REQUEST`` and leaves
+       ``REENABLE`` clear. After ``CLEAN_PASS``, the same write in safe state must not exit within 300
+       cycles, must leave ``REENABLE`` clear, ``ENTRIES`` at 1, ``SOURCE`` and ``CLEAN_PASS`` as
+       they were, set the request's fatal bit again and send one more event. ``REENABLE`` alone must
+       then exit within 10 cycles
+   * - ``meet_event_clear``
+     - In safe state, with ``sm_ifu_fault_ready`` held low, a one-cycle pin pulse raised in cycle 0
+       and a W1C of its fatal bit in each cycle from 1 to two past the event's first cycle. The
+       event must come from cycle 4 or later, a clear in the cycle before the event's first cycle
+       (its choice) must not drop it, a clear before that whose bit stays clear must drop it, a bit
+       left set must have its event presented, and the set bits must come from the earliest clears.
+       Then ready is released in each of the five cycles up to the pin's event, while a request's
+       event is presented: both events must be taken once, the pin's from cycle 4 on
+   * - ``meet_redirect_entry``
+     - A ``REQUEST`` whose access phase falls 3, 2, 1 and 0 cycles before a back-end mispredict,
+       each from reset. The entry must reach its first safe-state iTLB request within 64 cycles,
+       the first iTLB request that starts after the redirect must be for the window of the last
+       redirect's target, and the unit must be in safe state
+   * - ``meet_redirect_exit``
+     - After a clean pass in safe state, ``REENABLE`` is written so that ``ifu_sm_safe_state`` falls
+       one cycle before, in and one cycle after the cycle of a back-end mispredict, from a first exit
+       that measures the cycles from the access phase to the fall. The first iTLB request that starts
+       after the redirect must be for the window of the last redirect's target, and the unit must be
+       out of safe state with the micro-op cache empty
+   * - ``meet_entry_halted``
+     - Five times from reset, a ``REQUEST`` while delivery waits behind an illegal-instruction trap
+       uop, with commit latency 150 so that the wait is long. ``ifu_sm_safe_state`` must be high 20
+       cycles later while delivery still waits, and the first iTLB request after the trap's flush
+       must be for the window of its target
+   * - ``meet_decoder_redirect``
+     - A random program with 20 % control transfers, flushes and flush pairs, until three back-end
+       redirects have come in the cycle of a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``). Then, from reset, a ``REQUEST`` at a random cycle
+       during and after the init sweep, until a safe-state restart (``u_ftq.safety_ftq_restart_valid``)
+       meets a decoder redirect or 100 requests were made. At least one such restart is required.
+       The scoreboard checks that the first uop after the restart is at the back-end target or at
+       the resume PC
+   * - ``meet_commit_younger``
+     - A random program with 20 % control transfers. In the cycle of every back-end mispredict the
+       testbench replaces the commit port's update with one that names the entry after X's, which
+       the unit must ignore. At least 50 such updates; the scoreboard, the FTQ's checkers and the
+       watchdog judge the run
+   * - ``meet_evict_lookup``
+     - A loop of nine instructions in one 64-byte line runs from the micro-op cache, and twelve
+       times a directed eviction notice for the line rewrites the operand fields of its eight
+       32-bit instructions. An old uop of the line may follow the notice only from a lookup
+       checked by then, so none may come after a uop of the new bytes or more than 500 cycles after
+       the notice, a new uop must come within 3,000 cycles, and at least one trial must deliver old
+       uops after the notice
+   * - ``ports_independent``
+     - A random program with long and random latencies, backpressure, flushes and eviction notices.
+       In every cycle from the second after reset the testbench inverts ``itlb_ifu_req_ready``,
+       ``l1i_ifu_req_ready``, ``rename_ifu_ready``, ``sm_ifu_fault_ready`` and
+       ``l1i_ifu_evict_valid`` between clock edges and puts them back before the next edge. The
+       iTLB, L1I and fault-event requests with their payloads, the rename lanes with their uops and
+       ``ifu_l1i_evict_ready`` must not change meanwhile. The iTLB and the L1I must never have more
+       than 8 requests without a response
+   * - ``target_fault_stop``
+     - The ``target_fault`` knobs. No iTLB request may start after a redirect with a target fault
+       until the next redirect, for the target's window or any other
+   * - ``itlb_fault_no_l1i``
+     - A paged random program with page faults or iTLB access faults on 40 % of its pages. No L1I
+       request may carry the ID of a translation that faulted until the iTLB takes a new request
+       with that ID
+   * - ``l1i_corrected``
+     - A random program, bare or paged, with 30 % of its chunks returned ``L1I_CORRECTED``, half of
+       them once and half always. Every uop must match the reference and no hardware-error trap may
+       come
+   * - ``control_enables``
+     - No conditional branch or JALR uop may carry ``pred_taken`` in the first 1,025 cycles after
+       reset, ``INIT_DONE`` must read 0 at cycle 1,000 and 1 at cycle 1,030. With
+       ``PREDICT_ENABLE`` and ``UCACHE_ENABLE`` clear, from the first back-end redirect after the
+       write and for 4,000 cycles, no branch or JALR may carry ``pred_taken`` and the cache counter
+       must not rise. Set again, the cache must deliver. With ``EVENT_ENABLE`` 0111 a request sets
+       its fatal bit and sends no event, and ``ifu_sm_fault_pending`` and ``STATUS.FAULT_PENDING``
+       follow ``PENDING_ENABLE`` within three cycles of each write and fall when the bits are cleared
+   * - ``bist_controls``
+     - With ``BIST_CONTROL.ENABLE`` clear, ``STATUS.BIST_RUNNING`` read every few cycles over ten
+       slots of 1,024 cycles must stay low and ``BIST_SLICE.SLICE`` must not change. Set again with
+       ``SLICE_INTERVAL`` at 100, slices 2 to 12 must start at least 924 cycles apart on average,
+       with no late run, and the interval must read back as written
+   * - ``meet_exit_decoder``
+     - A loop of three instructions and a jump back, with iTLB and L1I latencies of one cycle, so
+       that safe-state fetch ends every pass of the loop in a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``) at a fixed spacing. After a clean pass, up to four
+       times, ``REENABLE`` is written so that the exit's restart (``u_ftq.safety_ftq_restart_valid``)
+       falls on a predicted decoder redirect. The first exit measures the cycles from the access
+       phase to the restart. After every exit the first iTLB request that starts after the restart's
+       cycle must be for the loop's window and the unit must be out of safe state. At least one
+       restart in the cycle of a decoder redirect is required
+   * - ``meet_forced_redirect``
+     - A random program with 12 % control transfers and slots of 1,024 cycles. In a cycle where BIST
+       holds prediction for a forced operation (``u_safety.u_bist.bist_safety_hold_p0``), the back
+       end is asked for a flush with ``cache_flush``, which comes in the next cycle. Three flushes in
+       the cycle of a forced operation are required, and after each the first iTLB request must be
+       for the target's window. Afterwards ``BIST_SLICE.SLICE`` must have moved, and
+       ``BIST_SLICE.LATE``, ``BIST_STATUS.TRANSIENTS``, ``BIST_FAULT.VALID`` and
+       ``SAFE_STATUS.ENTRIES`` must be unchanged
+   * - ``meet_redirect_response``
+     - A random program with 20 % control transfers, iTLB and L1I latencies up to 12 cycles,
+       mispredicts, flushes and flush pairs. At least 20 iTLB and 20 L1I responses must come in the
+       cycle of a back-end redirect. No L1I request may carry the ID of an iTLB response that came
+       with a redirect until the iTLB takes a new request with that ID
+   * - ``target_fault_no_l1i``
+     - The ``target_fault`` knobs. No L1I request may start after a redirect with a target fault
+       until the next redirect
+
+Traceability
+~~~~~~~~~~~~
+
+The table maps every port group, handshake and timing rule, register field with a side effect and
+row of the table of requests that meet in ``doc/interface.rst`` to the top-level tests that check
+it, from a reading of the test code. The port monitor, the bound checker of ``kh_ifu``
+(``rtl/checkers/kh_ifu_checker.sv``), the scoreboard, the APB master and the safety-manager model
+run in every test, and the table names them where they do the check. "None" marks a rule that no
+top-level test checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Rule
+     - Test
+     - What is checked
+   * - Reset: outputs low, transfers discarded, reset values
+     - ``reset_mid``, ``reg_reset_mid``, every test
+     - Every valid and ready output low in reset (port monitor, checker); the uop stream across
+       three resets in traffic; every register at its reset value after resets in the setup and
+       access phases
+   * - First cycle after reset: boot PC, redirect, commit, ready, notice, APB
+     - ``reset_first_cycle``, ``meet_first_cycle``, ``reg_reset``
+     - A flush with a random commit index and ready on the iTLB and L1I in that cycle, with a boot PC
+       that is never followed; the notice taken one cycle later; a write and a read whose setup
+       phase is in that cycle answered without a wait state
+   * - iTLB port: one request a window, IDs, responses in order
+     - Every test
+     - Window-aligned addresses (models), payload held until ready (checker); wrong windows show as
+       wrong uops
+   * - iTLB page and access faults
+     - ``access_fault``, ``straddle``, ``random_*``, ``itlb_fault_no_l1i``
+     - Trap cause and tval, also for the second page of a straddle; no L1I request with the ID of a
+       faulting translation (``itlb_fault_no_l1i``)
+   * - L1I port: physical address, IDs
+     - Every paged test
+     - The model answers from the physical address, so a wrong address gives wrong uops
+   * - L1I chunk status
+     - ``l1i_corrected``, ``straddle``, ``poison``, ``random_*``
+     - Corrected gives the normal uop; uncorrectable gives one refetch, then a trap with cause 19 and
+       the halfword's tval; poison gives the trap at once
+   * - L1I window access fault
+     - ``access_fault``
+     - Trap with cause 1
+   * - Eviction notices: ready high after the first cycle, one a cycle
+     - ``meet_*``, ``l1i_corrected``, ``control_enables``, ``target_fault_stop``, every test
+     - Ready high in every cycle from the second after reset (interface tests only); every other test
+       fails a notice not taken within 200 cycles
+   * - Eviction notices keep the cache inclusive
+     - ``ucache_r1_straddle_loop``, ``ucache_evict_during_fill``, ``ucache_random_*``,
+       ``meet_evict_lookup``
+     - Bytes rewritten with the notice; old uops accepted only up to the next redirect, and in
+       ``meet_evict_lookup`` only from lookups before the notice
+   * - Rename port: lanes contiguous, held while not ready
+     - ``rename_backpressure``, every test
+     - Port monitor and checker
+   * - Rename lanes from flops, not from ``rename_ifu_ready``
+     - ``ports_independent``
+     - Lanes and uops unchanged while ready is inverted inside a cycle
+   * - Redirects: mispredict cut, flush, restart at ``target``
+     - ``redirect_offsets``, ``random_*``, every test with mispredicts
+     - First uop at the target; mispredicts and flush targets at all 16 halfword offsets
+   * - ``cache_flush``
+     - ``ucache_flush_during_fill``, ``ucache_r6_valid_flip``, ``ucache_random_*``
+     - Every uop after the flush comes from the rewritten bytes
+   * - ``target_fault``: one trap uop at the target
+     - ``target_fault``, ``restart_target_fault``
+     - Both kinds, cause 1 or 12, tval equal to the target
+   * - ``target_fault``: no request at or after the target
+     - ``target_fault_stop``, ``target_fault_no_l1i``; every test for the target's window
+     - No new iTLB request (``target_fault_stop``) and no new L1I request (``target_fault_no_l1i``)
+       until the next redirect
+   * - Commit port and its ignored updates
+     - Every test, ``reset_first_cycle``, ``meet_commit_younger``
+     - The model sends the documented updates, repeated indices included; a random index in the
+       first cycle after reset; the entry after a mispredict's, younger or free
+       (``meet_commit_younger``)
+   * - APB4 port: no wait state, ``PSLVERR``, read data
+     - ``reg_errors``, ``reg_access``, ``apb_safety``, every APB access
+     - The APB master checks every answer against the register map
+   * - Fault events: handshake, source and severity pairs, order
+     - ``sm_order``, ``ecc_*``, every test
+     - Held until ready, allowed pairs (safety-manager model); drain order in ``sm_order``
+   * - Event presented two cycles after its bit at the earliest
+     - ``meet_event_clear``
+     - A pin pulse in cycle 0 sets its bit in cycle 2 and presents its event from cycle 4
+   * - ``ifu_sm_fault_pending`` follows ``PENDING_ENABLE``
+     - ``sm_order``, ``ecc_btb_single``, ``control_enables``
+     - High with a fatal bit, low with the field clear, low with corrected bits only, low once cleared
+   * - Request rule: valid and payload held, also across a redirect and a safe-state change
+     - Every test
+     - Port monitor, checker and safety-manager model
+   * - Request rule: valid outputs independent of ready in the same cycle; ready outputs do not wait
+       for valid
+     - ``ports_independent``
+     - iTLB, L1I and fault-event requests unchanged while their ready is inverted inside a cycle;
+       ``ifu_l1i_evict_ready`` unchanged while the notice's valid is inverted
+   * - Response rule: in order, at least one cycle later; at most 8 outstanding
+     - Every test, ``ports_independent``
+     - The models answer so; at most 8 iTLB and 8 L1I requests without a response
+   * - Asynchronous pin: two flops, rising edge, exit waits for low
+     - ``reg_races``, ``meet_two_causes``, ``meet_event_clear``, ``safe_pin``
+     - The pin placed against a ``REQUEST`` and a W1C cycle by cycle; no exit while the pin is high
+   * - Safe-state entry within 64 cycles
+     - ``safe_pin``, ``safe_request``, ``safe_r3_redirect``, ``safe_r10_full``, ``meet_redirect_entry``,
+       ``meet_request_reenable``
+     - Request to the first safe-state iTLB request
+   * - Safe-state fetch and exit conditions
+     - ``safe_*``, ``bist_*``, every test for the exit
+     - One window at a time and no cache uop in the tests of that section; at every exit
+       ``REENABLE`` since the entry, the pin low, a pass length since the entry and an empty cache
+   * - Prediction off for the first 1,025 cycles
+     - ``control_enables``
+     - No ``pred_taken`` on a branch or JALR, ``INIT_DONE`` low then high
+   * - Uncorrectable status: one refetch
+     - ``straddle``
+     - A transient uncorrectable second half gives the normal uop after the window was read again
+   * - Nothing after a trap uop until a redirect
+     - Every test
+     - Scoreboard
+   * - Array errors never change the stream
+     - ``ecc_upsets_*``, ``btb_ecc_replay``, ``ucache_r7_line_errors``
+     - Every uop matches the reference while arrays are upset
+   * - ``CONTROL.PREDICT_ENABLE``, ``UCACHE_ENABLE``
+     - ``control_enables``
+     - No ``pred_taken`` on a branch or JALR and no cache uop while clear; the cache delivers again
+       when set
+   * - ``CONTROL.EVENT_ENABLE``, ``PENDING_ENABLE``
+     - ``control_enables``, ``ecc_btb_single``
+     - No fatal event with its severity off; the pending level as above
+   * - ``STATUS`` fields
+     - ``reg_reset``, ``control_enables``, ``safe_pin``, ``sm_order``, ``safe_*``
+     - ``INIT_DONE``, ``FAULT_PENDING``, ``PIN``, ``EVENT_QUEUED``, ``SAFE_STATE``;
+       ``BIST_RUNNING`` is read to place slice starts
+   * - ``SAFE_CONTROL``, ``SAFE_STATUS``
+     - ``safe_request``, ``reg_access``, ``meet_request_reenable``, ``safe_*``
+     - Entry by ``REQUEST``, ``REENABLE`` before the entry not counted, source, entries, clean pass
+   * - ``SLICE_INTERVAL``
+     - ``bist_full_pass``, ``bist_controls``, ``make bist-pass``
+     - Pass length at 1,024 and at the reset value; 100 acts as 1,024 (``bist_controls``)
+   * - ``BIST_CONTROL.ENABLE``
+     - ``bist_controls``
+     - No slice offline over ten slots while clear, slices again once set
+   * - ``BIST_STATUS``, ``BIST_SLICE``, ``BIST_FAULT``
+     - ``bist_full_pass``, ``bist_r9_upset``, ``bist_r8_btb_way``, ``safe_bist_fault``
+     - Passes, slices in order, no late run, transients, the hard-fault record and its W1C
+   * - ``ERROR_STATUS_0``, ``ERROR_STATUS_1``
+     - ``reg_access``, ``reg_races``, ``ecc_*``
+     - Sticky bit per source and severity, W1C, one event per set
+   * - ``ERROR_COUNT``, ``ERROR_LIMIT``
+     - ``ecc_btb_*``, ``ecc_upsets_*``, ``reg_races``, ``safe_error_limit``
+     - Counts by severity, saturation, entry at ``DETECTED_LIMIT``. Entry at ``CORRECTED_LIMIT``:
+       none
+   * - ``WAY_COUNT``, ``WAY_LIMIT``, ``RETIRE``, ``RETIRE_LIMIT``
+     - ``ecc_btb_single``, ``ecc_retire_count``, ``ecc_retire_repeat``, ``ecc_degraded_*``,
+       ``review_train_retire``; ``make decay-run``
+     - Count per way, retirement at the limit, refused retirement as a cause; the decay only outside
+       CI
+   * - ``UNCORRECTABLE_0``, ``UNCORRECTABLE_1``
+     - ``ecc_btb_double``, ``ecc_retire_repeat``, ``reg_access``
+     - The set of a double-bit error, retirement on a repeat, W1C of ``VALID``
+   * - ``DECODE_UOPS``, ``CACHE_UOPS``
+     - ``reg_errors``, every test
+     - Counting through a refused write; the cache share in every log
+   * - Meet: reset and any transfer
+     - ``reset_mid``, ``reg_reset_mid``
+     - As for reset above
+   * - Meet: a request on any port in the first cycle after reset
+     - ``reset_first_cycle``, ``meet_first_cycle``
+     - As above
+   * - Meet: back-end redirect and a decoder redirect
+     - ``meet_decoder_redirect``
+     - Three or more in one cycle, found by a probe; the stream after them
+   * - Meet: two back-end redirects in consecutive cycles
+     - ``redirect_offsets``, ``random_*``
+     - Flush pairs; the first uop after them is at the second target
+   * - Meet: back-end redirect and an iTLB or L1I response
+     - ``meet_redirect_response``, ``random_*``, ``redirect_offsets``
+     - Responses in the redirect's cycle, found by a probe: no L1I request for a dropped translation,
+       the first uop after the redirect at its target; an L1I response is seen only through the
+       uop stream, where it gives no uop (scoreboard)
+   * - Meet: back-end redirect and a request not yet taken
+     - Every test
+     - The request stays valid and unchanged (port monitor, checker)
+   * - Meet: back-end redirect and rename ready with valid lanes
+     - Every test
+     - The lanes are taken and dropped by the model; any old-path uop afterwards fails
+   * - Meet: mispredict and a commit update
+     - Every test with mispredicts, ``meet_commit_younger``
+     - Both in one cycle; an update naming the entry after X's in every mispredict cycle
+       (``meet_commit_younger``)
+   * - Meet: flush and a commit update
+     - ``random_*``
+     - The stream after the flush
+   * - Meet: ``cache_flush`` and a fill
+     - ``ucache_flush_during_fill``
+     - Flushes 0 to 3 cycles after a window was delivered, cover point ``c_fence_during_fill``; no
+       old uop after the flush
+   * - Meet: eviction notice and a lookup of that line
+     - ``meet_evict_lookup``
+     - As in the table above
+   * - Meet: eviction notice and a fill of that line
+     - ``ucache_evict_during_fill``
+     - Notices for the line being delivered; old uops only until the next redirect
+   * - Meet: eviction notice and a back-end redirect
+     - ``ucache_evict_during_fill``, ``ucache_random_*``
+     - A flush 0 to 30 cycles after the notice; the same cycle is not required
+   * - Meet: back-end redirect and a safe-state entry or exit
+     - ``meet_redirect_entry``, ``safe_r3_redirect``, ``meet_redirect_exit``
+     - Entry: the request 3 cycles before to 20 after the redirect, and the first request after it
+       at the target's window for 3 to 0 cycles before. Exit: the first request after the redirect
+       at the target's window for an exit one cycle before, in and one cycle after it
+   * - Meet: safe-state entry or exit and a decoder redirect
+     - ``meet_decoder_redirect``, ``meet_exit_decoder``
+     - An entry's restart in the cycle of a decoder redirect, found by a probe; the stream after it.
+       An exit's restart placed on a decoder redirect; the first iTLB request at the resume window
+   * - Meet: safe-state entry while delivery is halted behind a trap uop
+     - ``meet_entry_halted``
+     - The mode changes within 20 cycles and the trap's flush restarts fetch at its target
+   * - Meet: two or more safe-state causes
+     - ``meet_two_causes``, ``meet_limit_pin``, ``meet_bist_request``, ``meet_retire_request``,
+       ``reg_races``
+     - Register request and pin, error limit and pin, BIST hard fault and register request, refused
+       retirement and register request
+   * - Meet: a safe-state cause and the exit conditions
+     - ``safe_exit_request``, ``safe_exit_pin``, ``safe_exit_bist_fault``
+     - A cause one cycle before and in the exit cycle keeps safe state with the permission clear
+   * - Meet: ``SAFE_CONTROL`` with ``REQUEST`` and ``REENABLE`` both 1
+     - ``meet_request_reenable``
+     - Outside and in safe state
+   * - Meet: BIST slice and a scrub of one of its rows
+     - ``bist_r9_upset``
+     - Upsets in slice 17 shortly before it starts; no entry and no hard fault
+   * - Meet: BIST slice and a lookup or training of its rows
+     - ``bist_full_pass``, ``bist_slice_redirect``, every test
+     - Only that the stream is right; the miss, the unreported error and the dropped training are
+       not observed at the ports
+   * - Meet: an array upset in a row under test
+     - ``bist_r9_upset``
+     - A rerun, one transient and the bimodal detected bit
+   * - Meet: back-end redirect and a BIST slice start or forced operation
+     - ``bist_slice_redirect``, ``meet_forced_redirect``
+     - Flushes from 3 cycles before to 3 after a slice's start; no wrong uop, late run, transient
+       or entry. Flushes in the cycle of a forced operation (``meet_forced_redirect``): the first iTLB
+       request at the target's window, slices go on, no late run, transient, hard fault or entry
+   * - Meet: a software write and a hardware update
+     - ``reg_races``, ``reg_race_rules``, ``reg_reenable_exit``
+     - Every rule of ``doc/registers.rst`` in its update cycle
+   * - Meet: W1C of a sticky bit and hardware setting it
+     - ``reg_races``, ``meet_event_clear``
+     - The bit stays set and its event is sent again
+   * - Meet: W1C in the cycle the event is chosen
+     - ``meet_event_clear``
+     - The event is still presented
+   * - Meet: ``sm_ifu_fault_ready`` and a new fault
+     - ``meet_event_clear``
+     - Both events taken once, the new one from cycle 4 after its pulse
 
 Cover points
 ------------
@@ -1268,9 +1741,9 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
 What the testbench does not check
 ---------------------------------
 
-- After a redirect with a target fault only requests for the target's own window are refused. The
-  unit requests the windows after the target (seen in ``target_fault``, through the iTLB and the
-  L1I), and the specification neither allows nor forbids that.
+- After a redirect with a target fault, every test refuses requests for the target's own window,
+  and only ``target_fault_stop`` refuses every new iTLB request up to the next redirect. L1I
+  requests after such a redirect are not checked.
 - Between a directed eviction notice and the back end's next redirect, the old uop of a rewritten
   instruction is accepted whichever path delivers it, so a stale micro-op cache hit in that interval
   passes. It is caught only if the stale line still hits after the redirect.
@@ -1296,15 +1769,13 @@ What the testbench does not check
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
   directions the tables hold, so a planted branch is predicted taken or not taken as they say.
 - ``predict_quality`` does not catch a wrong bimodal direction, because the tagged tables override
-  it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are the test's
-  own, derived from the documented table sizes and history lengths, because the requirements give
-  no misprediction figure.
-- The bimodal table learns a biased branch slowly when the branch recurs within a few cycles. A
-  first version of ``predict_bimodal`` with a round of 29 instructions (about 13 cycles) saw the
-  branch taken 1 time in 8 mispredicted 112 times in 300 executions after the warm-up, three a
-  period, because each training write is computed from the counter read at prediction and a later
-  write overwrites an earlier one. The test now uses longer rounds, and no requirement covers the
-  short-loop case.
+  it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are
+  the test's own, derived from the documented table sizes and history lengths, because the
+  requirements give no misprediction figure.
+- ``predict_bimodal`` uses rounds long enough that its branch does not recur within a few cycles,
+  so it does not measure how fast the bimodal table learns a branch in a short loop. The training of
+  such loops is checked against a model by ``train_short_loop``, and no requirement gives a
+  misprediction figure for them.
 - The decoder redirects that ``predict_quality`` counts are read at the FTQ's inputs, because the
   ports show them only as a delay.
 - The throughput line is reported, not compared with a target. The tests run with random latencies
@@ -1337,3 +1808,16 @@ What the testbench does not check
   reached the way first would be taken for the scrub and fail the test.
 - The degraded test's upsets are random units, which a lookup may never read, and their counts are
   not checked.
+- ``meet_evict_lookup`` does not see the cycle in which a lookup is checked. It takes an old uop
+  after a new uop of the line, or more than 500 cycles after the notice, as a lookup after the
+  notice, and the 500 cycles are the test's own bound. A stale hit between the notice and the line's
+  first new uop passes.
+- In ``meet_event_clear`` the pin's event is chosen in the cycle after its bit is set, so no clear
+  falls between the set and the choice, and the drop of an unsent event is seen only in
+  ``sm_order``, where the event waits behind another.
+- ``meet_limit_pin``, ``meet_bist_request`` and ``meet_retire_request`` rely on the run repeating
+  exactly from reset and confirm the placement from the controller's cause nets, which the ports do
+  not show.
+- ``ports_independent`` and ``meet_commit_younger`` write the models' outputs from the test, which
+  the Verilator build of ``make coverage`` refuses, so that build leaves the writes out and skips
+  the two tests (``dv/coverage/verilator_tests.txt``).

@@ -161,6 +161,20 @@ Other unit testbenches
        writes, pops, commits and redirects, with phases in and out of safe state and with commits
        stalled: ready, the restart's flags and target fault, the priority of coinciding redirects, the
        kept entry, the pointers after every cycle and which committed entries are trained
+   * - ``ftq_source_train``
+     - The FTQ's training of a transfer that the decoder found, with the source's entry routed, read
+       by training in the redirect's cycle or already committed: the transfer record reaches the BTB
+       training, and a source that training has already read is counted and not learnt
+   * - ``btb``
+     - The main BTB against a model of the table, its kept copies and its ECC stages, under random
+       lookups, training writes, maintenance, offline slices, retired ways and flipped bits
+       (``doc/units/btb.rst``, section Unit testbench)
+   * - ``flop_arrays``
+     - The uBTB and the return stack against a model of both, with maintenance, a March C- run and
+       flipped bits (``doc/units/ubtb.rst``, section Unit test)
+   * - ``uop_cache_offline``
+     - The micro-op cache with BIST slices taken offline, maintenance reads and writes, and flipped
+       bits, against a model of its lines (``doc/units/uop_cache.rst``, section Unit test)
 
 Kernel traces
 ~~~~~~~~~~~~~
@@ -201,6 +215,144 @@ shows that the check can fail: ``scripts/netlist_plant.py`` writes a copy of the
 the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up value (a
 deliberate test bug, never applied to the product), and the target passes only if
 ``netlist_reset_known`` fails on that copy with the unknown output.
+
+Seed soak
+---------
+
+``make soak`` runs the randomized lines of the test list again on seeds other than their own, to look
+for corrupted uops and hangs that the listed seeds miss. It is not part of CI. Each line that
+``SOAK_TEMPLATES`` names runs once for every seed in ``SOAK_SEEDS`` (1001 to 1020 unless you give
+others), with the line's plusargs and, for a ``+random_start`` line, a random start state drawn from
+that seed. The logs go to ``build/soak/LINE_seedN.log``. ``scripts/soak_summary.py`` then prints the
+runs, passes and failures of each line, the uops committed and cycles run by the passing runs, and the
+first error of every failing run, and it fails on a failed run or a result it cannot read. Every run
+checks each delivered uop against the reference model, and a hang ends it at the cycle watchdog or
+the cycle limit. A failing seed becomes a line of the test list.
+
+The default lines are ``random``, ``random_start``, ``ucache_random`` and ``btb_bogus_random``, and the
+tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``loops``, ``isa``,
+``illegal``, ``poison``, ``access_fault``, ``redirect_offsets``, ``rename_backpressure``,
+``reset_mid``, ``reset_first_cycle``, ``target_fault`` and ``apb_safety``. The other lines also
+draw latencies and stalls from the seed, but they are not in the soak.
+
+The soak below ran on the tree of commit ``2428f18``. The first four lines ran on seeds 1001 to 1030, ``garbage`` on 1001 to 1020 and the others on 1001 to
+1010 (``make -j2 soak`` with ``SOAK_TEMPLATES`` and ``SOAK_SEEDS`` set to each group). No run failed,
+so no seed was added to the test list. Every run of ``random_start`` took exactly the cycles of the
+``random`` run with the same seed, so the random start state changed no cycle of those runs after
+reset.
+
+.. list-table:: Seed soak (``make soak``)
+   :header-rows: 1
+   :widths: 30 12 12 12 17 17
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Uops committed
+     - Cycles
+   * - ``random``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,365,825
+   * - ``random_start``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,365,825
+   * - ``ucache_random``
+     - 30
+     - 30
+     - 0
+     - 137,649
+     - 551,164
+   * - ``btb_bogus_random``
+     - 30
+     - 30
+     - 0
+     - 248,000
+     - 632,819
+   * - ``garbage``
+     - 20
+     - 20
+     - 0
+     - 40,000
+     - 310,242
+   * - ``loops``
+     - 10
+     - 10
+     - 0
+     - 200,000
+     - 359,594
+   * - ``isa``
+     - 10
+     - 10
+     - 0
+     - 60,000
+     - 148,278
+   * - ``illegal``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 246,990
+   * - ``poison``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 73,176
+   * - ``access_fault``
+     - 10
+     - 10
+     - 0
+     - 30,000
+     - 74,162
+   * - ``redirect_offsets``
+     - 10
+     - 10
+     - 0
+     - 80,000
+     - 150,903
+   * - ``rename_backpressure``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 213,501
+   * - ``reset_mid``
+     - 10
+     - 10
+     - 0
+     - 88,075
+     - 270,149
+   * - ``reset_first_cycle``
+     - 10
+     - 10
+     - 0
+     - 70,064
+     - 215,723
+   * - ``target_fault``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 156,980
+   * - ``apb_safety``
+     - 10
+     - 10
+     - 0
+     - 40,000
+     - 183,800
+   * - All
+     - 250
+     - 250
+     - 0
+     - 1,613,788
+     - 6,319,131
 
 Formal proofs
 -------------
@@ -280,9 +432,9 @@ Jobs
 
 Each job except ``deliver_power_of_two`` has a cover job on the same wrapper, at a depth of 6 to 24
 cycles. No cover of a slice start is given, because the init sweep takes 1,025 cycles before the
-first run. The last run of ``make formal`` proved all 51 properties unbounded and reached all 16
-covers, in 100 s of wall time with 8 jobs at once on a shared 8-core machine. The delivery jobs are
-the longest, at 99 s and 69 s, and each cover job takes 37 s at most.
+first run. A run of ``make formal FORMAL_JOBS=3`` proved all 53 properties unbounded and reached
+all 16 covers, in 119 s of wall time with 3 jobs at once on a shared 8-core machine. The delivery
+jobs are the longest, at 105 s and 65 s, and each cover job takes 33 s at most.
 
 The second delivery job runs the delivery queue at a power-of-two depth (8). The read of a queue
 entry compares its index with the depth, and at such a depth a compare with the depth cut to the

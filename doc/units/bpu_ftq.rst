@@ -194,10 +194,11 @@ Prediction then waits until commits bring the count below 15.
 Repair
 ~~~~~~
 
-The repaired history is the checkpoint of X's entry with bits shifted in, newest last: one zero for
-each valid slot of the entry whose position is below X's, and then, for a mispredict at a conditional
-branch, X's actual direction (``taken``). An entry with two slots before X is corrupt, and X's bit is
-then left out. A decoder redirect shifts only the zeros.
+The repair is formed in ``kh_ftq_repair``, which reads the history and return-stack checkpoints of
+every entry. The repaired history is the checkpoint of X's entry with bits shifted in, newest last:
+one zero for each valid slot of the entry whose position is below X's, and then, for a mispredict at
+a conditional branch, X's actual direction (``taken``). An entry with two slots before X is corrupt,
+and X's bit is then left out. A decoder redirect shifts only the zeros.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +226,9 @@ indirect call sets ``push`` with ``push_address`` = X's PC + 2 (compressed) or +
 at a return sets ``pop``. A decoder redirect whose source S is a call or an indirect call that the
 decoder took sets ``push`` with ``push_address`` = S's PC + 2 or + 4, and ``ras.checkpoint`` then
 carries the checkpoint of S's entry instead of X's. The source must be valid, not a retry and in a
-routed entry no younger than X's, as for training. Any other decoder redirect neither pushes nor pops.
+routed entry that is not yet committed and no younger than X's. Any other decoder redirect neither
+pushes nor pops, so a return after a call whose entry the back end had already committed can
+mispredict.
 
 The push address is formed by a 6-bit add of the low PC bits, whose carry increments the window
 number. For the back-end PC the increment is built from an all-ones prefix of the window number that
@@ -269,12 +272,16 @@ The source of a decoder redirect is the uop S whose successor failed the check. 
 idle. The FTQ writes the transfer record of S's entry when all of these hold:
 
 - the redirect is not a retry and no back-end redirect arrives in the same cycle,
-- S's entry is routed and no younger than X's entry,
+- S's entry lies from the train pointer up to the route pointer and is no younger than X's entry,
+  so it may already be committed as long as training has not read it,
 - S's entry has no cut from a mispredict, whose record takes precedence,
 - S is a jump or a call, a conditional branch whose redirect ``target`` differs from its fall-through
   (the decoder followed it taken), or not a transfer.
 
-For a transfer the record is taken, with the redirect's ``target``. For a non-transfer, training
+For a transfer the record is taken, with the redirect's ``target``. A record made in the cycle
+training reads S's entry goes straight into the training registers. A source whose entry training
+has already read is not learnt, and the FTQ counts it (``source_late_count``, which the testbench
+reads). For a non-transfer, training
 clears the way that predicted a taken end at S, because S is not a transfer. When S's block ends
 ``END_TAKEN`` after S's start and no later than S's end + 2, that way is the stored way that claims a
 2-byte transfer at the block's end - 2, or else a 4-byte transfer at the end - 4, at or after S. This
@@ -296,7 +303,8 @@ from the commit pointer, the entry at the train pointer is read into the trainin
 trainable, and the train pointer moves on by one in either case. An entry whose block P3 wrote without
 ``bpu_ftq_trainable_p3`` is never marked trainable. In the second, ``kh_ftq_train``
 forms every array's row from the registered entry and hands each row that differs from the row
-stored at prediction to that array's queue. For the BTB, the second stage only finds the transfer's
+stored at prediction to that array's queue. The BTB's part is placed in ``kh_ftq_train_btb``,
+an instance inside ``kh_ftq_train``. For the BTB, the second stage only finds the transfer's
 PC and registers it with the ways of its window, and the third matches the way, corrects the row and
 decides the write. Every stage takes a new entry each cycle and never stalls, so the third stage
 costs one cycle of BTB training latency and loses no training. The array rules are those of the
@@ -396,8 +404,8 @@ pointer equals the enqueue pointer of its write cycle plus 3, because at most th
 P3 have read the row without being written into the FTQ. When all eight copies are live, a write replaces one in turn and counts an eviction, which can
 lose the outcomes of that copy. A row enters its queue one cycle after training forms it, and the
 head is always the first slot, so no index select lies in front of the array. The BTB queue does not
-store ``force_write``. The FTQ counts the cycles the BTB head has waited and sets ``force_write`` in
-the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the write takes its bank in that
+store ``force_write``. ``kh_ftq_train_btb`` counts the cycles the BTB head has waited and sets
+``force_write`` in the cycle after it has waited 16. ``kh_bpu`` then holds P0, so the write takes its bank in that
 cycle.
 
 Maintenance and retirement meet the forwarded BTB rows as follows.
@@ -444,18 +452,18 @@ arrive. The repair decodes the redirect's index one-hot. Every entry compares it
 position, for the back-end and the decoder PC apart, and shifts its own checkpoint by 0, 1 or 2
 bits. An AND-OR tree then selects X's entry, so the back-end valid and index reach the repair
 through one wide select each and never through a compare behind a select. The BPU registers the
-restart and the repair before P0 and the return stack use them. In ``make synth`` this path is no
-longer the BPU's worst, which meets the clock with 69.6 ps to spare, where the path into
-``repair_q`` missed it by up to 126.5 ps before. The margin is not known to exceed the run-to-run
-spread of about 150 ps (see the known issues). Training reads the entry and
-hashes and looks up its rows in one cycle, and forms the rows in the
+restart and the repair before P0 and the return stack use them. In ``make synth`` at commit
+``2157f91`` the worst path of ``u_bpu`` (+108.5 ps) lies elsewhere. The slack of the path into
+``repair_q`` is not reported, and it is not known to exceed the run-to-run spread of about 150 ps
+(known issue ``repair_path_margin``).
+
+Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
 next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
 update and the tag compares of the provider search. Each queue registers the row before storing
-it. The BTB row is formed over two cycles instead of one, so the
-search for the way at the block's end and the tag match with the row update are not in series. In
-one cycle they were the unit's worst path at the slow corner (``make synth``). The BTB write is decided by comparing only the fields of the
-way that a correction changes, because clearing a found way and allocating always change the row.
-The BTB look-up in stage 2 compares set indices from the registered start PC, and the end search
+it. The BTB row is formed over two cycles, so the search for the way at the block's end and the tag
+match with the row update are not in series. The BTB write is decided by comparing only the fields
+of the way that a correction changes, because clearing a found way and allocating always change the
+row. The BTB look-up in stage 2 compares set indices from the registered start PC, and the end search
 only registers the picked window, so no row select waits for it. Stage 3 selects the window's row
 and the follow copy with selects driven by flops.
 
@@ -698,7 +706,7 @@ Hazards of the refill
 ~~~~~~~~~~~~~~~~~~~~~
 
 The router never waits for the early result. It uses the result only when the cache holds it in the
-cycle the first block arrives through the bypass, and otherwise looks the block up as before, so
+cycle the first block arrives through the bypass, and otherwise looks the block up as usual, so
 every case below falls back to the refill through the normal lookup.
 
 .. list-table::
@@ -721,7 +729,7 @@ every case below falls back to the refill through the normal lookup.
      - The first block waits in P3 and the early result waits in U2 until the block is written.
        Nothing else uses the lookup pipeline in between, because the router has no block
    * - Target fault, safe state, safe-state restart
-     - No early lookup is made. The block is routed as before, and safe state keeps its entry budget
+     - No early lookup is made. The block is routed as usual, and safe state keeps its entry budget
    * - Fill, eviction notice, flush, arrays offline
      - The early lookup takes U0 in R+1 also while the fill asks for the ports, which delays the
        fill by a cycle. A notice, a flush or an offline array drops the held result

@@ -4,7 +4,7 @@ Decode
 The decode unit (``kh_decode``) turns up to four aligned instructions a cycle into micro-ops. Each
 lane has its own compressed-instruction expander (``kh_rvc_expand``) and RV64G decoder
 (``kh_decoder``), both purely combinational, and the four results are captured in one output
-register. The group of lanes moves as a whole: a group is taken from the aligner only when the
+register. The group of lanes moves as a whole. A group is taken from the aligner only when the
 output register is empty or is being emptied in the same cycle, and it is handed to delivery in the
 next cycle.
 
@@ -82,7 +82,8 @@ delivery takes it, so ``decode_align_ready`` is high whenever the register is em
      - The held ``decode_uop_t`` of each lane, loaded only for valid lanes
 
 A squash clears the valid lanes at the clock edge and the group presented by the aligner in that
-cycle is dropped. While ``rst_n`` is low no lane is valid.
+cycle is dropped. The held group stays on ``decode_deliver_valid`` during the squash cycle, and
+delivery drops it there. While ``rst_n`` is low no lane is valid.
 
 Lane processing
 ---------------
@@ -99,15 +100,17 @@ Each lane is handled by the first rule that applies.
      - Passed through undecoded. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags are
        copied, and every other field is zero
    * - ``incomplete``
-     - ``refetch`` set and no trap, whatever the fault fields say. ``pc``, ``ftq_index``,
-       ``last_in_block`` and the segment flags are copied, and every other field is zero
+     - ``refetch`` and ``incomplete`` set and no trap, whatever the fault fields say. ``pc``,
+       ``ftq_index``, ``last_in_block`` and the segment flags are copied, and every other field is
+       zero
    * - ``fault`` page, access or poison
      - Trap uop with cause 12, 1 or 19 and ``tval`` = ``fault_pc``
    * - ``fault`` uncorrectable, ``retried`` set
      - Trap uop with cause 19 and ``tval`` = ``fault_pc``
    * - ``fault`` uncorrectable, ``retried`` clear
-     - ``refetch`` set and no trap. Only ``pc``, ``ftq_index`` and ``last_in_block`` are filled in,
-       and delivery turns the lane into a refetch of its own PC
+     - ``refetch`` set and no trap. ``pc``, ``ftq_index``, ``last_in_block`` and the segment flags
+       are copied, every other field is zero, and delivery turns the lane into a refetch of its own
+       PC with ``retry`` set
    * - Reserved compressed encoding, or an encoding the decoder rejects
      - Trap uop with cause 2. ``inst`` and ``tval`` hold the raw bits, the upper halfword zero for a
        compressed instruction
@@ -115,10 +118,10 @@ Each lane is handled by the first rule that applies.
      - The decoded uop, with ``inst`` holding the expansion of a compressed instruction
 
 An incomplete lane stands for a straddling instruction whose second half the aligner gave up, so
-its bits cannot be decoded. Decode marks it as a refetch lane with ``incomplete`` set. Delivery
-refetches the instruction when the lane is on the followed path, without the ``retry`` mark, so an
-uncorrectable status met on that refetch still gets its one further fetch. Off the followed path it
-redirects to the expected PC. The micro-op cache never fills refetch lanes.
+its bits cannot be decoded. Delivery refetches the instruction when the lane is on the followed
+path, without the ``retry`` mark, so an uncorrectable status met on that refetch still gets its one
+further fetch. Off the followed path it redirects to the expected PC. The micro-op cache never
+fills refetch lanes.
 
 The upper halfword of a compressed lane's ``bits`` is ignored. A fetch-fault trap uop has
 ``compressed`` and ``inst`` at zero, because the bits cannot be trusted, and ``next_pc`` is zero on
@@ -157,8 +160,8 @@ the decoded instruction decides the transfer kind.
 The target adder runs beside the expander and the decoder. Each lane forms the offsets of JAL,
 the branches, C.J, and C.BEQZ and C.BNEZ straight from its raw bits, and picks one by
 ``compressed``, bit 3 (JAL against the branches) and bit 14 (C.J against the compressed branches).
-Only the low 21 bits of the PC, the width of the J-immediate, go through an adder. Its carries are
-written out as a parallel prefix of five levels, because synthesis builds a plain ``+`` at this
+Only the low 21 bits of the PC, the width of the J-immediate, go through an adder
+(``kh_prefix_adder``). Its carries are written out as a parallel prefix of five levels, because synthesis builds a plain ``+`` at this
 place as a ripple chain that does not fit the cycle behind the aligner register. Bits 39:21 are
 chosen from the PC's own upper bits, those bits plus one and those bits minus one, which are formed
 from the aligner's register in parallel, by the carry out of the low add and the offset's sign. The
@@ -250,3 +253,11 @@ Checker
 
 Note that the reset assertion needs reset to be applied with an edge (or from an unknown value), as
 with any asynchronous reset in simulation.
+
+Unit test
+---------
+
+``make test-decoder`` runs the expander and the decoder of one lane against the reference model's
+``decode()`` (see ``doc/verification.rst``, section Decoder unit testbench). No unit testbench
+drives ``kh_decode`` itself, so its lane rules, its target adder and its output register are tested
+only by the top-level tests, with the checker bound.

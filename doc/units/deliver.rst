@@ -11,13 +11,14 @@ before it, and hands up to 6 uops a cycle to rename. It has three stages:
 3. The check stage compares the uops with the resume PC and writes those that pass into the
    delivery queue, which presents them to rename.
 
-The merge logic is placed in its own module, ``kh_deliver_merge``. It holds no state: it reads the
-queues that ``kh_deliver`` keeps and returns the lanes for the check register and the count to pop
-from each queue.
+The two path queues and the segment order queue are placed in ``kh_deliver_paths``, with the
+flops that present their heads to the merge. The merge logic is placed in its own module,
+``kh_deliver_merge``. It holds no state: it reads the queues that ``kh_deliver_paths`` keeps and
+returns the lanes for the check register and the count to pop from each queue. ``kh_deliver``
+holds the check register and the delivery queue.
 
 The head, tail and count of each of the four queues are kept by an instance of
-``kh_queue_pointers`` (see Queue pointers). ``kh_deliver`` holds the entries and decides what is
-pushed and popped.
+``kh_queue_pointers`` (see Queue pointers).
 
 A uop that either path hands over in cycle *t* can reach rename in cycle *t* + 3. The check has
 its own stage so that the merge's selection and the check's compares are not in one cycle at
@@ -35,20 +36,27 @@ Parameters
      - Meaning
    * - ``DECODE_QUEUE_DEPTH``
      - 8
-     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 6.
+     - Entries of the decode-path queue, ``segment_end_only`` entries included. At least 4,
+       because ``deliver_decode_ready`` asks for room for a whole group
    * - ``CACHE_QUEUE_DEPTH``
      - 24
-     - Entries of the micro-op cache path queue. At least 24, so that a transfer of 12 can enter
-       while the merge still holds up to 12 of the one before.
+     - Entries of the micro-op cache path queue. At least 12, because ``deliver_ucache_ready`` asks
+       for room for a whole transfer. The default of 24 lets a transfer of 12 enter while the merge
+       still holds up to 12 of the one before
    * - ``ORDER_QUEUE_DEPTH``
      - 16
      - Segment tokens held, one or two per FTQ entry
    * - ``MERGE_SEGMENTS``
      - 4
-     - Segments that one merge step can close, across both paths. At most 6.
+     - Segments that one merge step can close, across both paths. At most 6, and at most
+       ``ORDER_QUEUE_DEPTH``, because the paths of that many tokens at the head are read
    * - ``DELIVERY_QUEUE_DEPTH``
      - 12
-     - Uops held for rename. At least 12, so that 6 uops a cycle can enter while 6 leave.
+     - Uops held for rename. At least 6, because the check advances only with room for every lane
+       of the check register. The default of 12 lets 6 uops a cycle enter while 6 leave
+
+The formal jobs run the unit at smaller sizes than the defaults (``doc/verification.rst``, section
+Jobs).
 
 The queue depths need not be powers of two. Where an index has more values than its array has
 entries (the cache-path and delivery queues, the cache input lanes, the check lanes and the merge's
@@ -90,6 +98,11 @@ Ports
    * - ``deliver_ftq_redirect_valid``, ``deliver_ftq_redirect``
      - out
      - Decoder redirect, from a register, held until the squash arrives
+   * - ``deliver_ftq_redirect_source_valid``, ``deliver_ftq_redirect_source``
+     - out
+     - Source of the decoder redirect (``decoder_redirect_source_t``), from registers loaded with
+       the redirect (see Branch and continuity check). These registers have no reset, so read them
+       only while ``deliver_ftq_redirect_valid`` is high
    * - ``deliver_ftq_resume``
      - out
      - Resume point for the safe-state restart (``resume_point_t``), from registers
@@ -97,7 +110,8 @@ Ports
      - out, out, in
      - Up to 6 lanes, contiguous from lane 0. Ready takes every valid lane.
 
-Every ready and valid output is low while ``rst_n`` is low and in the first cycle after it rises.
+Every ready and valid output other than ``deliver_ftq_redirect_source_valid`` is low while
+``rst_n`` is low and in the first cycle after it rises.
 
 Queue pointers
 --------------
@@ -105,7 +119,7 @@ Queue pointers
 ``kh_queue_pointers`` steps the head by the pop count and, when ``push`` is high, the tail by the
 push count, both with ``ring_add`` of ``kh_pkg`` so that the depth need not be a power of two. The
 count moves by the pushes less the pops. ``flush`` empties the queue at the clock edge, whatever is
-pushed or popped in that cycle. The module does not check for room: the unit that drives it must
+pushed or popped in that cycle. The module does not check for room, so the unit that drives it must
 push no more than the free entries and pop no more than the count.
 
 .. list-table::
@@ -145,7 +159,7 @@ push no more than the free entries and pop no more than the count.
      - out
      - The pointer and count registers
 
-``kh_deliver`` connects the four instances as follows.
+``kh_deliver_paths`` connects the first three instances and ``kh_deliver`` the last, as follows.
 
 .. list-table::
    :header-rows: 1
@@ -200,12 +214,12 @@ and the entries of both paths that come before it in the step. A token starts wh
 of it is complete and leaves a slot free, and an entry is taken when its token has started and its
 slot is below 6. Every token and entry is decided in parallel from these counts.
 
-The path of each of the first ``MERGE_SEGMENTS`` tokens is also held in a flop of ``kh_deliver``
-(``order_cache_q``), so the merge starts from flops instead of reading the order queue through its
-head pointer. In every cycle these flops are loaded, for each pop count the merge can give, with
-the paths at the head that the pop leaves, including a token written in that cycle, and the pop
-count (or a flush) picks one set. They therefore always equal the queue entries at the head, and the
-merge's result is the same as with a read of the queue.
+The path of each of the first ``MERGE_SEGMENTS`` tokens is also held in a flop of
+``kh_deliver_paths`` (``order_cache_q``), so the merge starts from flops instead of reading the
+order queue through its head pointer. In every cycle these flops are loaded, for each pop count the
+merge can give, with the paths at the head that the pop leaves, including a token written in that
+cycle, and the pop count (or a flush) picks one set. They therefore always equal the queue entries
+at the head, and the merge's result is the same as with a read of the queue.
 
 For the same reason the entry numbers of the six cache-path slots at the head (the head plus 0 to 5,
 modulo ``CACHE_QUEUE_DEPTH``) are held in flops (``cache_window_q``). They are loaded for each pop
@@ -243,11 +257,18 @@ the ``next_pc`` of lane *i*. Lanes are accepted in order until the first lane th
 * A lane whose PC does not match is not delivered. The decoder redirect names its ``ftq_index`` and
   ``pc``, with ``target`` set to the expected PC and ``retry`` low.
 * A ``refetch`` lane with a matching PC is not delivered. The redirect has ``target`` equal to its
-  own ``pc`` and ``retry`` high.
+  own ``pc``. ``retry`` is high, except for an ``incomplete`` lane, whose straddler is fetched again
+  without the mark so that an uncorrectable status on that fetch still gets its one refetch.
 * A trap uop with a matching PC is delivered, and the unit halts behind it.
 
 The lanes behind the stopping lane are dropped. The check stage advances only when the delivery
 queue has room for every lane in the check register, so an accepted lane is never lost.
+
+The redirect source gives the ``ftq_index``, ``pc``, ``compressed`` and ``cfi`` of the uop in front
+of the rejected lane, whose ``next_pc`` the lane failed. That uop is an earlier accepted lane of the
+same group, or else the last uop that entered the delivery queue since the last squash.
+``deliver_ftq_redirect_source_valid`` is high only for a PC mismatch that has such a uop. A refetch
+redirect, and a mismatch on the first uop after a squash, carry no source.
 
 The decoder redirect is raised from a register in the next cycle and held until ``ftq_squash``
 arrives. From the cycle the redirect is raised, and from the cycle after a trap uop is accepted,
@@ -359,6 +380,8 @@ Checker
        and after a back-end squash, and after a write it holds the FTQ index of the last accepted
        lane. Otherwise both are unchanged. No delivery queue write in a squash cycle
 
+No assertion covers ``deliver_ftq_redirect_source`` or its valid bit.
+
 ``kh_queue_pointers_checker`` is bound to every instance of ``kh_queue_pointers`` by
 ``kh_queue_pointers_bind``. It asserts that the queue is empty after reset and after a flush, that
 the count stays within the depth and both pointers below it, that the tail lies the count past the
@@ -367,9 +390,9 @@ without a flush the count moves by the pushes less the pops. Entries popped in a
 as free for that cycle's push.
 
 ``kh_deliver_order_checker``, bound by ``kh_deliver_order_bind``, also asserts that the merge's head
-flops equal a read of the queues through the head pointers: every ``order_cache_q`` flag of a token
-present in the order queue matches that token's path, and every ``cache_window_q`` entry number is
-the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
+flops equal a read of the queues through the head pointers. Every ``order_cache_q`` flag of a token
+present in the order queue must match that token's path, and every ``cache_window_q`` entry number
+must be the cache-path head plus its slot, modulo the depth. These assertions run in simulation. The formal
 jobs do not include them.
 
 ``kh_ifu_checker``, bound to ``kh_ifu`` by ``kh_ifu_bind``, checks the top's ports: every valid and

@@ -49,9 +49,11 @@ arrives in P1.
      - None
      - Writes the block, its checkpoint and its metadata into the FTQ, and trains the uBTB
 
-``kh_bpu`` holds P0, the stage registers, P2 and P3, and instantiates the five predictors.
+``kh_bpu`` holds P0, the stage registers and P3, and instantiates the five predictors.
 ``kh_bpu_select`` decodes the eight BTB ways in P1, orders them by position and picks the block's
 candidates, and ``form_block`` in ``kh_bpu_pkg`` builds the block from them, in P1 and again in P2.
+``kh_bpu_resolve`` replaces the transfer target in P2, decides the P2 override and the cancel of a
+block that read a way in error, and forms the final block.
 
 Each stage has a valid bit and carries the block's start PC, the end of its start window,
 ``retry``, ``target_fault``,
@@ -238,15 +240,13 @@ Override pairs
 
 The cycle events of ``make throughput`` count the P2 overrides that come in the cycle after a P1
 override of the same block (``p2_after_p1``), and among them those whose P2 block equals the uBTB
-guess, for a hit and for a miss (``p2_after_p1_guess_hit``, ``p2_after_p1_guess_miss``). On the
-design without ``tagged_direction``, at commit latency 6, 126 of conv_int8's 132 pairs and 1,431 of
-quicksort's 1,566 pairs ended on the guess, which had hit, and no pair followed a miss. In these
-pairs P1 overrode a right guess with the bimodal direction and P2 restored TAGE's, which is the case
-that ``tagged_direction`` removes.
+guess, for a hit and for a miss (``p2_after_p1_guess_hit``, ``p2_after_p1_guess_miss``). In a pair
+that ends on a guess that hit, P1 overrode a right guess with the bimodal direction and P2 restored
+the tagged tables' direction, which is the case that ``tagged_direction`` removes.
 
-With the bit and the start-half BTB index, ``make throughput`` at commit latency 6 gives the figures
-below. Quicksort keeps about half of its pairs on data-dependent branches, whose wrong guesses clear
-the bit before the next right one can use it. The counts also include pairs that a return-stack or
+``make throughput`` at commit latency 6 gives the figures below. Quicksort keeps about half of its
+pairs on data-dependent branches, whose wrong guesses clear the bit before the next right one can
+use it. The counts also include pairs that a return-stack or
 ITC target causes, which the bit cannot remove, and the probe does not tell them apart.
 
 .. list-table::
@@ -288,9 +288,6 @@ ITC target causes, which the bit cannot remove, and the probe does not tell them
      - 0
      - 0 of 1,840
      - 5.491
-
-Before the change the same target gave conv_int8 132 pairs, 604 override cycles of 7,191 and 2.275
-uops a cycle, and quicksort 1,566 pairs, 950 override cycles of 42,668 and 0.553 uops a cycle.
 
 To keep the next-PC multiplexer short, each stage precomputes its five possible history shifts from
 its own ``ghist`` flops, and the late decision only selects one. The P1 override is the last select
@@ -445,7 +442,7 @@ shares a set with another of its windows. The sets are split into four banks on 
 A lookup reads set A, ``btb_set(start_pc, start_pc)``, for the start window, and set B,
 ``btb_set(start_pc, window end)``, for the next window. Set B is the next window's first-half set,
 the set A of a block that starts at the window end, so a block learns a transfer in its next window
-from the block that follows it, as before the start half was added. Set B is ``btb_next_set(set A,
+from the block that follows it. Set B is ``btb_next_set(set A,
 start_pc[4])``, which is set A + 1 when the block starts in the first half. Its bank bits are those
 of the window after set A's, so the two sets lie in different banks and are read in the same cycle.
 The error report gives set A with the start half (see ``doc/units/btb.rst``), from which the safety
@@ -519,9 +516,8 @@ In fir, blocks start at halfwords 1, 5 and 8 of the window at 0x101c0, which hol
 always-taken branches. With one set for the window, that set needed three ways and lost one of them
 on every pass once two ways were retired. With the start half, the blocks at halfwords 1 and 5 share
 one set for two branches and the block at halfword 8 uses another. With BTB ways 0 and 2 retired
-and one upset every 10,000 cycles, the degraded runs of ``make throughput`` give the healthy figure
-for fir, conv_int8 and kalman (3.974, 2.495 and 5.403 uops a cycle), quicksort 7.8 % below healthy
-(0.609 against 0.661), and the four kernels together 5.2 % below (1.579 against 1.666).
+and one upset every 10,000 cycles, the degraded runs of ``make throughput`` give fir its healthy
+figure (``README.rst``, section Measured results).
 
 .. list-table:: ``kh_btb`` ports
    :header-rows: 1
@@ -758,11 +754,11 @@ every ``valid`` bit and the pointer.
 Array ports
 -----------
 
-Every macro port serves, in this order: a forced BIST slice, a scrub or invalidate, a lookup, a
-training write and a BIST operation on an idle cycle. The arrays are built now with the lookup and
-the training write, and the other sources plug into the same per-bank priority chain later. A
-training write is taken (``ready`` high) when its bank has no lookup in this cycle, and, while P1
-holds, when its bank is not one whose read data P1 still needs. ``ready`` depends on the lookup and
+Every bank of a macro serves one user a cycle, in the order of ``doc/units/safety.rst`` (section
+Port priority): a scrub in progress, a forced request, a scrub or invalidate, a lookup, a training
+write and a BIST operation on an idle cycle. A training write is taken (``ready`` high) when its
+bank has no lookup and no maintenance user in this cycle, and, while P1 holds, when its bank is not
+one whose read data P1 still needs. ``ready`` depends on the lookup and
 the hold, never on ``valid``. A lookup that later loses its bank to a BIST slice or a scrub reads as a
 miss.
 
@@ -831,9 +827,9 @@ The FTQ trains each committed entry once, in order, from a train pointer that fo
 pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
 carries the whole row, merged from the row stored at prediction, so no array is read for training.
 A write whose row equals the stored row is skipped. Row indices and tags are recomputed from
-``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry: when P3
-writes an entry that the train pointer has not reached, the train pointer moves past it and that
-training is lost and counted, so training costs no FTQ capacity.
+``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
+never writes an entry that the train pointer has not read (``make formal``, property
+``ftq_write_to_free_entry``), so no training is lost to a reused entry.
 
 .. list-table::
    :header-rows: 1
@@ -924,17 +920,9 @@ position. The SECDED check runs in parallel and is used only in P2. In P2 every 
 flops, the provider selection is a priority pick over four hit bits, and the FTQ write is a stage of
 its own.
 
-Open proposals
---------------
+Known limits
+------------
 
-The proposal below is not built. The redirect refill (``doc/units/bpu_ftq.rst``, section Redirect
-refill) leaves the prediction pipeline as it is, because the first block after a restart reaches the
-router through the FTQ's write bypass in the cycle P3 writes it.
-
-Supply between mispredicts
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Between mispredicts, conv_int8 delivers 3.5 uops in each cycle that rename gets any (16,350 uops in
-1,720 full and 2,944 partial cycles), because the pipeline forms one block a cycle and its blocks
-hold about 3.9 uops. With the override pairs removed and the refill shortened, the remaining limit
-is the block rate, which only a second block a cycle would lift. That change is not proposed here.
+The pipeline forms at most one block a cycle, and a block holds at most one taken transfer and 32
+bytes. Between mispredicts, code whose blocks hold fewer than 6 uops is therefore limited by the
+block rate rather than by delivery.

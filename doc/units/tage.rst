@@ -51,8 +51,8 @@ A few cases are settled here that the prediction document leaves open:
 - ``tage_bpu_slots_p2`` gives every slot as it was read, whether it hit or missed, except that a slot
   with a parity error shows as zero. The FTQ merges its training into these slots and writes the
   row back with fresh parity, so a corrupt slot must never reach it.
-- A lookup that loses its bank to maintenance, or whose row is offline, reads an all-zero row: every
-  tagged slot misses, and the bimodal slots show a zero counter, not taken, without ``error``.
+- A lookup that loses its bank to maintenance, or whose row is offline, reads an all-zero row. Every
+  tagged slot then misses, and the bimodal slots show a zero counter, not taken, without ``error``.
 
 Training writes
 ---------------
@@ -60,8 +60,7 @@ Training writes
 Each of the five channels (``bpu_tage_bimodal_update_*`` and one ``bpu_tage_tagged_update_*`` per
 tagged table) writes one whole row. The unit adds the parity bit of every slot and writes every
 update that it accepts. It neither reads the row nor compares it. The FTQ decides the counters, the
-``useful`` bits and the allocation, and it skips a write whose row equals the row stored at
-prediction.
+``useful`` bits and the allocation, and it skips a write whose row equals the row it was formed on.
 
 ``ready`` of a channel is high when the bank that the update's row names (row bit 0, or index bit 0)
 has no lookup of a row that is online, no forced request, scrub or invalidate and no scrub in
@@ -155,7 +154,7 @@ users, never on ``request_valid``:
    * - ``MAINT_READ`` or ``MAINT_WRITE``, not forced
      - No scrub is in progress in the bank, and the bank has no lookup and no training write of an
        online row
-   * - Any request with ``bank`` 2 or 3
+   * - Any other request with ``bank`` 2 or 3
      - Never
 
 ``row`` bits above the bank depth are ignored (bank depth 1,024 for the bimodal table, 256 for a
@@ -184,13 +183,13 @@ Operations
      - Writes the row as zero at the end of the cycle in which it is taken
 
 Even parity is kept per slot (each slot's bits, parity included, XOR to zero), so an all-zero row
-is a clean empty row: the tagged slots are invalid and the bimodal counters are strongly not taken.
+is a clean empty row. Its tagged slots are invalid, and its bimodal counters are strongly not taken.
 
 Offline rows
 ~~~~~~~~~~~~
 
 While ``offline.valid`` is high, the rows of slice ``offline.slice`` (row bits above bit 5) in bank
-``offline.bank`` belong to BIST. A bank of fewer than 64 rows is offline as a whole.
+``offline.bank`` belong to BIST. A bank of 64 rows or fewer is offline as a whole.
 
 - A lookup of an offline row reads an all-zero row, uses no bank cycle and reports no error.
 - A training write to an offline row is taken at once and dropped.
@@ -261,17 +260,19 @@ different histories. The checkpoint history of a block is in ``bpu_ftq_meta_p3.g
 Checker
 -------
 
-``kh_tage_checker`` is bound by ``kh_tage_bind``. It asserts that the control inputs, the ready
-outputs and the directions are known after reset, that a lookup is launched only when P1 moves and a
-hold comes only with a lookup in P1, that the bimodal results stay stable through a hold without a
-write to the bimodal banks or offline rows, that the P2 outputs stay stable while P1 does not move,
-and that each training update stays on its channel, unchanged and known, until ``ready``. For each of
-the five tables it recomputes the lookup and update banks and offline rows from the ports and
-asserts that, without maintenance, ``ready`` is low exactly when the lookup reads the update's bank,
-that a lookup of an online row always blocks an online update of its bank, and that an update of an
-offline row is always ready. It also asserts that each slot's provider is at most 4, that the
-alternate lies below a tagged provider, and that a bimodal provider has a bimodal alternate that is
-not used.
+``kh_tage_checker`` is bound by ``kh_tage_bind``. It asserts the following.
+
+- The control inputs, the ready outputs and the directions are known after reset.
+- A lookup is launched only when P1 moves, and a hold comes only with a lookup in P1.
+- The bimodal results stay stable through a hold without a write to the bimodal banks or an offline
+  row, and the P2 outputs stay stable while P1 does not move.
+- Each training update stays on its channel, unchanged and known, until ``ready``.
+- The checker recomputes the lookup and update banks and the offline rows of each of the five
+  tables from the ports. Without maintenance, ``ready`` is low exactly when the lookup reads the
+  update's bank. A lookup of an online row always blocks an online update of its bank, and an update
+  of an offline row is always ready.
+- Each slot's provider is at most 4, the alternate lies below a tagged provider, and a bimodal
+  provider has a bimodal alternate that is not used.
 
 ``kh_maint_bank_checker`` is bound to every bank port by ``kh_maint_bank_bind``. It asserts the
 port priority (one user a cycle, the ready rule of each request type, a lookup losing its bank only
@@ -355,5 +356,5 @@ Known limits
 - A write waits while lookups keep reading its bank. A loop of one block reads the same bimodal row
   and, once its history settles, the same tagged rows every cycle, so updates to those rows wait
   until the loop ends. The FTQ merges them into one queued write per row behind the waiting head
-  (``doc/units/bpu_ftq.rst``, Forwarding and merging), so they no longer fill the queue. Unlike the
-  BTB, these tables have no forced write.
+  (``doc/units/bpu_ftq.rst``, Forwarding and merging), so they do not fill the queue. These tables
+  have no forced write.
