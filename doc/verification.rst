@@ -576,8 +576,10 @@ and seeds. Verilator counts three things:
 
 The cover points are bound into ``kh_ifu`` and listed in ``rtl/kh_ifu_checkers.f``, so the
 simulator of ``make test`` runs them too. Each prints its hit count at the end of a run
-(``cover point: PATH COUNT``), and the report adds the counts of the simulator's top-level runs to
-those of the Verilator runs.
+(``cover point: PATH COUNT``) in both simulators, and the report sums these lines over the
+top-level runs of the simulator and of Verilator. The report does not take the test-plan counts from
+Verilator's data files, because there a cover point inside a generate loop (``g_array``,
+``g_lanes``) has one name for all its iterations.
 
 Verilator runs the top-level tests as well. By default it copies every task and function into
 each call site, and the testbench and reference model call theirs from many sites, so a build of
@@ -596,7 +598,7 @@ reads the metacomment as a plain comment. Two exceptions apply:
 
 Add the metacomment to a new testbench task unless one of these rules applies. The top-level build
 also splits its C++ into small files and compiles it at ``-O1`` (``-O0`` for the code that runs once),
-which ``COV_TOP_OPTIONS`` in ``dv/coverage/coverage.mk`` sets.
+which ``COV_TOP_OPTIONS`` and ``COV_TOP_CXX`` in ``dv/coverage/coverage.mk`` set.
 
 .. list-table:: Top-level build of make coverage (``build/coverage/top/Vtb``, 4 build jobs, load average about 40)
    :header-rows: 1
@@ -625,15 +627,21 @@ nothing to the figures.
 The target lives in ``dv/coverage/coverage.mk``, which the Makefile includes. It builds one binary a
 testbench under ``build/coverage`` (``top`` and ``unit_NAME``), runs each test into
 ``build/coverage/runs/NAME.log``, ``.result`` and ``.dat`` with the verdict rules of ``make test``,
-runs the top-level tests in the simulator as ``make test`` does, and then writes
-``build/coverage/report.txt``. Run it with parallel jobs, and name ``test`` in the same call to run
-the simulator's tests once for both targets. ``COV_SIM_RUNS=0`` reads the logs that an earlier
-``make test`` left instead:
+and then writes ``build/coverage/report.txt``. Verilator writes the C++ of a build, and a sub-make
+compiles it in the job slots of the calling make, so ``-j8`` bounds the compiles and the runs
+together. The simulator's top-level runs of ``make test`` are prerequisites of the target, so a call
+that names ``coverage`` and ``test`` runs each of them once for both. ``COV_SIM_RUNS=0`` reads the
+logs that an earlier ``make test`` left instead:
 
 .. code-block:: sh
 
-   make -j8 test coverage
+   make -j8 coverage lint elab test
    make -j8 coverage COV_SIM_RUNS=0
+
+Name ``coverage`` first, so that the top-level build, the longest single job, starts before the
+test runs take the job slots. Every top-level run writes every line and branch point of ``kh_ifu``
+into its data file, hit or not, so these runs give the full set of points, and a unit that no run
+reaches counts as missed. The report fails when no top-level run left data.
 
 .. list-table:: Files
    :header-rows: 1
@@ -642,7 +650,8 @@ the simulator's tests once for both targets. ``COV_SIM_RUNS=0`` reads the logs t
    * - File
      - Contents
    * - ``dv/coverage/coverage.mk``
-     - Builds, runs and the report, with the Verilator command line
+     - Builds, runs and the report, with the Verilator command line and the C++ options
+       (``COV_TOP_CXX``, ``COV_UNIT_CXX``)
    * - ``dv/coverage/coverage.vlt``
      - Turns line and branch counting off outside the RTL
    * - ``dv/coverage/exclusions.txt``
@@ -655,6 +664,49 @@ the simulator's tests once for both targets. ``COV_SIM_RUNS=0`` reads the logs t
    * - ``rtl/checkers/kh_cover_points.sv``, ``kh_cover_points_bind.sv``
      - The test-plan cover points (``doc/testplan.rst``, section Cover points)
 
+Coverage in CI
+~~~~~~~~~~~~~~
+
+CI ends with ``make -j8 coverage lint elab test``, so a line or branch figure below 90 %, a cover
+point that is never hit and not listed, a failing run that is not listed, a missing data or time
+file and a line that the report cannot parse each fail CI. The requirements aim at half an hour for
+the whole of CI.
+
+That aim is not shown yet. One run of ``.ci/run`` in a fresh clone of commit ``8031189`` was
+started on the 8-core machine while other jobs kept its load average between 50 and 105, and it was
+stopped after 89 minutes, before the coverage report. By then it had run the kernels,
+``make mutants-ci`` and ``make formal``, every Verilator build, all 137 tests of
+``make test`` and 83 of the 133 Verilator runs. The CPU time of the whole run was lost with the
+stop, because the stopped make did not wait for its jobs. Under that load a single run got as little as a
+tenth of a core (``unit_ecc``, 55 s of CPU in 689 s), so the CPU times below carry over to a machine
+without other jobs better than the wall times.
+
+.. list-table:: One run of ``.ci/run`` on a shared machine, stopped before the end
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Wall time
+     - CPU time
+   * - Kernels, ``make mutants-ci`` and ``make formal``
+     - 720 s
+     - not measured
+   * - Top-level Verilator build
+     - 3,154 s
+     - 466 s
+   * - Ten unit Verilator builds, summed
+     - 5,787 s
+     - 610 s
+   * - Verilator runs finished (83 of 133), summed
+     - 7,520 s
+     - 2,635 s
+   * - Whole run up to the stop
+     - 5,368 s
+     - not measured
+
+The build and run rows come from the build and run time files that the coverage report reads
+(section Reading the report).
+
 Differences from the simulator of make test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -664,6 +716,11 @@ other random choices than in ``make test``. A ``+random_start`` test runs with
 ``kh_ifu``, at a random value drawn from the seed. The binaries are built with ``--x-assign unique``
 and ``--x-initial unique`` for that reason. Verilator simulates two states, so the checks for
 unknown values cannot fail there.
+
+Verilator 5.052 evaluates ``$past`` of a signal declared inside a generate loop with the signal of
+the loop's first iteration (``dv/verilator_cases/past_in_generate.sv`` reproduces it). Inside a
+generate loop of a checker, take ``$past`` of a vector indexed by the genvar, which Verilator samples
+correctly, rather than of a signal declared in the loop.
 
 The testbench holds two Verilator paths, each under ```ifdef VERILATOR``:
 
@@ -696,23 +753,24 @@ file.
 Reading the report
 ~~~~~~~~~~~~~~~~~~
 
-``build/coverage/report.txt`` has five parts:
+``build/coverage/report.txt`` has six parts:
 
 - Runs: the verdict of every Verilator run, and every test that Verilator skips, with its reason. A
   failed run fails the target unless ``verilator_tests.txt`` lists it as ``fails``.
 - Lines and branches: hit and total per file of ``rtl/kh_ifu.f`` and summed, after the
-  exclusions. The totals come from a model of ``kh_ifu`` alone, built with the same options and
-  written at time zero without running (``build/coverage/rtl_points.dat``), so a unit that no run
-  reaches counts as missed rather than dropping out of the sum. A line counts once however many
-  instances and runs reach it, and is hit when any of them executes it. A branch is one arm of an ``if``, ``case`` or ``?:`` in the source, hit when any
+  exclusions. A line counts once however many instances and runs reach it, and is hit when any of
+  them executes it. A branch is one arm of an ``if``, ``case`` or ``?:`` in the source, hit when any
   instance takes it. ``build/coverage/missed.txt`` lists every missed line and branch with its text.
 - Exclusions: each rule with the source lines and points it removed.
-- Test-plan cover points: the hits of each cover point, summed over the Verilator runs and the
-  simulator's top-level runs. A cover point that is never hit fails the target unless
-  ``dv/tests/known_issues.txt`` holds a line named ``cover:NAME`` with the reason.
+- Test-plan cover points: the hits of each cover point, summed over the top-level runs of both
+  simulators. A cover point that is never hit fails the target unless ``dv/tests/known_issues.txt``
+  holds a line named ``cover:NAME`` with the reason.
 - Cover properties of the unit checkers, summed over the Verilator runs, for information.
+- Time: for the builds and for the Verilator runs, the count, the wall and CPU seconds summed over
+  them, and the span from the first start to the last end, with the three longest. A build that make
+  did not redo keeps the times of its last build.
 
 The target fails when the summed line or branch figure is below 90 %, when a cover point is never
-hit and not listed, when a run fails and is not listed, and when a run leaves no coverage data, a
-log holds no cover point line, a data line cannot be parsed or a rule matches nothing. The wall time
-of the runs is printed before the verdict, which is the last line.
+hit and not listed, when a run fails and is not listed, and when a run leaves no coverage data or
+times, a passing top-level run prints no cover point line, a data line cannot be parsed or a rule
+matches nothing. The verdict is the last line.
