@@ -144,7 +144,7 @@ module kh_safety_tests
     case (name)
       "bist_loss": tb.kernel_program();
       "bist_pass_reset", "bist_pass_baseline": begin
-        least = 14_000_000;
+        least = 20_000_000;
         void'($value$plusargs("pass_instructions=%d", least));
         replay_kernel(least);
       end
