@@ -806,7 +806,9 @@ Reading the report
 ``build/coverage/report.txt`` has six parts:
 
 - Runs: the verdict of every Verilator run, and every test that Verilator skips, with its reason. A
-  failed run fails the target unless ``verilator_tests.txt`` lists it as ``fails``.
+  failed run fails the target unless ``verilator_tests.txt`` lists it as ``fails`` or the
+  known-issue list of ``make test`` names the test, as it does for a test that fails in both
+  simulators.
 - Lines and branches: hit and total per file of ``rtl/kh_ifu.f`` and summed, after the
   exclusions. A line counts once however many instances and runs reach it, and is hit when any of
   them executes it. A branch is one arm of an ``if``, ``case`` or ``?:`` in the source, hit when any

@@ -260,7 +260,7 @@ def main():
             listed = verilator_tests.get(Path(result).stem)
             if path.is_file():
                 data.append(path)
-            elif not (listed and listed[0] == "fails"):
+            elif not (listed and listed[0] == "fails") and Path(result).stem not in known:
                 raise ReportError(f"no coverage data from {path}")
         # A top-level run writes every point of kh_ifu, hit or not, so its data makes the full set
         # of lines and branches, and a unit that no run reaches counts as missed
@@ -289,6 +289,8 @@ def main():
             print(f"  PASS   {name}{note}")
         elif listed and listed[0] == "fails":
             print(f"  KNOWN  {name}: {verdict}; {listed[1]}")
+        elif name in known:
+            print(f"  KNOWN  {name}: {verdict}; known issue of make test: {known[name]}")
         else:
             print(f"  FAIL   {name}: {verdict}")
             failures.append(f"run {name} failed ({verdict})")
