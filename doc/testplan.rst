@@ -1229,7 +1229,7 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
      - 11 cycles (limit 64)
      - ``make run-test TEST=safe_pin``
    * - Safe-state entry, register request, 20 placements after a redirect
-     - 9 cycles at most (limit 64)
+     - 15 cycles at most (limit 64)
      - ``make run-test TEST=safe_r3_redirect``
    * - Safe-state entry, FTQ full, commit stalled, slow L1I
      - 9 cycles (limit 64)
@@ -1247,8 +1247,8 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
    * - Full BIST pass at the reset interval under the FIR kernel
      - 3,729,544 cycles (limit 4,194,304)
      - ``make bist-pass``
-   * - Throughput loss over that pass against the run without BIST
-     - -1.35 % (limit 2 %)
+   * - Throughput loss over that pass against the run without BIST, on the release design
+     - 0.075 % (limit 2 %)
      - ``make bist-pass``
    * - Decay run, 4,001,099 cycles of FIR at one upset every 10,000 cycles, three in four in a BTB
        way that lookups read
@@ -1256,9 +1256,9 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
        highest ``WAY_COUNT`` field 4 (limit 64), no way retired
      - ``make decay-run``
 
-The run with BIST was faster than the run without it, so the loss that ``make bist-pass`` measures is
-below the noise of the two runs, whose random L1I latencies and mispredict delays differ. The bounds
-from ``bist_loss_*`` are the firmer figures.
+The two runs of ``make bist-pass`` differ in their random L1I latencies and mispredict delays, so a
+loss this small lies within their noise, and an earlier design gave -1.35 %. The bounds from
+``bist_loss_*`` were measured on an earlier design and not repeated as a table on the release.
 
 Interface tests
 ---------------
