@@ -27,7 +27,14 @@ COV_TIME        := /usr/bin/time -f '%U %S'
 # A skip line that names the test list itself skips every top-level test
 COV_SKIPPED    := $(shell awk '!/^[[:space:]]*(\#|$$)/ && $$2 == "skip" {print $$1}' $(COV_TESTS) 2>/dev/null)
 COV_UNITS      := $(filter-out $(COV_SKIPPED),$(UNIT_TESTS:%=unit_%) unit_ref_model)
-COV_TOPS       := $(if $(filter $(TEST_LIST),$(COV_SKIPPED)),,$(filter-out $(COV_SKIPPED),$(TOP_TESTS)))
+COV_TOPS_ALL   := $(if $(filter $(TEST_LIST),$(COV_SKIPPED)),,$(filter-out $(COV_SKIPPED),$(TOP_TESTS)))
+
+# Start the longest top-level runs first, so that none of them is left running alone at the end
+COV_LONG_RUNS  := safe_exit_bist_fault safe_exit_request reg_race_rules reg_reenable_exit \
+                  ecc_degraded_quicksort meet_redirect_exit bist_retire_refused bist_r8_btb_way \
+                  btb_straddle_jump btb_straddle_self safe_bist_fault safe_exit_pin \
+                  meet_request_reenable meet_decoder_redirect
+COV_TOPS       := $(filter $(COV_LONG_RUNS),$(COV_TOPS_ALL)) $(filter-out $(COV_LONG_RUNS),$(COV_TOPS_ALL))
 COV_RESULTS    := $(COV_TOPS:%=$(COV_RUN_DIR)/%.result) $(COV_UNITS:%=$(COV_RUN_DIR)/%.result)
 COV_BUILDS     := $(if $(COV_TOPS),top) $(COV_UNITS)
 
