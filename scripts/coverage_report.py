@@ -402,7 +402,8 @@ def main():
         name = Path(result).stem
         listed = verilator_tests.get(name)
         if name in top_tests:
-            verilator_logs.append((Path(result).with_suffix(".log"), not (listed and listed[0] == "fails")))
+            failure_allowed = (listed and listed[0] == "fails") or name in known
+            verilator_logs.append((Path(result).with_suffix(".log"), not failure_allowed))
     logs_read = {"Verilator": 0, "simulator": 0}
     for kind, logs in (("Verilator", verilator_logs), ("simulator", [(log, True) for log in args.cover_logs])):
         for log, required in logs:
