@@ -710,36 +710,32 @@ point that is never hit and not listed, a failing run that is not listed, a miss
 file and a line that the report cannot parse each fail CI. The requirements aim at half an hour for
 the whole of CI.
 
-That aim is not shown yet. One run of ``.ci/run`` in a fresh clone of commit ``8031189`` was
-started on the 8-core machine while other jobs kept its load average between 50 and 105, and it was
-stopped after 89 minutes, before the coverage report. By then it had run the kernels,
-``make mutants-ci`` and ``make formal``, every Verilator build, all 137 tests of
-``make test`` and 83 of the 133 Verilator runs. The CPU time of the whole run was lost with the
-stop, because the stopped make did not wait for its jobs. Under that load a single run got as little as a
-tenth of a core (``unit_ecc``, 55 s of CPU in 689 s), so the CPU times below carry over to a machine
-without other jobs better than the wall times.
+A whole run of ``.ci/run`` in a fresh clone of commit ``b81183f``, with an empty HOME and no other
+jobs on the 8-core machine, passed in 1,838 s, 38 s over that aim (``dv/tests/known_issues.txt``,
+``ci_duration``). The long top-level runs start first (``COV_LONG_RUNS`` in
+``dv/coverage/coverage.mk``), so that none of them is left running alone at the end.
 
-.. list-table:: One run of ``.ci/run`` on a shared machine, stopped before the end
+.. list-table:: The run of ``.ci/run`` on commit ``b81183f``
    :header-rows: 1
    :widths: 52 24 24
 
    * - Step
      - Wall time
      - CPU time
-   * - Kernels, ``make mutants-ci`` and ``make formal``
-     - 720 s
+   * - Package check, kernels, ``make mutants-ci`` and ``make formal``
+     - 139 s
      - not measured
-   * - Top-level Verilator build
-     - 3,154 s
-     - 466 s
-   * - Ten unit Verilator builds, summed
-     - 5,787 s
-     - 610 s
-   * - Verilator runs finished (83 of 133), summed
-     - 7,520 s
-     - 2,635 s
-   * - Whole run up to the stop
-     - 5,368 s
+   * - ``make -j8 coverage lint elab test``
+     - 1,699 s
+     - not measured
+   * - Verilator builds (16), first start to last end
+     - 380 s
+     - 1,003 s
+   * - Verilator runs (164), first start to last end
+     - 1,593 s
+     - 8,605 s
+   * - Whole run
+     - 1,838 s
      - not measured
 
 The build and run rows come from the build and run time files that the coverage report reads
@@ -776,7 +772,7 @@ the testbenches and checkers avoid them:
 
 - ``$past`` of a signal declared inside a generate loop reads the signal of the loop's first
   instance. A checker therefore declares a signal that it samples as an array outside the loop and
-  indexes it with the loop variable (``maint_take_read`` and ``error_line`` of
+  indexes it with the loop variable (``take_reads`` and ``error_line_index`` of
   ``kh_uop_cache_checker``),
 - a conditional between two string literals of different lengths pads the shorter one with null
   bytes, which ``%s`` prints as spaces in Verilator. Choose the string with ``if`` and ``else``,
