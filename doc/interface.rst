@@ -804,7 +804,7 @@ with a mispredict naming the transfer. A trap uop is followed by nothing until t
 redirects.
 
 Errors in the predictor arrays and the micro-op cache never change the uop stream, only its timing.
-For the first 1,025 cycles after reset the block clears its predictor arrays and fetches without
+For the first 1,024 cycles after reset the block clears its predictor arrays and fetches without
 prediction (``STATUS.INIT_DONE`` is low). You can write ``CONTROL.PREDICT_ENABLE`` and
 ``CONTROL.UCACHE_ENABLE`` at any time. They change the timing and the ``pred_taken`` and
 ``pred_target`` fields, never the instruction stream.

@@ -1530,7 +1530,7 @@ top-level test checks.
      - ``safe_*``, ``bist_*``, every test for the exit
      - One window at a time and no cache uop in the tests of that section; at every exit
        ``REENABLE`` since the entry, the pin low, a pass length since the entry and an empty cache
-   * - Prediction off for the first 1,025 cycles
+   * - Prediction off for the first 1,024 cycles
      - ``control_enables``
      - No ``pred_taken`` on a branch or JALR, ``INIT_DONE`` low then high
    * - Uncorrectable status: one refetch

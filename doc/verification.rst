@@ -431,7 +431,7 @@ Jobs
      - unbounded
 
 Each job except ``deliver_power_of_two`` has a cover job on the same wrapper, at a depth of 6 to 24
-cycles. No cover of a slice start is given, because the init sweep takes 1,025 cycles before the
+cycles. No cover of a slice start is given, because the init sweep takes 1,024 cycles before the
 first run. A run of ``make formal FORMAL_JOBS=3`` proved all 53 properties unbounded and reached
 all 16 covers, in 119 s of wall time with 3 jobs at once on a shared 8-core machine. The delivery
 jobs are the longest, at 105 s and 65 s, and each cover job takes 33 s at most.
