@@ -646,10 +646,10 @@ particular:
   defined value.
 - Compressed encodings that the C extension reserves are illegal: the all-zero halfword, C.ADDI4SPN
   with a zero immediate, C.ADDIW with rd x0, C.ADDI16SP and C.LUI with a zero immediate, C.LWSP and
-  C.LDSP with rd x0, C.JR with rs1 x0, quadrant 0 funct3 100, and quadrant 1 funct3 100 with bit 12 set
-  and bits 6:5 equal to 10 or 11. The encodings that the C extension calls HINTs are legal and decode to
-  their expansion (for example C.ADDI with rd x0 is ``addi x0, x0, imm``, and C.SRLI with a zero shift
-  amount is ``srli rd, rd, 0``).
+  C.LDSP with rd x0, C.JR with rs1 x0, quadrant 0 funct3 100, and quadrant 1 funct3 100 with bits 11:10
+  equal to 11, bit 12 set and bits 6:5 equal to 10 or 11. The encodings that the C extension calls
+  HINTs are legal and decode to their expansion (for example C.ADDI with rd x0 is ``addi x0, x0, imm``,
+  and C.SRLI with a zero shift amount is ``srli rd, rd, 0``).
 
 Expansion of compressed instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
