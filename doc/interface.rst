@@ -710,7 +710,8 @@ The prediction pipeline writes fetch blocks into a 16-entry fetch target queue (
 the FTQ entry of its block in ``ftq_index``. A block covers at most 32 bytes and two windows. Without
 predictors every block runs from its start PC to the end of its start window, and the next block
 starts there. ``last_in_block`` marks the last instruction of a block. A straddling instruction
-belongs to the block of its first halfword.
+belongs to the block of its first halfword. A taken transfer whose target is its own fall-through
+may end its block or not.
 
 The back end frees FTQ entries with the commit port. ``be_ifu_commit_ftq_index`` names the youngest
 entry with no uncommitted uop, and every entry up to and including it is freed. The back end sends
