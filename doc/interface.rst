@@ -846,8 +846,10 @@ Setting a bit that was clear queues one event for that pair when the severity is
 ``CONTROL.EVENT_ENABLE``. A pair already queued is not queued again, and an unsent event whose bit
 software clears is dropped. The block presents the queued event of highest severity, and among
 those the lowest source, on ``ifu_sm_fault`` with ``ifu_sm_fault_valid``, and holds it unchanged
-until ``sm_ifu_fault_ready`` is high. An event is presented two cycles after its bit is set at the
-earliest. A presented event stays until it is taken, even when software clears its bit.
+until ``sm_ifu_fault_ready`` is high. An event is presented at the earliest in the cycle in which
+``ifu_sm_fault_pending`` can first show its bit (for a ``SAFE_CONTROL.REQUEST``, the second cycle
+after its access phase). A presented event stays until it is taken, even when software clears its
+bit.
 
 ``ifu_sm_fault_pending`` is high while any sticky bit of a severity enabled in
 ``CONTROL.PENDING_ENABLE`` is set. It follows the sticky bits one cycle later. ``ifu_sm_safe_state``
@@ -1010,5 +1012,5 @@ cycle, or states that the order is free.
    * - A W1C of a sticky bit in the cycle its event is chosen
      - The event is still presented
    * - ``sm_ifu_fault_ready`` and a new fault
-     - The presented event is taken, and the new one is queued and presented two cycles after its
-       bit is set at the earliest
+     - The presented event is taken, and the new one is queued and presented at the earliest in the
+       cycle in which ``ifu_sm_fault_pending`` can first show its bit
