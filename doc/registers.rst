@@ -622,7 +622,8 @@ because a run needs 640 operations and its margin. The reset value, 40,960, keep
 
 The fields of ``WAY_COUNT`` and ``ERROR_COUNT`` saturate at their maximum and never wrap. Each
 nonzero field of ``WAY_COUNT`` also loses one every 32,768 cycles after reset, so it counts recent
-corrected errors (``doc/units/safety.rst``, section Retirement).
+corrected errors (``doc/units/safety.rst``, section Retirement). A ``WAY_COUNT`` written at or above
+``WAY_LIMIT`` retires nothing until the way's next corrected error.
 ``BIST_STATUS.PASSES`` and the uop counters wrap. ``SAFE_STATUS.ENTRIES``, ``BIST_STATUS.TRANSIENTS`` and
 ``BIST_SLICE.LATE`` saturate.
 
