@@ -763,10 +763,11 @@ Redirects
      - 1
      - Also flush the micro-op cache
 
-A mispredict redirect names a delivered instruction X, which commits. The block keeps every FTQ
-entry up to X's, cuts X's entry after X, discards everything younger in every queue, and restarts at
-``target``. The back end must send the mispredict no later than the commit update that frees X's
-entry. In the cycle of a mispredict, a commit update is taken only up to X's entry.
+A mispredict redirect names a delivered instruction X, which commits. X can be any delivered
+instruction, also one whose successor was right. The block keeps every FTQ entry up to X's, cuts X's
+entry after X, discards everything younger in every queue, and restarts at ``target``. The back end
+must send the mispredict no later than the commit update that frees X's entry. In the cycle of a
+mispredict, a commit update is taken only up to X's entry.
 
 A flush redirect discards everything, frees every FTQ entry and restarts at ``target``. The back end
 sends a flush for exceptions, interrupts, xRET, FENCE.I, SFENCE.VMA and satp writes. It must set
