@@ -325,7 +325,8 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
        way that holds it is ignored, because lookups never see it. A taken transfer without an
        active way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
        else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
-       counter then moves to the way after the one taken
+       counter then moves to the way after the one taken. While every way is retired, the transfer
+       is not allocated, the row is not written for it and the counter holds
    * - Bimodal
      - The stored counters, moved for each final slot whose provider was the bimodal table or whose
        alternate was the bimodal table and was used

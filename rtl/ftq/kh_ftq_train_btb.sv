@@ -284,6 +284,14 @@ module kh_ftq_train_btb
     end
   end
 
+  // Allocate only while some way is active. With every way retired the victim falls back to a
+  // retired way, so the transfer is dropped and the row is not written for it.
+  logic btb_way_active;
+  logic btb_event_allocates;
+
+  assign btb_way_active = !(&train_btb_retired);
+  assign btb_event_allocates = btb_event_taken_q && btb_event_cfi_q != CFI_NONE && btb_way_active;
+
   // Correct a found way, clear it for a non-transfer, or allocate a taken transfer
   always_comb begin
     event_entry            = '0;
@@ -308,7 +316,7 @@ module kh_ftq_train_btb
           btb_update.ways[event_way].target = event_entry.target;
         end
       end
-    end else if (btb_event_taken_q && btb_event_cfi_q != CFI_NONE) begin
+    end else if (btb_event_allocates) begin
       btb_update.ways[free_found?free_way : btb_victim] = event_entry;
       btb_allocate = !free_found;
     end
@@ -320,7 +328,7 @@ module kh_ftq_train_btb
     // copy of it is left.
     btb_write = btb_valid_q &&
         ((event_found ? (btb_event_cfi_q == CFI_NONE || found_changes) :
-                        (btb_event_taken_q && btb_event_cfi_q != CFI_NONE)) ||
+                        btb_event_allocates) ||
          (btb_follow && btb_push_valid && btb_push_dropped));
     if (!btb_valid_q) btb_allocate = 1'b0;
   end
