@@ -432,9 +432,10 @@ Jobs
 
 Each job except ``deliver_power_of_two`` has a cover job on the same wrapper, at a depth of 6 to 24
 cycles. No cover of a slice start is given, because the init sweep takes 1,025 cycles before the
-first run. A run of ``make formal FORMAL_JOBS=3`` proved all 53 properties unbounded and reached
-all 16 covers, in 119 s of wall time with 3 jobs at once on a shared 8-core machine. The delivery
-jobs are the longest, at 105 s and 65 s, and each cover job takes 33 s at most.
+first run. A run of ``make formal FORMAL_JOBS=2`` proved all 54 properties unbounded and reached
+all 17 covers, in 222 s of wall time with 2 jobs at once on a shared 8-core machine. The longest
+jobs are ``ftq_cover`` at 157 s, most of it spent writing the trace of its step-18 cover, and
+``deliver`` at 56 s. Every other job takes 49 s at most.
 
 The second delivery job runs the delivery queue at a power-of-two depth (8). The read of a queue
 entry compares its index with the depth, and at such a depth a compare with the depth cut to the
@@ -483,6 +484,9 @@ Properties
    * - ``ftq_restart_squashes``
      - A safe-state restart that is not halted and meets no back-end redirect squashes and restarts
        prediction at the resume PC in the same cycle.
+   * - ``btb_no_retired_allocation``
+     - A BTB training write leaves every retired way as it was in the row it was formed on, except
+       the way that holds the transfer, under any retire mask, including one that retires every way.
    * - ``scrub_queued_once``
      - No row is queued twice or queued while its scrub is in progress.
    * - ``scrub_queue_rows_valid``

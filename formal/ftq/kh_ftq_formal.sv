@@ -220,6 +220,25 @@ module kh_ftq_formal
     end
   end
 
+  // Retired BTB ways that a training write changes, besides the way that holds the transfer
+  logic btb_retired_way_changed;
+  logic btb_taken_all_retired;
+
+  always_comb begin
+    btb_retired_way_changed = 1'b0;
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      if (safety_ftq_retired_ways[way] &&
+          u_ftq.u_train.u_btb.btb_update.ways[way] != u_ftq.u_train.u_btb.btb_base[way] &&
+          !(u_ftq.u_train.u_btb.event_found &&
+            u_ftq.u_train.u_btb.event_way == BTB_WAY_WIDTH'(way))) begin
+        btb_retired_way_changed = 1'b1;
+      end
+    end
+  end
+
+  assign btb_taken_all_retired = u_ftq.u_train.u_btb.btb_valid_q && &safety_ftq_retired_ways &&
+      u_ftq.u_train.u_btb.btb_event_taken_q && u_ftq.u_train.u_btb.btb_event_cfi_q != CFI_NONE;
+
   // Check ownership, pointer order, the freed entries and the restored checkpoint
   always_comb begin
     if (rst_n && !initial_cycle) begin
@@ -228,6 +247,7 @@ module kh_ftq_formal
       cover (u_ftq.write_fire && owned_by_training[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]]);
       ftq_named_entry_seen :
       cover (truncate && tracked_written_q && u_ftq.truncate_index == tracked_entry);
+      ftq_taken_all_retired_seen : cover (btb_taken_all_retired);
       ftq_pointers_never_cross :
       assert (routed <= occupied && occupied <= pointer_t'(FTQ_DEPTH) &&
               untrained <= trained_span && trained_span <= pointer_t'(FTQ_DEPTH));
@@ -255,6 +275,8 @@ module kh_ftq_formal
               (ftq_squash.valid && !ftq_squash.from_backend &&
                ftq_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
                ftq_bpu_restart.pc == deliver_ftq_resume.pc));
+      btb_no_retired_allocation :
+      assert (!u_ftq.u_train.u_btb.btb_write || !btb_retired_way_changed);
       ftq_checkpoint_kept :
       assert (!tracked_written_q || (u_ftq.entry_ghist[tracked_entry] == tracked_ghist_q &&
                                      u_ftq.entry_ras[tracked_entry] == tracked_ras_q));
