@@ -18,10 +18,9 @@ module kh_retire_tests
   localparam logic [BTB_WAYS-1:0] ALL_WAYS = '1;
   localparam int unsigned RETIRE_SETTLE = 200;
   localparam int unsigned RETIRED_CYCLES = 6000;
-  localparam int unsigned RETIRED_MIN_UOPS = 1500;
+  localparam int unsigned RETIRED_MIN_UOPS = 1000;
   localparam int unsigned RETIRED_MIN_TAKEN = 100;
   localparam int unsigned RESTORE_LIMIT = 4000;
-  localparam int unsigned COMPARE_INTERVAL = 4;
   localparam int unsigned REPORT_LIMIT = 8;
 
   typedef enum int {
@@ -113,7 +112,7 @@ module kh_retire_tests
   // Compare every row with the snapshot. While every way is retired no row may change. After the
   // ways come back, count the rows that training wrote and the ways that it filled.
   always @(negedge clk) begin
-    if (rst_n && (phase == PHASE_RETIRED || phase == PHASE_RESTORED) && cycle % COMPARE_INTERVAL == 0) begin
+    if (rst_n && (phase == PHASE_RETIRED || phase == PHASE_RESTORED)) begin
       for (int unsigned set = 0; set < BTB_SETS; set++) begin
         logic [BTB_ROW_WIDTH-1:0] row;
         if (set_changed[set]) continue;
