@@ -810,6 +810,13 @@ Test plan
        write dropped on a full BTB queue is required. Only the short chain fits the FTQ while commit
        is held, so that the loop runs through the whole burst. Each round uses new windows, so the
        relearning of a dropped allocation at the next redirect at its jump is not checked
+   * - Every BTB way retired
+     - ``retire_all_ways_401`` to ``retire_all_ways_403``
+     - Random code with many taken branches and jumps, shaped by the seed. Periodic BIST is switched
+       off, ``RETIRE`` is written with 0xF after the init sweep, and 200 cycles later every BTB row is
+       saved by backdoor. For 6,000 cycles no row may change, at least 1,000 uops and 100 taken
+       transfers must commit, and ``ERROR_STATUS`` must stay zero, so no scrub was due. ``RETIRE`` is
+       then written with 0, and training must allocate a way within 4,000 cycles
    * - Redirect latency
      - ``redirect_latency``
      - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random
