@@ -14,6 +14,11 @@ sim_compile     = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --lint-only
 # $(call sim_random_start,SEED,MODULE): random start state of every register in MODULE
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
+# Error lines of a run: every $error, $fatal and failed assertion prints one line that begins with
+# ERROR: or FATAL:, and the run then exits with status 1
+sim_error_line  := ^(ERROR|FATAL):
+sim_fail_status := 1
+
 # Synthesis: elaboration check that refuses latches, combinational loops, and undriven or
 # multiply driven nets under the hand-written chip rules
 SYNTH          := gatesyn
