@@ -8,7 +8,7 @@ from collections import defaultdict
 from pathlib import Path
 
 THROUGHPUT = re.compile(r"^throughput: (\d+) committed uops / (\d+) cycles")
-TB_ERROR = re.compile(r"ERROR: ")
+TB_ERROR = re.compile(r"test failure: ")
 ANY_ERROR = re.compile(r"\berror\b", re.IGNORECASE)
 
 

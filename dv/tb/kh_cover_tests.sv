@@ -579,9 +579,13 @@ module kh_cover_tests
         require(tb.dut.u_cover_points.c_ftq_all_entries_hits > 0, "c_ftq_all_entries hit");
       end
       "train_queue_burst": begin
-        require(full_bursts > 0, "a BTB write dropped on a full queue in a commit burst");
         require(lost_rounds == 0, $sformatf("no round with more chain jumps lost than writes dropped, saw %0d", lost_rounds));
         require(allocations_due >= bursts, "chain jumps redirected in the bursts");
+
+        // Stimulus shortfall, kept apart from the checks above so that it fails with its own line
+        require(full_bursts > 0,
+                $sformatf("a commit burst of %0d-block chains filled the BTB training queue so that it dropped a write",
+                          chain_length));
       end
       default: ;
     endcase

@@ -763,17 +763,20 @@ module kh_review_predict_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
     case (name)
+      // One line for every start halfword that missed, so that the known loops fail with one stable
+      // message and any other halfword changes it. The counts are in the report lines.
       "review_loop7_blocks", "review_loop7_second_half": begin
+        string missed;
+        missed = "";
         foreach (loop_offsets[i]) begin
           int offset;
           offset = loop_offsets[i];
-          require(loop_head_blocks[offset] >= LOOP_MIN_BLOCKS,
-                  $sformatf("loop at halfword %0d wrote at least %0d blocks from its head in the measured passes (%0d)",
-                            offset, LOOP_MIN_BLOCKS, loop_head_blocks[offset]));
-          require(loop_other_blocks[offset] == 0,
-                  $sformatf("loop at halfword %0d wrote one block a pass, from its head to the branch (%0d other blocks beside %0d)",
-                            offset, loop_other_blocks[offset], loop_head_blocks[offset]));
+          if (loop_head_blocks[offset] < LOOP_MIN_BLOCKS || loop_other_blocks[offset] != 0)
+            missed = {missed, $sformatf(" %0d", offset)};
         end
+        require(missed == "",
+                $sformatf("the 7-uop loops with a %0d-byte backward branch wrote one block a pass from the head to the branch, at least %0d and no other, at every start halfword (missed at%s)",
+                          loop_short_branch ? 2 : 4, LOOP_MIN_BLOCKS, missed));
       end
       "review_return_defer": begin
         require(return_warm(), "the warm-up ended");
@@ -798,22 +801,27 @@ module kh_review_predict_tests
                 $sformatf("no block of window %h predicted the planted transfer (%0d of %0d did)", alias_window,
                           alias_followed, alias_blocks));
       end
+      // The retire test's undone allocations and the queue test's missing drop are the known
+      // shortfalls, checked last with messages of their own
       "review_train_retire", "review_train_queue_full": begin
         require(stalls >= 20, $sformatf("at least 20 commit stalls released in a burst (%0d)", stalls));
         require(follow_checks >= 100,
                 $sformatf("at least 100 ways changed by one BTB write were checked in the next write of the set (%0d)",
                           follow_checks));
-        require(lost_allocations == 0,
-                $sformatf("no BTB write put a way back to its content before the previous write of the set (%0d did)",
-                          lost_allocations));
         if (name == "review_train_retire") begin
           require(retire_writes >= 20, $sformatf("at least 20 RETIRE writes during training bursts (%0d)", retire_writes));
           require(retired_checks >= 50,
                   $sformatf("at least 50 retired ways checked in BTB writes (%0d)", retired_checks));
           require(retired_changed == 0, $sformatf("no BTB write changed a retired way (%0d did)", retired_changed));
+          require(lost_allocations == 0,
+                  $sformatf("no allocation of the thrashed BTB set undone by the next write of the set while RETIRE changes (%0d of %0d followed)",
+                            lost_allocations, follow_checks));
         end else begin
+          require(lost_allocations == 0,
+                  $sformatf("no BTB write put a way back to its content before the previous write of the set (%0d did)",
+                            lost_allocations));
           require(tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count != drops_at_start,
-                  "the BTB training queue was full and dropped a write at least once");
+                  "the commit bursts beside the filler plants filled the BTB training queue so that it dropped a write");
         end
       end
       default: ;

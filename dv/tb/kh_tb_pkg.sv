@@ -101,7 +101,7 @@ package kh_tb_pkg;
   function automatic void fail(string message);
     /*verilator no_inline_task*/
     error_count++;
-    $error("ERROR: %s", message);
+    $error("test failure: %s", message);
   endfunction
 
   // Require a condition at the end of a test
