@@ -24,6 +24,7 @@ KNOWN_ISSUES  := dv/tests/known_issues.txt
 KERNEL_DIR    := $(BUILD)/kernels
 TEST_DIR      := $(BUILD)/test
 TEST_TIMEOUT  ?= 1800
+RUN_TEST      := scripts/run_test.sh --errors '$(sim_error_line)' --fail-status $(sim_fail_status)
 UNIT_SEED     ?= 1
 
 # Unit tests: dv/unit/NAME/NAME.f with top module tb
@@ -33,6 +34,10 @@ UNIT_RESULTS  := $(UNIT_TESTS:%=$(TEST_DIR)/unit_%.result) $(TEST_DIR)/unit_ref_
 # Top-level tests: one line each in the test list, name first and seed last
 TOP_TESTS     := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(TEST_LIST) 2>/dev/null)
 TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
+
+# The summary checks that every known-issue line naming one of these tests has a pin
+TEST_NAMES    := $(TOP_TESTS) $(UNIT_TESTS:%=unit_%) unit_ref_model
+TEST_SUMMARY  := scripts/test_summary.py --known $(KNOWN_ISSUES) --tests '$(TEST_NAMES)'
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
         kernels check-lists check-test-list mutants mutants-ci mutants-draw synth clean FORCE \
@@ -117,18 +122,19 @@ $(KERNEL_DIR)/.built: scripts/kernel_trace.py $(wildcard dv/tests/cases/kernels/
 kernels: $(KERNEL_DIR)/.built
 
 # Test runs: a recipe records PASS or FAIL and never stops make, so every test runs and the
-# summary decides. A test named in the known-issue list is run and reported but does not fail.
+# summary decides. A test named in the known-issue list is run and reported, and its failure does
+# not fail the summary if it ended at its own TEST FAILED with every error line matched by a pin.
 $(TEST_DIR)/top.f: FORCE
 	@mkdir -p $(@D)
 	@printf -- '-f %s\n' $(MODEL_LIST) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST) > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
 $(TEST_DIR)/unit_%.result: FORCE
-	@scripts/run_test.sh unit_$* $(TEST_DIR) $(TEST_TIMEOUT) \
+	@$(RUN_TEST) unit_$* $(TEST_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,dv/unit/$*/$*.f,tb,$(UNIT_SEED),$(UNIT_ARGS_$*))
 
 $(TEST_DIR)/unit_ref_model.result: FORCE | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh unit_ref_model $(TEST_DIR) $(TEST_TIMEOUT) \
+	@$(RUN_TEST) unit_ref_model $(TEST_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,dv/model/ref_selftest.f,tb,$(UNIT_SEED),+kernel_dir=$(KERNEL_DIR))
 
 # A line's fields after the name and before the seed are plusargs; +random_start also asks the
@@ -139,7 +145,7 @@ $(TEST_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
 	plusargs=$$(echo "$$line" | awk '{for (i = 2; i < NF; i++) printf "%s ", $$i}'); \
 	extra=""; \
 	case " $$plusargs " in *" +random_start "*) extra="$(call sim_random_start,$$seed,$(TOP))";; esac; \
-	scripts/run_test.sh $* $(TEST_DIR) $(TEST_TIMEOUT) \
+	$(RUN_TEST) $* $(TEST_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,$$seed,$$extra +kernel_dir=$(KERNEL_DIR) $$plusargs)
 
 # Each line: name, optional plusargs, a decimal seed; names are unique
@@ -151,24 +157,24 @@ check-test-list:
 	@test -f $(KNOWN_ISSUES) || { echo "$(KNOWN_ISSUES) is missing"; exit 1; }
 
 unit-tests: $(UNIT_RESULTS)
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $^
+	@$(TEST_SUMMARY) $^
 
 top-tests: check-test-list $(TOP_RESULTS)
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(TOP_RESULTS)
+	@$(TEST_SUMMARY) $(TOP_RESULTS)
 
 # The summary comes last, after any lint or elab named with it, so its line ends the output
 test: check-test-list check-lists $(UNIT_RESULTS) $(TOP_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(UNIT_RESULTS) $(TOP_RESULTS)
+	@$(TEST_SUMMARY) $(UNIT_RESULTS) $(TOP_RESULTS)
 
 $(UNIT_TESTS:%=test-%): test-%: $(TEST_DIR)/unit_%.result
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+	@$(TEST_SUMMARY) $<
 
 test-ref-model: $(TEST_DIR)/unit_ref_model.result
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+	@$(TEST_SUMMARY) $<
 
 # One test by its summary name (unit_NAME or a top-level test name)
 run-test: $(TEST_DIR)/$(TEST).result
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $<
+	@$(TEST_SUMMARY) $<
 
 # Compile only the build that TEST runs
 compile-test: $(TEST_DIR)/top.f
@@ -193,7 +199,7 @@ THROUGHPUT_RUNS    := $(foreach kernel,$(THROUGHPUT_KERNELS),$(foreach latency,$
 
 $(THROUGHPUT_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
 	@kernel=$$(echo '$*' | sed 's/_commit[0-9]*$$//'); latency=$$(echo '$*' | sed 's/.*_commit//'); \
-	scripts/run_test.sh $* $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	$(RUN_TEST) $* $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=throughput +kernel=$$kernel +commit_latency=$$latency)
 
 # Degraded throughput: each kernel replayed for about 160,000 instructions at the fixed commit latency,
@@ -202,11 +208,11 @@ THROUGHPUT_DEGRADED := $(foreach kernel,$(THROUGHPUT_KERNELS),$(THROUGHPUT_DIR)/
                          $(THROUGHPUT_DIR)/$(kernel)_degraded.result)
 
 $(THROUGHPUT_DIR)/%_healthy.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh $*_healthy $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	@$(RUN_TEST) $*_healthy $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_healthy +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
 
 $(THROUGHPUT_DIR)/%_degraded.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh $*_degraded $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	@$(RUN_TEST) $*_degraded $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
 
 throughput: $(THROUGHPUT_RUNS) $(THROUGHPUT_DEGRADED)
@@ -269,14 +275,14 @@ BIST_PASS_TIMEOUT ?= 3600
 .PHONY: bist-pass
 
 bist-pass: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh bist_pass_reset $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
+	@$(RUN_TEST) bist_pass_reset $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_reset +kernel=$(BIST_PASS_KERNEL))
 	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_reset.result || { echo "bist-pass: the run with BIST failed"; exit 1; }
 	@set -- $$(sed -n 's/^BIST pass at the reset interval: \([0-9]*\) uops committed in \([0-9]*\) cycles.*/\1 \2/p' \
 	  $(BIST_PASS_DIR)/bist_pass_reset.log); \
 	test $$# -eq 2 || { echo "bist-pass: no committed count in the log"; exit 1; }; \
 	echo "$$1 $$2" > $(BIST_PASS_DIR)/with_bist.txt
-	@scripts/run_test.sh bist_pass_baseline $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
+	@$(RUN_TEST) bist_pass_baseline $(BIST_PASS_DIR) $(BIST_PASS_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=bist_pass_baseline +kernel=$(BIST_PASS_KERNEL) \
 	  +pass_position=$$(cut -d' ' -f1 $(BIST_PASS_DIR)/with_bist.txt))
 	@grep -qx PASS $(BIST_PASS_DIR)/bist_pass_baseline.result || { echo "bist-pass: the baseline run failed"; exit 1; }
@@ -364,7 +370,7 @@ $(NETLIST_DIR)/netlist.f: FORCE
 
 $(NETLIST_DIR)/%.result: $(NETLIST_DIR)/netlist.f FORCE | $(KERNEL_DIR)/.built
 	@test -f $(NETLIST) || { echo "netlist-sim: $(NETLIST) is missing, run make netlist-synth"; exit 1; }
-	@scripts/run_test.sh $* $(NETLIST_DIR) $(NETLIST_TIMEOUT) \
+	@$(RUN_TEST) $* $(NETLIST_DIR) $(NETLIST_TIMEOUT) \
 	  $(call sim_netlist_run,$(NETLIST),$(NETLIST_DIR)/netlist.f,netlist_tb,1,+kernel_dir=$(KERNEL_DIR) $(NETLIST_ARGS_$*))
 
 netlist-sim: netlist-synth
@@ -380,7 +386,7 @@ NETLIST_PLANT_PORT ?= ifu_sm_fault_pending
 
 netlist-sim-planted: netlist-synth $(NETLIST_DIR)/netlist.f | $(KERNEL_DIR)/.built
 	@python3 scripts/netlist_plant.py --netlist $(NETLIST) --port $(NETLIST_PLANT_PORT) --out $(NETLIST_PLANT_DIR)/$(TOP).v
-	@scripts/run_test.sh netlist_reset_known $(NETLIST_PLANT_DIR) $(NETLIST_TIMEOUT) \
+	@$(RUN_TEST) netlist_reset_known $(NETLIST_PLANT_DIR) $(NETLIST_TIMEOUT) \
 	  $(call sim_netlist_run,$(NETLIST_PLANT_DIR)/$(TOP).v,$(NETLIST_DIR)/netlist.f,netlist_tb,1,+kernel_dir=$(KERNEL_DIR) $(NETLIST_ARGS_netlist_reset_known))
 	@if grep -qx PASS $(NETLIST_PLANT_DIR)/netlist_reset_known.result; then \
 	  echo "netlist-sim-planted: the reset test passed on the planted netlist"; exit 1; fi
@@ -398,7 +404,7 @@ DECAY_TIMEOUT ?= 3600
 .PHONY: decay-run
 
 decay-run: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
-	@scripts/run_test.sh way_decay $(DECAY_DIR) $(DECAY_TIMEOUT) \
+	@$(RUN_TEST) way_decay $(DECAY_DIR) $(DECAY_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=way_decay +kernel=$(DECAY_KERNEL) \
 	  +decay_cycles=$(DECAY_CYCLES))
 	@grep '^way decay:' $(DECAY_DIR)/way_decay.log || { echo "decay-run: no figure in the log"; exit 1; }
@@ -424,7 +430,7 @@ $(SOAK_DIR)/%.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
 	plusargs=$$(echo "$$line" | awk '{for (i = 2; i < NF; i++) printf "%s ", $$i}'); \
 	extra=""; \
 	case " $$plusargs " in *" +random_start "*) extra="$(call sim_random_start,$$seed,$(TOP))";; esac; \
-	scripts/run_test.sh $* $(SOAK_DIR) $(TEST_TIMEOUT) \
+	$(RUN_TEST) $* $(SOAK_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,$$seed,$$extra +kernel_dir=$(KERNEL_DIR) $$plusargs)
 
 soak: $(SOAK_RUNS)

@@ -1,0 +1,77 @@
+"""Known-failure pins and the failure lines of a run"""
+
+import re
+from pathlib import Path
+
+# The top-level testbench's fail() prints this ahead of its message
+MARKER = "test failure: "
+
+PIN = re.compile(r'(pin|pin-re)="([^"]*)"(?:\s+|$)')
+
+# The verdict of a run that reached the testbench's own TEST FAILED
+ENDED_FAILING = "FAIL printed TEST FAILED"
+
+
+class Pin:
+    def __init__(self, kind, text, where):
+        if not text:
+            raise ValueError(f"{where}: empty pin")
+        self.kind = kind
+        self.text = text
+        if kind == "pin-re":
+            try:
+                self.pattern = re.compile(text)
+            except re.error as error:
+                raise ValueError(f"{where}: pin-re does not compile: {error}")
+
+    def matches(self, message):
+        if self.kind == "pin":
+            return message == self.text
+        return self.pattern.fullmatch(message) is not None
+
+    def __str__(self):
+        return f'{self.kind}="{self.text}"'
+
+
+def split_pins(text, where):
+    """Leading pin="..." and pin-re="..." fields of TEXT, and the rest of it."""
+    pins = []
+    while True:
+        found = PIN.match(text)
+        if not found:
+            return pins, text
+        pins.append(Pin(found.group(1), found.group(2), where))
+        text = text[found.end():]
+
+
+def read_failures(result):
+    """Error lines that the run of RESULT printed, or None when they were not recorded."""
+    path = Path(result).with_suffix(".failures")
+    if not path.is_file():
+        return None
+    return [line.rstrip("\n") for line in path.read_text(errors="replace").splitlines() if line.strip()]
+
+
+def judge(verdict, failures, pins):
+    """None when a failing run ended as its pins say, else the reason it did not."""
+    if not pins:
+        return "listed without a pin"
+    if verdict != ENDED_FAILING:
+        return f"ended with '{verdict[5:]}', not at the testbench's own verdict"
+    if failures is None:
+        return "its error lines were not recorded"
+    if not failures:
+        return "printed TEST FAILED without an error line"
+    for line in failures:
+        if MARKER not in line:
+            return f"error line from outside the testbench: {line.strip()}"
+        message = line.split(MARKER, 1)[1].strip()
+        if not any(pin.matches(message) for pin in pins):
+            return f"failure that no pin matches: {message}"
+    return None
+
+
+def unseen_pins(failures, pins):
+    """Pins that no failure line matched."""
+    messages = [line.split(MARKER, 1)[1].strip() for line in failures or [] if MARKER in line]
+    return [pin for pin in pins if not any(pin.matches(message) for message in messages)]
