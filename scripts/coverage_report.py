@@ -8,6 +8,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from pinned_failures import judge, read_failures, split_pins, unseen_pins
+
 SIMULATION_ONLY_OPEN = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
 SYNTHESIS_ONLY_OPEN = re.compile(r"^\s*`ifdef\s+SYNTHESIS\b")
 CONDITIONAL_OPEN = re.compile(r"^\s*`(ifdef|ifndef)\b")
@@ -249,19 +251,57 @@ def main():
         rtl_files = [source for source in read_file_list(args.rtl_list) if source.endswith(".sv")]
         check_pragmas(rtl_files)
         exclusions = Exclusions(args.exclusions, rtl_files)
-        known = read_named_list(args.known, 2)
-        verilator_tests = read_named_list(args.tests, 3)
-        for name, (kind, _reason) in verilator_tests.items():
+        known = {}
+        for name, rest in read_named_list(args.known, 2).items():
+            try:
+                known[name] = split_pins(rest, f"{args.known}: {name}")
+            except ValueError as error:
+                raise ReportError(str(error))
+        verilator_tests = {}
+        for name, (kind, rest) in read_named_list(args.tests, 3).items():
+            try:
+                pins, reason = split_pins(rest, f"{args.tests}: {name}")
+            except ValueError as error:
+                raise ReportError(str(error))
             if kind not in ("skip", "fails"):
                 raise ReportError(f"{args.tests}: {name} has kind {kind}, not skip or fails")
+            if not reason.strip():
+                raise ReportError(f"{args.tests}: {name} gives no reason")
+            if kind == "fails" and not pins:
+                raise ReportError(f"{args.tests}: {name} fails in Verilator but has no pin")
+            if kind == "skip" and pins:
+                raise ReportError(f"{args.tests}: {name} is skipped and cannot have a pin")
+            verilator_tests[name] = (kind, pins, reason.strip())
+
+        # Verdicts. A failing run counts as known only when it ended at the testbench's own verdict
+        # and every error line matches a pin, of verilator_tests.txt or else of the known-issue list.
+        runs_table = []
         data = []
         for result in args.results:
+            name = Path(result).stem
+            verdict = Path(result).read_text().strip() if Path(result).is_file() else "FAIL no result"
+            listed = verilator_tests.get(name)
+            if verdict == "PASS":
+                note = "  (listed as failing in Verilator; it passes now)" if listed and listed[0] == "fails" else ""
+                runs_table.append(("PASS", name, note))
+            else:
+                if listed and listed[0] == "fails":
+                    pins, reason = listed[1], listed[2]
+                elif name in known:
+                    pins, reason = known[name][0], f"known issue of make test: {known[name][1]}"
+                else:
+                    pins, reason = None, ""
+                problem = judge(verdict, read_failures(result), pins) if pins is not None else "not listed"
+                if problem:
+                    runs_table.append(("FAIL", name, f": {verdict}" + ("" if problem == "not listed" else
+                                                                      f"; listed, but {problem}")))
+                    continue
+                unseen = "".join(f" (no failure line matched {pin})" for pin in unseen_pins(read_failures(result), pins))
+                runs_table.append(("KNOWN", name, f": failed as pinned; {reason}{unseen}"))
             path = Path(result).with_suffix(".dat")
-            listed = verilator_tests.get(Path(result).stem)
-            if path.is_file():
-                data.append(path)
-            elif not (listed and listed[0] == "fails") and Path(result).stem not in known:
+            if not path.is_file():
                 raise ReportError(f"no coverage data from {path}")
+            data.append(path)
         # A top-level run writes every point of kh_ifu, hit or not, so its data makes the full set
         # of lines and branches, and a unit that no run reaches counts as missed
         top_names = set(args.top_tests.split())
@@ -278,24 +318,23 @@ def main():
     print("Runs")
     run_names = set()
     passed = 0
-    for result in args.results:
-        name = Path(result).stem
+    for kind, name, text in runs_table:
         run_names.add(name)
-        verdict = Path(result).read_text().strip() if Path(result).is_file() else "FAIL no result"
-        listed = verilator_tests.get(name)
-        if verdict == "PASS":
+        print(f"  {kind:6} {name}{text}")
+        if kind == "PASS":
             passed += 1
-            note = "  (listed as failing in Verilator; it passes now)" if listed and listed[0] == "fails" else ""
-            print(f"  PASS   {name}{note}")
-        elif listed and listed[0] == "fails":
-            print(f"  KNOWN  {name}: {verdict}; {listed[1]}")
-        elif name in known:
-            print(f"  KNOWN  {name}: {verdict}; known issue of make test: {known[name]}")
-        else:
-            print(f"  FAIL   {name}: {verdict}")
-            failures.append(f"run {name} failed ({verdict})")
-    skipped = {name: entry[1] for name, entry in verilator_tests.items() if entry[0] == "skip"}
+        elif kind == "FAIL":
+            failures.append(f"run {name} failed{text}")
+    skipped = {name: entry[2] for name, entry in verilator_tests.items() if entry[0] == "skip"}
     top_tests = args.top_tests.split()
+    for name in top_tests:
+        if name not in run_names and name not in skipped and args.test_list not in skipped:
+            failures.append(f"top-level test {name} did not run in Verilator and is not listed as skipped")
+    for name, entry in verilator_tests.items():
+        if entry[0] == "fails" and name not in run_names:
+            failures.append(f"{args.tests} lists {name} as failing, but no such run is in this report")
+        if entry[0] == "skip" and name not in (args.test_list, *top_tests) and not name.startswith("unit_"):
+            failures.append(f"{args.tests} skips {name}, which is no test")
     skipped_count = 0
     for name, reason in sorted(skipped.items()):
         if name == args.test_list:
@@ -396,14 +435,11 @@ def main():
             continue
         module = fields["page"].split("/", 1)[1]
         checker[f"{module}.{fields.get('o', '')}"] += count
-    # A run listed as failing in Verilator may stop before it prints its counts
+    # Every passing or known-failing run reaches the testbench's report, which prints the counts
     verilator_logs = []
-    for result in args.results:
-        name = Path(result).stem
-        listed = verilator_tests.get(name)
+    for result, (kind, name, _text) in zip(args.results, runs_table):
         if name in top_tests:
-            failure_allowed = (listed and listed[0] == "fails") or name in known
-            verilator_logs.append((Path(result).with_suffix(".log"), not failure_allowed))
+            verilator_logs.append((Path(result).with_suffix(".log"), kind != "FAIL"))
     logs_read = {"Verilator": 0, "simulator": 0}
     for kind, logs in (("Verilator", verilator_logs), ("simulator", [(log, True) for log in args.cover_logs])):
         for log, required in logs:
@@ -429,7 +465,7 @@ def main():
         failures.append(f"no cover point of {args.cover_module} in the data")
     for name in sorted(plan):
         hits = plan[name]
-        issue = known.get(f"cover:{name}")
+        issue = known[f"cover:{name}"][1] if f"cover:{name}" in known else None
         if hits:
             note = "  (listed as a known issue; it is hit now)" if issue else ""
             print(f"  {hits:10}  {name}{note}")

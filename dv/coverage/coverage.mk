@@ -72,9 +72,15 @@ $(filter-out $(COV_DIR)/unit_ref_model/Vtb,$(COV_UNITS:%=$(COV_DIR)/%/Vtb)): $(C
 coverage-build: $(COV_BUILDS:%=$(COV_DIR)/%/Vtb)
 
 # $(call cov_run,NAME,BINARY,ARGUMENTS): the verdict rules of make test, the coverage data beside the
-# verdict, and in NAME.time the start and end of the run and its user and system CPU seconds
+# verdict, and in NAME.time the start and end of the run and its user and system CPU seconds.
+# Verilator stops at the first error unless its error limit is raised. A run goes on to the
+# testbench's own verdict instead, as in make test, so that every failure prints its line and the
+# known-failure pins see them all; the run then exits 0, and run_test.sh fails it on its error lines.
+COV_ERROR_LINE := %(Error|Fatal)
+COV_ERROR_LIMIT := 100000
 cov_run = mkdir -p $(COV_RUN_DIR); rm -f $(COV_RUN_DIR)/$(1).dat $(COV_RUN_DIR)/$(1).time; start=$$(date +%s); \
-  $(COV_TIME) -o $(COV_RUN_DIR)/$(1).cpu scripts/run_test.sh $(1) $(COV_RUN_DIR) $(COV_TIMEOUT) $(2) \
+  $(COV_TIME) -o $(COV_RUN_DIR)/$(1).cpu scripts/run_test.sh --errors '$(COV_ERROR_LINE)' --fail-status 0 \
+    $(1) $(COV_RUN_DIR) $(COV_TIMEOUT) $(2) +verilator+error+limit+$(COV_ERROR_LIMIT) \
     +verilator+coverage+file+$(COV_RUN_DIR)/$(1).dat $(3); \
   echo "$$start $$(date +%s) $$(cat $(COV_RUN_DIR)/$(1).cpu)" > $(COV_RUN_DIR)/$(1).time
 
@@ -102,8 +108,8 @@ $(COV_TOPS:%=$(COV_RUN_DIR)/%.result): $(COV_RUN_DIR)/%.result: $(COV_DIR)/top/V
 COV_SIM_RUNS   ?= 1
 
 # The report fails below the line or branch target, on a cover point never hit that the known-issue
-# list does not name, on a failed run that dv/coverage/verilator_tests.txt does not name, and on a
-# missing run, data file, time file or exclusion match
+# list does not name, on a failed run that neither dv/coverage/verilator_tests.txt nor the known-issue
+# list pins, and on a missing run, data file, time file or exclusion match
 coverage: check-test-list $(COV_RESULTS) $(if $(filter 1,$(COV_SIM_RUNS)),$(TOP_RESULTS))
 	@status=0; \
 	python3 scripts/coverage_report.py --rtl-list $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) \
