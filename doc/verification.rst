@@ -216,6 +216,41 @@ the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up
 deliberate test bug, never applied to the product), and the target passes only if
 ``netlist_reset_known`` fails on that copy with the unknown output.
 
+Test verdicts and known failures
+--------------------------------
+
+``scripts/run_test.sh`` runs each test under a time limit and writes three files into the result
+folder (``build/test`` for ``make test``): the verdict in ``NAME.result``, every error line that the
+simulator printed in ``NAME.failures``, and the output in ``NAME.log``. A run passes when it exits 0
+within the limit and prints ``TEST PASSED`` and no error line. The testbench's ``fail()`` prints
+each failed check as an error whose message follows the marker ``test failure:``, so every failure
+has a line of its own. A failed assertion of a bound checker, a ``$fatal`` and any other ``$error``
+print error lines without the marker. The simulator's error line and its exit status after an error
+are set in ``tools/flow.mk``.
+
+A test that fails on a known issue stays in the test list and gets a line in
+``dv/tests/known_issues.txt``, with one or more pins after its name and then the reason:
+
+==================  ==============================================================================
+Pin                 Matches
+==================  ==============================================================================
+``pin="TEXT"``      a failure message equal to the text
+``pin-re="REGEX"``  a failure message that the Python regular expression matches as a whole, for
+                    a message that carries a count
+==================  ==============================================================================
+
+``scripts/test_summary.py`` reports a listed test that fails as ``KNOWN``, which does not fail
+``make test``, only when the run ended at the testbench's own ``TEST FAILED`` and a pin matches every
+one of its error lines. A time-out, a crash, any other exit status, an error line without the
+marker and a message that no pin matches each make it ``FAIL``. A line of the list that names a test
+but has no pin fails the summary, and so does a pin on a name that is no test. A listed test that
+passes is reported with a note, so that you can remove its line.
+
+A shortfall of a test's own stimulus or of a performance figure is checked last in the test, with a
+message that names what was measured. The test's checks of correctness, such as the reference model
+on every uop, the retired-way check of ``review_train_retire`` and the jump counts of
+``train_queue_burst``, then still fail it with lines that no pin matches.
+
 Seed soak
 ---------
 
@@ -659,8 +694,9 @@ so the CPU time of the build (verilation and C++ compile, user and system) is th
      - 0.43 GB
      - 24 MB
 
-A Verilator run that stops on an error writes no coverage data, so a test listed as ``fails`` adds
-nothing to the figures.
+A Verilator run goes on past an error to the testbench's own verdict, as in ``make test``, because
+``+verilator+error+limit`` is raised, so every failure prints its line. A run that passed or failed
+as pinned leaves coverage data, and its data counts in the figures.
 
 The target lives in ``dv/coverage/coverage.mk``, which the Makefile includes. It builds one binary a
 testbench under ``build/coverage`` (``top`` and ``unit_NAME``), runs each test into
@@ -695,8 +731,8 @@ reaches counts as missed. The report fails when no top-level run left data.
    * - ``dv/coverage/exclusions.txt``
      - Every exclusion from the figures, one rule a line with its reason
    * - ``dv/coverage/verilator_tests.txt``
-     - Tests that Verilator does not run (``skip``) or that fail only in Verilator (``fails``), each
-       with its reason
+     - Tests that Verilator does not run (``skip``) or that fail only in Verilator (``fails``, with
+       pins), each with its reason
    * - ``scripts/coverage_report.py``
      - Merges the data of every run and writes the report
    * - ``rtl/checkers/kh_cover_points.sv``, ``kh_cover_points_bind.sv``
@@ -706,7 +742,7 @@ Coverage in CI
 ~~~~~~~~~~~~~~
 
 CI ends with ``make -j8 coverage lint elab test``, so a line or branch figure below 90 %, a cover
-point that is never hit and not listed, a failing run that is not listed, a missing data or time
+point that is never hit and not listed, a failing run that no pin matches, a missing data or time
 file and a line that the report cannot parse each fail CI. The requirements aim at half an hour for
 the whole of CI.
 
@@ -802,9 +838,10 @@ Reading the report
 ``build/coverage/report.txt`` has six parts:
 
 - Runs: the verdict of every Verilator run, and every test that Verilator skips, with its reason. A
-  failed run fails the target unless ``verilator_tests.txt`` lists it as ``fails`` or the
-  known-issue list of ``make test`` names the test, as it does for a test that fails in both
-  simulators.
+  failed run fails the target unless it failed as pinned (section Test verdicts and known
+  failures), by the pins of its ``fails`` line in ``verilator_tests.txt`` or, for a test that fails
+  in both simulators, by those of the known-issue list. A top-level test that did not run and is not
+  listed as ``skip`` fails the target, and so does a ``fails`` line without a pin.
 - Lines and branches: hit and total per file of ``rtl/kh_ifu.f`` and summed, after the
   exclusions. A line counts once however many instances and runs reach it, and is hit when any of
   them executes it. A branch is one arm of an ``if``, ``case`` or ``?:`` in the source, hit when any
@@ -819,6 +856,6 @@ Reading the report
   did not redo keeps the times of its last build.
 
 The target fails when the summed line or branch figure is below 90 %, when a cover point is never
-hit and not listed, when a run fails and is not listed, and when a run leaves no coverage data or
+hit and not listed, when a run fails other than as pinned, and when a run leaves no coverage data or
 times, a passing top-level run prints no cover point line, a data line cannot be parsed or a rule
 matches nothing. The verdict is the last line.
