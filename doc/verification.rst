@@ -695,8 +695,8 @@ so the CPU time of the build (verilation and C++ compile, user and system) is th
      - 24 MB
 
 A Verilator run goes on past an error to the testbench's own verdict, as in ``make test``, because
-``+verilator+error+limit`` is raised, so every failure prints its line. A run that passed or failed
-as pinned leaves coverage data, and its data counts in the figures.
+``+verilator+error+limit`` is raised, so it prints every failure that the testbench reports. A run
+that passed or failed as pinned leaves coverage data, and its data counts in the figures.
 
 The target lives in ``dv/coverage/coverage.mk``, which the Makefile includes. It builds one binary a
 testbench under ``build/coverage`` (``top`` and ``unit_NAME``), runs each test into
