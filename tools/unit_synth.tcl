@@ -52,8 +52,14 @@ puts "unit_synth.tcl: reading [llength $sources] sources for $top"
 read_rtl -top $top {*}$sources
 link_design
 
-# Constraints, synthesis and the stages that guide the equivalence check
-read_sdc [setting SYNTH_SDC]
+# Constraints. The layout SDC is sourced, not read with read_sdc, because read_sdc only warns
+# (SDC-002) on a line that fails, and a port budget that is not applied must stop the run. The
+# SDC finds its budget table as it does in the flow, by DESIGN_DIR and DESIGN_NAME.
+set ::env(DESIGN_NAME) $top
+set ::env(DESIGN_DIR) [file dirname [file normalize [setting SYNTH_SDC]]]
+source [setting SYNTH_SDC]
+
+# Synthesis and the stages that guide the equivalence check
 synthesize -effort [setting SYNTH_EFFORT] -stages $out/stages
 write_netlist -noattr $out/$top.v
 
