@@ -55,6 +55,7 @@ help:
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
 	@echo "make pnr            layout of every unit, or PNR_UNIT='ftq ...', with equivalence and a summary"
 	@echo "make pnr-summary    the summary of the units' last layout runs"
+	@echo "make pnr-budgets    write the units' port budgets (syn/pnr/budgets/) from rtl/kh_ifu.sv"
 	@echo "make netlist-sim    the synthesized netlist of $(TOP) in a kernel test and a test of its outputs"
 	@echo "                    after reset from unknown state (long, not in CI)"
 	@echo "make netlist-sim-planted   the reset test on a copy of the netlist with a planted bug, which must fail"
@@ -302,7 +303,7 @@ PNR_PLATFORM   := asap7
 PNR_WORK        = $(abspath $(PNR_DIR))/$*
 PNR_ROUTED      = $(PNR_WORK)/layout/results/$(PNR_PLATFORM)/kh_$*/base/6_final.v
 
-.PHONY: pnr pnr-summary $(PNR_UNITS:%=pnr-%)
+.PHONY: pnr pnr-summary pnr-budgets $(PNR_UNITS:%=pnr-%)
 
 # Large units first, so that a parallel make ends sooner
 pnr: $(addprefix pnr-,$(filter $(PNR_UNIT),$(PNR_BY_SIZE)) $(filter-out $(PNR_BY_SIZE),$(PNR_UNIT)))
@@ -313,7 +314,13 @@ pnr-summary:
 	@mkdir -p $(PNR_DIR)
 	@python3 scripts/pnr_summary.py --dir $(PNR_DIR) --units '$(PNR_UNIT)' | tee $(PNR_DIR)/summary.txt
 
+# Port budgets of every unit, from the connections of the top level and the hand-written splits
+pnr-budgets:
+	@python3 scripts/unit_budgets.py
+
+# A unit is laid out only under budgets that match the top level as it is now
 $(PNR_UNITS:%=pnr-%): pnr-%:
+	@python3 scripts/unit_budgets.py --check
 	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
 	@source=$$(git rev-parse --short HEAD); \
 	if [ -n "$$(git status --porcelain -- rtl syn)" ]; then source="$$source with local changes"; fi; \

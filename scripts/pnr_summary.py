@@ -97,6 +97,18 @@ def read_wall(path):
     return seconds
 
 
+BUDGET_LINE = re.compile(r"kh_pnr\.sdc: budgets applied to (\d+) of (\d+) port bits of (\w+)")
+
+
+def read_budgets(path, top):
+    """Port bits under a budget, from the line that the SDC prints once it has applied them."""
+    counts = {int(match.group(1)) for match in BUDGET_LINE.finditer(read_text(path))
+              if match.group(3) == top and match.group(1) == match.group(2)}
+    if len(counts) != 1:
+        raise ReportError(f"{path}: no single line that the budgets of all ports of {top} were applied")
+    return counts.pop()
+
+
 def summarize(unit_dir, unit):
     top = f"kh_{unit}"
     reports = unit_dir / "layout" / "reports" / PLATFORM / top / "base"
@@ -106,6 +118,10 @@ def summarize(unit_dir, unit):
     row = {"unit": unit}
     row["source"] = read_text(unit_dir / "source.txt").strip()
     row.update(parse_unit_checks(reports / "6_unit_checks.rpt"))
+    logs = unit_dir / "layout" / "logs" / PLATFORM / top / "base"
+    row["ports"] = read_budgets(unit_dir / "synth.log", top)
+    if read_budgets(logs / "1_synth.log", top) != row["ports"]:
+        raise ReportError(f"synthesis and layout budgeted different port counts of {top}")
     row["drc"] = count_drc(reports / "5_route_drc.rpt")
     row["equivalence"] = read_equivalence(unit_dir / "equivalence" / "equivalence.result")
     row["wall_minutes"] = read_wall(unit_dir / "wall_seconds.txt") / 60.0
@@ -141,7 +157,7 @@ def main():
         print("pnr summary: no units named")
         return 1
 
-    header = ["unit", "cells", "macros", "unrouted", "DRC"]
+    header = ["unit", "ports", "cells", "macros", "unrouted", "DRC"]
     header += [f"{key} {corner}" for corner in CORNERS for key in ("setup", "hold")]
     header += ["equivalence", "wall min", "source"]
     rows = []
@@ -155,7 +171,7 @@ def main():
             rows.append([unit] + ["-"] * (len(header) - 1))
             continue
         problems += [f"{unit}: {finding}" for finding in violations(row)]
-        cells = [row["unit"], str(row["cells"]), str(row["macros"]), str(row["unrouted"]),
+        cells = [row["unit"], str(row["ports"]), str(row["cells"]), str(row["macros"]), str(row["unrouted"]),
                  str(row["drc"])]
         cells += [f"{row[f'{key}_{corner}']:.2f}" for corner in CORNERS for key in ("setup", "hold")]
         cells += [row["equivalence"], f"{row['wall_minutes']:.1f}", row["source"]]

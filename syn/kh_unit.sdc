@@ -3,7 +3,9 @@
 # ASAP7's library time unit is the picosecond
 set clock_period 2500.0
 
-# Unit inputs come from the registers of a neighbouring unit, and its outputs feed that unit's logic
+# Flat shares for a module inside a layout unit (kh_tage, kh_itc) synthesized alone by make synth.
+# They are a quick check of that module's own paths, not budgets that add up with its neighbours;
+# the layout units take theirs from syn/pnr/budgets/.
 set input_delay_max_fraction  0.20
 set input_delay_min_fraction  0.10
 set output_delay_max_fraction 0.40

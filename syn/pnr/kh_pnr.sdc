@@ -3,23 +3,57 @@
 # ASAP7's library time unit is the picosecond
 set clock_period 2500.0
 
-# Port budgets as shares of the period. A unit's inputs come from the registers of a neighbouring
-# unit and its outputs feed that unit's logic, so an output gets the larger share.
-set input_delay_max_share  0.20
-set input_delay_min_share  0.10
-set output_delay_max_share 0.40
-set output_delay_min_share -0.02
-
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Inputs, the reset among them, because the SoC releases it synchronously
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [expr {$input_delay_max_share * $clock_period}] $data_inputs
-set_input_delay -clock clk -min [expr {$input_delay_min_share * $clock_period}] $data_inputs
+# Read the unit's port budgets, written from kh_ifu.sv by scripts/unit_budgets.py
+set budget_file [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NAME).txt]
+set budget_channel [open $budget_file r]
+set budget_lines [split [read $budget_channel] "\n"]
+close $budget_channel
 
-# Outputs: a negative minimum is the receiving register's hold time
-set_output_delay -clock clk -max [expr {$output_delay_max_share * $clock_period}] [all_outputs]
-set_output_delay -clock clk -min [expr {$output_delay_min_share * $clock_period}] [all_outputs]
+# Apply each budget; a row that names no port is an error
+set budgeted [dict create]
+foreach line $budget_lines {
+  if {[string trim $line] eq "" || [string index [string trim $line] 0] eq "#"} {
+    continue
+  }
+  lassign $line port direction max_share min_share
+  set ports [get_ports -quiet $port]
+  if {[llength $ports] == 0} {
+    error "kh_pnr.sdc: $budget_file names $port, which $::env(DESIGN_NAME) does not have"
+  }
+  set max_delay [expr {$max_share * $clock_period}]
+  set min_delay [expr {$min_share * $clock_period}]
+  if {$direction eq "input"} {
+    set_input_delay -clock clk -max $max_delay $ports
+    set_input_delay -clock clk -min $min_delay $ports
+  } elseif {$direction eq "output"} {
+    set_output_delay -clock clk -max $max_delay $ports
+    set_output_delay -clock clk -min $min_delay $ports
+  } else {
+    error "kh_pnr.sdc: $budget_file gives $port the direction '$direction'"
+  }
+  dict set budgeted $port $direction
+}
+
+# Stop on a port without a budget, so that no port is left untimed
+set unbudgeted {}
+set port_count 0
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name eq "clk"} {
+    continue
+  }
+  incr port_count
+  regsub {\[[0-9]+\]$} $name {} base
+  if {![dict exists $budgeted $base]} {
+    lappend unbudgeted $name
+  }
+}
+if {[llength $unbudgeted] > 0} {
+  error "kh_pnr.sdc: [llength $unbudgeted] ports of $::env(DESIGN_NAME) have no budget: [lrange $unbudgeted 0 19]"
+}
+puts "kh_pnr.sdc: budgets applied to $port_count of $port_count port bits of $::env(DESIGN_NAME)"
 
 # The reset net has no buffers until placement repairs it, so only data pins are timed before
 # then. The layout takes this exception back after clock tree synthesis.
