@@ -30,6 +30,10 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Repair hold to 10 ps past zero. Without a margin, the hold repair of kh_align ended 0.9 ps short
+# on an output after extraction.
+export HOLD_SLACK_MARGIN = 10
+
 # Take the reset exception back once the clock tree is built, and report every unit alike
 export POST_CTS_TCL          = $(PNR_CONFIG_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
