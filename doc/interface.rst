@@ -646,10 +646,10 @@ particular:
   defined value.
 - Compressed encodings that the C extension reserves are illegal: the all-zero halfword, C.ADDI4SPN
   with a zero immediate, C.ADDIW with rd x0, C.ADDI16SP and C.LUI with a zero immediate, C.LWSP and
-  C.LDSP with rd x0, C.JR with rs1 x0, quadrant 0 funct3 100, and quadrant 1 funct3 100 with bit 12 set
-  and bits 6:5 equal to 10 or 11. The encodings that the C extension calls HINTs are legal and decode to
-  their expansion (for example C.ADDI with rd x0 is ``addi x0, x0, imm``, and C.SRLI with a zero shift
-  amount is ``srli rd, rd, 0``).
+  C.LDSP with rd x0, C.JR with rs1 x0, quadrant 0 funct3 100, and quadrant 1 funct3 100 with bits 11:10
+  equal to 11, bit 12 set and bits 6:5 equal to 10 or 11. The encodings that the C extension calls
+  HINTs are legal and decode to their expansion (for example C.ADDI with rd x0 is ``addi x0, x0, imm``,
+  and C.SRLI with a zero shift amount is ``srli rd, rd, 0``).
 
 Expansion of compressed instructions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -710,7 +710,8 @@ The prediction pipeline writes fetch blocks into a 16-entry fetch target queue (
 the FTQ entry of its block in ``ftq_index``. A block covers at most 32 bytes and two windows. Without
 predictors every block runs from its start PC to the end of its start window, and the next block
 starts there. ``last_in_block`` marks the last instruction of a block. A straddling instruction
-belongs to the block of its first halfword.
+belongs to the block of its first halfword. A taken transfer whose target is its own fall-through
+may end its block or not.
 
 The back end frees FTQ entries with the commit port. ``be_ifu_commit_ftq_index`` names the youngest
 entry with no uncommitted uop, and every entry up to and including it is freed. The back end sends
@@ -762,10 +763,11 @@ Redirects
      - 1
      - Also flush the micro-op cache
 
-A mispredict redirect names a delivered instruction X, which commits. The block keeps every FTQ
-entry up to X's, cuts X's entry after X, discards everything younger in every queue, and restarts at
-``target``. The back end must send the mispredict no later than the commit update that frees X's
-entry. In the cycle of a mispredict, a commit update is taken only up to X's entry.
+A mispredict redirect names a delivered instruction X, which commits. X can be any delivered
+instruction, also one whose successor was right. The block keeps every FTQ entry up to X's, cuts X's
+entry after X, discards everything younger in every queue, and restarts at ``target``. The back end
+must send the mispredict no later than the commit update that frees X's entry. In the cycle of a
+mispredict, a commit update is taken only up to X's entry.
 
 A flush redirect discards everything, frees every FTQ entry and restarts at ``target``. The back end
 sends a flush for exceptions, interrupts, xRET, FENCE.I, SFENCE.VMA and satp writes. It must set
@@ -804,7 +806,7 @@ with a mispredict naming the transfer. A trap uop is followed by nothing until t
 redirects.
 
 Errors in the predictor arrays and the micro-op cache never change the uop stream, only its timing.
-For the first 1,025 cycles after reset the block clears its predictor arrays and fetches without
+For the first 1,024 cycles after reset the block clears its predictor arrays and fetches without
 prediction (``STATUS.INIT_DONE`` is low). You can write ``CONTROL.PREDICT_ENABLE`` and
 ``CONTROL.UCACHE_ENABLE`` at any time. They change the timing and the ``pred_taken`` and
 ``pred_target`` fields, never the instruction stream.
@@ -845,8 +847,10 @@ Setting a bit that was clear queues one event for that pair when the severity is
 ``CONTROL.EVENT_ENABLE``. A pair already queued is not queued again, and an unsent event whose bit
 software clears is dropped. The block presents the queued event of highest severity, and among
 those the lowest source, on ``ifu_sm_fault`` with ``ifu_sm_fault_valid``, and holds it unchanged
-until ``sm_ifu_fault_ready`` is high. An event is presented two cycles after its bit is set at the
-earliest. A presented event stays until it is taken, even when software clears its bit.
+until ``sm_ifu_fault_ready`` is high. An event is presented at the earliest in the cycle in which
+``ifu_sm_fault_pending`` can first show its bit (for a ``SAFE_CONTROL.REQUEST``, the second cycle
+after its access phase). A presented event stays until it is taken, even when software clears its
+bit.
 
 ``ifu_sm_fault_pending`` is high while any sticky bit of a severity enabled in
 ``CONTROL.PENDING_ENABLE`` is set. It follows the sticky bits one cycle later. ``ifu_sm_safe_state``
@@ -1009,5 +1013,5 @@ cycle, or states that the order is free.
    * - A W1C of a sticky bit in the cycle its event is chosen
      - The event is still presented
    * - ``sm_ifu_fault_ready`` and a new fault
-     - The presented event is taken, and the new one is queued and presented two cycles after its
-       bit is set at the earliest
+     - The presented event is taken, and the new one is queued and presented at the earliest in the
+       cycle in which ``ifu_sm_fault_pending`` can first show its bit
