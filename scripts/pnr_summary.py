@@ -101,12 +101,15 @@ BUDGET_LINE = re.compile(r"kh_pnr\.sdc: budgets applied to (\d+) of (\d+) port b
 
 
 def read_budgets(path, top):
-    """Port bits under a budget, from the line that the SDC prints once it has applied them."""
-    counts = {int(match.group(1)) for match in BUDGET_LINE.finditer(read_text(path))
-              if match.group(3) == top and match.group(1) == match.group(2)}
+    """Budgeted and total port bits, from the line that the SDC prints once it has applied them."""
+    counts = {(int(match.group(1)), int(match.group(2))) for match in BUDGET_LINE.finditer(read_text(path))
+              if match.group(3) == top}
     if len(counts) != 1:
-        raise ReportError(f"{path}: no single line that the budgets of all ports of {top} were applied")
-    return counts.pop()
+        raise ReportError(f"{path}: {len(counts)} different lines on the budgets of {top}, not one")
+    budgeted, total = counts.pop()
+    if total == 0 or budgeted != total:
+        raise ReportError(f"{path}: budgets on {budgeted} of {total} port bits of {top}")
+    return total
 
 
 def summarize(unit_dir, unit):

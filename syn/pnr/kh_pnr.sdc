@@ -5,6 +5,14 @@ set clock_period 2500.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Margin for what no unit run times: the skew between the clock pins of two units and the top-level
+# wire between their pins. Every port path loses it, so a signal between units keeps twice the
+# figure between driver and reader, and a block port keeps it between block pin and unit pin.
+set setup_uncertainty 50.0
+set hold_uncertainty  20.0
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+
 # Read the unit's port budgets, written from kh_ifu.sv by scripts/unit_budgets.py
 set budget_file [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NAME).txt]
 set budget_channel [open $budget_file r]
@@ -39,6 +47,7 @@ foreach line $budget_lines {
 # Stop on a port without a budget, so that no port is left untimed
 set unbudgeted {}
 set port_count 0
+set budgeted_count 0
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
   if {$name eq "clk"} {
@@ -46,14 +55,16 @@ foreach port [concat [all_inputs] [all_outputs]] {
   }
   incr port_count
   regsub {\[[0-9]+\]$} $name {} base
-  if {![dict exists $budgeted $base]} {
+  if {[dict exists $budgeted $base]} {
+    incr budgeted_count
+  } else {
     lappend unbudgeted $name
   }
 }
 if {[llength $unbudgeted] > 0} {
   error "kh_pnr.sdc: [llength $unbudgeted] ports of $::env(DESIGN_NAME) have no budget: [lrange $unbudgeted 0 19]"
 }
-puts "kh_pnr.sdc: budgets applied to $port_count of $port_count port bits of $::env(DESIGN_NAME)"
+puts "kh_pnr.sdc: budgets applied to $budgeted_count of $port_count port bits of $::env(DESIGN_NAME)"
 
 # The reset net has no buffers until placement repairs it, so only data pins are timed before
 # then. The layout takes this exception back after clock tree synthesis.
