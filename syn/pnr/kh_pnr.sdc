@@ -6,12 +6,10 @@ set clock_period 2500.0
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Margin for what no unit run times: the skew between the clock pins of two units and the top-level
-# wire between their pins. Every port path loses it, so a signal between units keeps twice the
-# figure between driver and reader, and a block port keeps it between block pin and unit pin.
-set setup_uncertainty 50.0
-set hold_uncertainty  20.0
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+# wire between their pins. Every port path loses it, while paths inside the unit keep the clock tree
+# they are timed with, so the margin goes on the port delays rather than on the clock.
+set setup_margin 50.0
+set hold_margin  20.0
 
 # Read the unit's port budgets, written from kh_ifu.sv by scripts/unit_budgets.py
 set budget_file [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NAME).txt]
@@ -30,8 +28,8 @@ foreach line $budget_lines {
   if {[llength $ports] == 0} {
     error "kh_pnr.sdc: $budget_file names $port, which $::env(DESIGN_NAME) does not have"
   }
-  set max_delay [expr {$max_share * $clock_period}]
-  set min_delay [expr {$min_share * $clock_period}]
+  set max_delay [expr {$max_share * $clock_period + $setup_margin}]
+  set min_delay [expr {$min_share * $clock_period - $hold_margin}]
   if {$direction eq "input"} {
     set_input_delay -clock clk -max $max_delay $ports
     set_input_delay -clock clk -min $min_delay $ports
