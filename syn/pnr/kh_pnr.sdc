@@ -5,6 +5,12 @@ set clock_period 2500.0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Margin for what no unit run times: the skew between the clock pins of two units and the top-level
+# wire between their pins. Every port path loses it, while paths inside the unit keep the clock tree
+# they are timed with, so the margin goes on the port delays rather than on the clock.
+set setup_margin 50.0
+set hold_margin  20.0
+
 # Read the unit's port budgets, written from kh_ifu.sv by scripts/unit_budgets.py
 set budget_file [file join $::env(DESIGN_DIR) budgets $::env(DESIGN_NAME).txt]
 set budget_channel [open $budget_file r]
@@ -22,8 +28,8 @@ foreach line $budget_lines {
   if {[llength $ports] == 0} {
     error "kh_pnr.sdc: $budget_file names $port, which $::env(DESIGN_NAME) does not have"
   }
-  set max_delay [expr {$max_share * $clock_period}]
-  set min_delay [expr {$min_share * $clock_period}]
+  set max_delay [expr {$max_share * $clock_period + $setup_margin}]
+  set min_delay [expr {$min_share * $clock_period - $hold_margin}]
   if {$direction eq "input"} {
     set_input_delay -clock clk -max $max_delay $ports
     set_input_delay -clock clk -min $min_delay $ports
@@ -39,6 +45,7 @@ foreach line $budget_lines {
 # Stop on a port without a budget, so that no port is left untimed
 set unbudgeted {}
 set port_count 0
+set budgeted_count 0
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
   if {$name eq "clk"} {
@@ -46,14 +53,16 @@ foreach port [concat [all_inputs] [all_outputs]] {
   }
   incr port_count
   regsub {\[[0-9]+\]$} $name {} base
-  if {![dict exists $budgeted $base]} {
+  if {[dict exists $budgeted $base]} {
+    incr budgeted_count
+  } else {
     lappend unbudgeted $name
   }
 }
 if {[llength $unbudgeted] > 0} {
   error "kh_pnr.sdc: [llength $unbudgeted] ports of $::env(DESIGN_NAME) have no budget: [lrange $unbudgeted 0 19]"
 }
-puts "kh_pnr.sdc: budgets applied to $port_count of $port_count port bits of $::env(DESIGN_NAME)"
+puts "kh_pnr.sdc: budgets applied to $budgeted_count of $port_count port bits of $::env(DESIGN_NAME)"
 
 # The reset net has no buffers until placement repairs it, so only data pins are timed before
 # then. The layout takes this exception back after clock tree synthesis.
