@@ -560,3 +560,67 @@ the table, and ``doc/units/prediction.rst`` describes the result.
      - ``predict_quality`` runs with periodic BIST again and passes with the fixed index.
        ``predict_quality_bist_off`` is a new run of the same program without periodic BIST.
      - ``predict_quality``, ``predict_quality_bist_off``
+
+Review of the layout port budgets
+---------------------------------
+
+The per-port budgets of the unit layouts (README, section Layout) were reviewed from the generator,
+the split table, the generated tables and the SDC, before the final layouts were run. The review
+computed the register-to-register budget of each net kind end to end and tried the generator on
+edited copies of the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - On every signal between units the driver's share and the reader's share added up to exactly
+       the period, so the top-level wire between the two unit pins had no time. A block port had
+       the external 40% and the unit's 60%, with nothing for the wire from the block pin.
+     - High
+     - ``kh_pnr.sdc`` adds 50 ps to every maximum port delay, so a signal between units keeps
+       100 ps and a block port 50 ps for the wire and the skew of P2.
+     - ``make pnr`` (every port path of every unit)
+   * - P2
+     - The skew between the clock pins of two units was neither budgeted nor stated. Hold on every
+       signal between units had no margin, because the driver's guaranteed earliest change equalled
+       the reader's assumed earliest arrival.
+     - High
+     - ``kh_pnr.sdc`` takes 20 ps off every minimum port delay, so a signal between units keeps
+       40 ps for hold. The README states the skew (40 ps) and the wire delay that the top level
+       must hold.
+     - ``make pnr``. The top level's clock tree is not built, so the skew limit is not checked
+   * - P3
+     - The cells of the top level (the safe-state synchronizer, the flush AND and OR, the fill AND)
+       are timed by no layout run.
+     - High
+     - Not changed. ``make synth`` times them in the flat block with an ideal clock.
+     - Known issue ``pnr_top_level_cells``
+   * - P4
+     - The README still gave every unit port the earlier flat shares.
+     - Medium
+     - The Layout section describes the tables, the glue and reset shares, the hold share and the
+       margin.
+     - No test, nothing to cover
+   * - P5
+     - One glue share covered the two gate levels of the back end's cache flush.
+     - Low
+     - Each gate level of the top level gets 4%, and the reset 8% for its buffer tree.
+     - ``make pnr-budgets`` and the table check of ``.ci/run``
+   * - P6
+     - The generator passed top-level logic it does not parse (an added ``always_ff``, an instance
+       of another module, an assign to a slice), so a signal could go without a budget.
+     - Low
+     - The generator stops on every statement it cannot map to drivers and readers, on a clock pin
+       not tied to ``clk`` and on a signal without a driver and a reader.
+     - Fifteen edited copies of the top level, each refused; they are not a committed test
+   * - P7
+     - The SDC printed its port count twice, so the summary's count check could not fail.
+     - Low
+     - The SDC prints budgeted port bits against all port bits, and the summary compares them.
+     - ``make pnr-summary``
