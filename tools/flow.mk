@@ -94,3 +94,17 @@ SIM_CELL_MODELS    = $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/asap7sc
 # $(call sim_netlist_run,NETLIST,FILE_LIST,TOP,SEED,EXTRA): FILE_LIST holds the models and the testbench
 sim_netlist_run = $(SIM) sim $(SIM_FLAGS) -nospecify --timescale 1ns/1ps $(addprefix -v ,$(SIM_CELL_MODELS)) $(1) -f $(2) \
   --top $(3) --seed $(4) $(5)
+
+# Timing of the assembled block: the top level is synthesized with the layout units as black boxes,
+# and laypnr times it with the units' routed netlists and parasitics
+PNR_TOP_SYNTH_SCRIPT = $(CURDIR)/tools/top_synth.tcl
+PNR_TOP_THREADS     ?= 2
+
+# $(call pnr_top_synth,TOP,FILE_LIST,SDC,RESET,BOXES,OUT_DIR): SDC and OUT_DIR are absolute
+pnr_top_synth = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_SDC='$(3)' SYNTH_RESET='$(4)' \
+  SYNTH_BOXES='$(5)' SYNTH_OUT='$(6)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' \
+  SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+  SYNTH_THREADS='$(PNR_TOP_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' $(SYNTH) $(PNR_TOP_SYNTH_SCRIPT)
+
+# $(call pnr_top_timing,SCRIPT): an OpenROAD Tcl script, with its settings in the environment
+pnr_top_timing = $(PNR) -no_init -no_splash -exit -threads $(PNR_TOP_THREADS) $(1)
