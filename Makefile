@@ -60,6 +60,7 @@ help:
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
 	@echo "make pnr            layout of every unit, or PNR_UNIT='ftq ...', with equivalence and a summary"
 	@echo "make pnr-summary    the summary of the units' last layout runs"
+	@echo "make pnr-top        timing of the assembled $(TOP) from the unit layouts, report in $(PNR_DIR)/top/summary.txt"
 	@echo "make pnr-budgets    write the units' port budgets (syn/pnr/budgets/) from rtl/kh_ifu.sv"
 	@echo "make netlist-sim    the synthesized netlist of $(TOP) in a kernel test and a test of its outputs"
 	@echo "                    after reset from unknown state (long, not in CI)"
@@ -309,7 +310,7 @@ PNR_PLATFORM   := asap7
 PNR_WORK        = $(abspath $(PNR_DIR))/$*
 PNR_ROUTED      = $(PNR_WORK)/layout/results/$(PNR_PLATFORM)/kh_$*/base/6_final.v
 
-.PHONY: pnr pnr-summary pnr-budgets $(PNR_UNITS:%=pnr-%)
+.PHONY: pnr pnr-summary pnr-budgets pnr-top $(PNR_UNITS:%=pnr-%)
 
 # Large units first, so that a parallel make ends sooner
 pnr: $(addprefix pnr-,$(filter $(PNR_UNIT),$(PNR_BY_SIZE)) $(filter-out $(PNR_BY_SIZE),$(PNR_UNIT)))
@@ -348,6 +349,34 @@ $(PNR_UNITS:%=pnr-%): pnr-%:
 	  > $(PNR_WORK)/equivalence.log 2>&1 || true; \
 	echo "equivalence $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt; \
 	echo "pnr: $* $$(cat $(PNR_WORK)/equivalence/equivalence.result)"
+
+# Timing of the assembled block from the routed units, at both corners under the block's own SDC.
+# PNR_TOP_BUILD names another folder of unit layouts.
+PNR_TOP_BUILD  ?= $(PNR_DIR)
+PNR_TOP_DIR    := $(PNR_DIR)/top
+PNR_TOP_CORNERS := WC BC
+PNR_TOP_PATHS  ?= 5000
+PNR_TOP_FLOW    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_TOP=kh_bpu PNR_NETLIST=/dev/null WORK_HOME=$(abspath $(PNR_TOP_DIR))/flow
+
+pnr-top:
+	@rm -rf $(PNR_TOP_DIR); mkdir -p $(PNR_TOP_DIR)
+	@echo "pnr-top: synthesis of $(TOP) with the units as boxes"; \
+	$(call pnr_top_synth,$(TOP),$(RTL_LIST),$(abspath syn/kh_ifu.sdc),$(PNR_RESET),$(PNR_UNITS:%=kh_%),$(abspath $(PNR_TOP_DIR))/synth) \
+	  > $(PNR_TOP_DIR)/synth.log 2>&1 || echo "pnr-top: synthesis failed, see $(PNR_TOP_DIR)/synth.log"
+	@for corner in $(PNR_TOP_CORNERS); do \
+	  libs=$$($(PNR_TOP_FLOW) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  echo "pnr-top: timing at $$corner"; \
+	  PNR_TOP=$(TOP) PNR_TOP_CORNER=$$corner PNR_TOP_LIBS="$$libs" PNR_TOP_UNITS='$(PNR_UNITS)' \
+	  PNR_TOP_BUILD=$(abspath $(PNR_TOP_BUILD)) PNR_TOP_PLATFORM=$(PNR_PLATFORM) \
+	  PNR_TOP_OUT=$(abspath $(PNR_TOP_DIR)) PNR_TOP_PATH_COUNT=$(PNR_TOP_PATHS) \
+	  PNR_TOP_NETLIST=$(abspath $(PNR_TOP_DIR))/synth/$(TOP).v PNR_TOP_SDC=$(abspath syn/kh_ifu.sdc) \
+	  PNR_TOP_RESET_TCL=$(abspath syn/pnr/reset_timing.tcl) \
+	  $(call pnr_top_timing,$(abspath syn/pnr/top_timing.tcl)) > $(PNR_TOP_DIR)/timing_$$corner.log 2>&1 \
+	  || echo "pnr-top: timing at $$corner failed, see $(PNR_TOP_DIR)/timing_$$corner.log"; \
+	done
+	@python3 scripts/pnr_top_summary.py --dir $(PNR_TOP_DIR) --layouts $(PNR_TOP_BUILD) \
+	  --units '$(PNR_UNITS)' --corners '$(PNR_TOP_CORNERS)' | tee $(PNR_TOP_DIR)/summary.txt
 
 # Netlist simulation of the whole block, synthesized as make synth does it: a kernel test with the
 # reference model checking every uop, and a test that every control output is known once reset ends
