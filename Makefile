@@ -356,6 +356,9 @@ PNR_TOP_BUILD  ?= $(PNR_DIR)
 PNR_TOP_DIR    := $(PNR_DIR)/top
 PNR_TOP_CORNERS := WC BC
 PNR_TOP_PATHS  ?= 5000
+
+# The flow names the Liberty files of each corner. Its configuration needs a unit, and any unit
+# gives the same files.
 PNR_TOP_FLOW    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_TOP=kh_bpu PNR_NETLIST=/dev/null WORK_HOME=$(abspath $(PNR_TOP_DIR))/flow
 
