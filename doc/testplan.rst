@@ -93,7 +93,7 @@ L1I and iTLB
 ~~~~~~~~~~~~
 
 Both models take requests with a random ``ready``, queue them and answer in request order, one answer
-per cycle, each after a random latency of 1 to N cycles counted from the cycle the request was taken.
+per cycle, each after a random latency of M to N cycles counted from the cycle the request was taken.
 The L1I answers with ``kh_ref_pkg::l1i_read()`` at the answer time, which uses up transient faults,
 and the iTLB with ``kh_ref_pkg::translate()``. While a response is not valid its payload is random, so
 a design that samples it outside ``valid`` fails. The L1I model also sends eviction notices for random
@@ -220,6 +220,10 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
    * - Plusarg
      - Default
      - Meaning
+   * - ``+l1i_min_latency``, ``+itlb_min_latency``
+     - 1, 1
+     - Shortest response latency in cycles. A test that gives both bounds the same value gets a
+       fixed latency
    * - ``+l1i_max_latency``, ``+itlb_max_latency``
      - 6, 4
      - Longest response latency in cycles
