@@ -61,6 +61,8 @@ later fetch.
        restart path
    * - ``dv/tb/kh_interface_tests.sv``, ``kh_interface_more_tests.sv``
      - Tests of requests that meet and of port rules that no other test checks
+   * - ``dv/tb/kh_hot_loop_tests.sv``
+     - Hot-loop test of the micro-op cache share
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -685,6 +687,15 @@ Test plan
      - ``ucache_long_blocks``
      - 18 loops of 1 to 3 windows holding 7 to 16 uops each (every count laid out), run 3 to 12 times
        in four rounds; the cache must deliver uops
+   * - Hot loop from the micro-op cache
+     - ``hot_loop_100_*``
+     - 100 straight instructions from 0x8000_0000, 8 of them compressed at slots drawn from the seed
+       with at most 9 in a window, a BNE at 0x8000_0180 taken in 4,999 passes of 5,000 and a JAL
+       back. iTLB latency 2 and L1I latency 3, both always ready, rename always ready and commit 2 to
+       8 cycles after delivery. The loop runs from reset and again after each of three flushes to
+       0x8000_0000 with ``cache_flush``. In each run, at least 85 % of the uops counted by
+       ``DECODE_UOPS`` and ``CACHE_UOPS`` (read over APB) in the 3,000 cycles after a warm-up of
+       2,000 cycles must come from the micro-op cache. Every uop is checked by the reference model
    * - Path switches with redirects in flight
      - ``ucache_path_switch``
      - The ``loops`` program with random flushes, and a flush at 20 % of the path switches; switches
