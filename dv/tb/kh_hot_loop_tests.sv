@@ -19,6 +19,7 @@ module kh_hot_loop_tests
   localparam int unsigned BODY_COUNT = 100;
   localparam int unsigned BODY_BYTES = 384;
   localparam int unsigned COMPRESSED_COUNT = (4 * BODY_COUNT - BODY_BYTES) / 2;
+  localparam int unsigned LOOP_WINDOWS = BODY_BYTES / WINDOW_BYTES + 1;
   localparam int unsigned WINDOW_LIMIT = 9;
   localparam int unsigned LAYOUT_ATTEMPTS = 1000;
   localparam int unsigned TRIP_COUNT = 5000;
@@ -152,6 +153,8 @@ module kh_hot_loop_tests
     int starts[BODY_BYTES / WINDOW_BYTES];
     int unsigned passes = 0;
     uop_t decoded;
+    string compressed_list = "";
+    string count_list = "";
 
     // Body
     if (!draw_lengths(compressed)) begin
@@ -164,10 +167,16 @@ module kh_hot_loop_tests
       body_pc[i] = pc;
       add_slot(pc, draw_plain(pc, compressed[i]), SLOT_PLAIN);
       starts[(pc - LOOP_BASE) / WINDOW_BYTES]++;
-      if (compressed[i]) compressed_count++;
+      if (compressed[i]) begin
+        compressed_count++;
+        compressed_list = {compressed_list, $sformatf(" %h", pc[11:0])};
+      end
       pc += compressed[i] ? 2 : 4;
     end
-    foreach (starts[w]) if (starts[w] > most_in_window) most_in_window = starts[w];
+    foreach (starts[w]) begin
+      if (starts[w] > most_in_window) most_in_window = starts[w];
+      count_list = {count_list, $sformatf(" %0d", starts[w])};
+    end
 
     // Branch and jump
     branch_pc = LOOP_BASE + BODY_BYTES;
@@ -207,6 +216,8 @@ module kh_hot_loop_tests
     end
     $display("program: %0d instructions from %h, %0d compressed, at most %0d in a window, branch at %h, jump at %h",
              BODY_COUNT, LOOP_BASE, compressed_count, most_in_window, branch_pc, jump_pc);
+    $display("program: compressed instructions at offsets%s, instructions in each window%s", compressed_list,
+             count_list);
     $display("program: %0d passes, the branch falling through %0d times", passes, branch_fall_throughs);
   endfunction
 
@@ -240,6 +251,12 @@ module kh_hot_loop_tests
     while (cycle < target_cycle) @(posedge clk);
   endtask
 
+  function automatic int unsigned reads_of(int window);
+    /*verilator no_inline_task*/
+    logic [PA_WIDTH-1:0] pa = pa_of(LOOP_BASE + window * WINDOW_BYTES);
+    return window_reads.exists(pa) ? window_reads[pa] : 0;
+  endfunction
+
   task automatic read_counters(output logic [31:0] decode_uops, output logic [31:0] cache_uops);
     /*verilator no_inline_task*/
     tb.apb.read_data(offset_of("DECODE_UOPS"), decode_uops);
@@ -258,15 +275,19 @@ module kh_hot_loop_tests
     logic [31:0] decode_first, cache_first, decode_last, cache_last;
     longint unsigned committed_first;
     int unsigned flushes_before;
+    int unsigned reads_first[LOOP_WINDOWS];
+    string read_list = "";
     window_t window;
 
     wait_until(start + WARM_UP_CYCLES);
     flushes_before = loop_flushes;
     window.first_cycle = cycle;
     committed_first = committed_uops;
+    foreach (reads_first[w]) reads_first[w] = reads_of(w);
     read_counters(decode_first, cache_first);
     wait_until(start + WARM_UP_CYCLES + MEASURE_CYCLES);
     read_counters(decode_last, cache_last);
+    foreach (reads_first[w]) read_list = {read_list, $sformatf(" %0d", reads_of(w) - reads_first[w])};
 
     window.name = name;
     window.decode_uops = 32'(decode_last - decode_first);
@@ -280,6 +301,7 @@ module kh_hot_loop_tests
              name, window.first_cycle, window.first_cycle + MEASURE_CYCLES, window.decode_uops, window.cache_uops,
              share(window), real'(window.decode_uops + window.cache_uops) / real'(MEASURE_CYCLES),
              real'(window.committed) / real'(MEASURE_CYCLES));
+    $display("measure: %s, L1I reads of the loop's %0d windows from %h:%s", name, LOOP_WINDOWS, LOOP_BASE, read_list);
   endtask
 
   task automatic hot_loop_test();
