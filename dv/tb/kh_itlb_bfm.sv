@@ -56,7 +56,7 @@ module kh_itlb_bfm
 
       // Accept a request
       if (req_valid && req_ready) begin
-        automatic longint unsigned due = cycle + $urandom_range(itlb_max_latency, 1) - 1;
+        automatic longint unsigned due = cycle + $urandom_range(itlb_max_latency, itlb_min_latency) - 1;
         if (due <= last_due && pending.size() > 0) due = last_due + 1;
         entry.vaddr = req_vaddr;
         entry.id = req_id;

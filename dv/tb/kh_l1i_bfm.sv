@@ -84,7 +84,7 @@ module kh_l1i_bfm
 
       // Accept a request
       if (req_valid && req_ready) begin
-        automatic longint unsigned due = cycle + $urandom_range(l1i_max_latency, 1) - 1;
+        automatic longint unsigned due = cycle + $urandom_range(l1i_max_latency, l1i_min_latency) - 1;
         if (due <= last_due && pending.size() > 0) due = last_due + 1;
         entry.paddr = req_paddr;
         entry.id = req_id;

@@ -4,8 +4,10 @@ package kh_tb_pkg;
   import kh_pkg::*;
 
   // Port behaviour knobs
+  int unsigned l1i_min_latency = 1;
   int unsigned l1i_max_latency = 6;
   int unsigned l1i_ready_percent = 80;
+  int unsigned itlb_min_latency = 1;
   int unsigned itlb_max_latency = 4;
   int unsigned itlb_ready_percent = 80;
   int unsigned evict_percent = 0;
@@ -159,8 +161,10 @@ package kh_tb_pkg;
   // Read the knobs that a test line can override
   function automatic void read_knob_plusargs();
     /*verilator no_inline_task*/
+    void'($value$plusargs("l1i_min_latency=%d", l1i_min_latency));
     void'($value$plusargs("l1i_max_latency=%d", l1i_max_latency));
     void'($value$plusargs("l1i_ready_percent=%d", l1i_ready_percent));
+    void'($value$plusargs("itlb_min_latency=%d", itlb_min_latency));
     void'($value$plusargs("itlb_max_latency=%d", itlb_max_latency));
     void'($value$plusargs("itlb_ready_percent=%d", itlb_ready_percent));
     void'($value$plusargs("evict_percent=%d", evict_percent));
@@ -181,6 +185,8 @@ package kh_tb_pkg;
     void'($value$plusargs("switch_flush_percent=%d", switch_flush_percent));
     if (l1i_max_latency < 1) l1i_max_latency = 1;
     if (itlb_max_latency < 1) itlb_max_latency = 1;
+    if (l1i_min_latency < 1 || l1i_min_latency > l1i_max_latency) l1i_min_latency = 1;
+    if (itlb_min_latency < 1 || itlb_min_latency > itlb_max_latency) itlb_min_latency = 1;
     if (mispredict_max_delay < 1) mispredict_max_delay = 1;
     if (l1i_ready_percent < 1) l1i_ready_percent = 1;
     if (itlb_ready_percent < 1) itlb_ready_percent = 1;
@@ -189,8 +195,8 @@ package kh_tb_pkg;
 
   function automatic void print_knobs();
     /*verilator no_inline_task*/
-    $display("knobs: l1i_lat 1..%0d ready %0d%%, itlb_lat 1..%0d ready %0d%%, rename stall %0d%% burst %0d%%",
-             l1i_max_latency, l1i_ready_percent, itlb_max_latency, itlb_ready_percent,
+    $display("knobs: l1i_lat %0d..%0d ready %0d%%, itlb_lat %0d..%0d ready %0d%%, rename stall %0d%% burst %0d%%",
+             l1i_min_latency, l1i_max_latency, l1i_ready_percent, itlb_min_latency, itlb_max_latency, itlb_ready_percent,
              rename_stall_percent, rename_burst_percent);
     $display("knobs: commit latency %0d, mispredict delay 1..%0d, flush %0d/1000, flush pair %0d/1000, target fault %0d/1000",
              commit_latency, mispredict_max_delay, flush_permille, flush_pair_permille,
