@@ -698,6 +698,16 @@ Test plan
        switches. The code is either random (2 to 6 KiB, bare or paged, branches taken 60 to 95 % of
        the time) or the dense loops of ``ucache_long_blocks``, with the ``random`` faults. The
        ``random_*`` tests are unchanged and keep their earlier runs
+   * - Loops that the micro-op cache holds
+     - ``loop_shape_compressed_*``, ``loop_shape_nest_*``, ``loop_shape_errors_*``
+     - Four rounds, each a loop placed at a new address after a flush with ``cache_flush``: 120
+       instructions of which 72 are compressed, a 24-instruction loop inside a 40-instruction one,
+       or 80 full-size instructions with 4 to 6 detected upsets in its lines and tags once it runs
+       from the cache. Each loop ends in a BNE that falls through every 20 to 50 passes to a JAL
+       back (the inner loop's BNE after 3 to 8 passes), with iTLB latency 2, L1I latency 3, rename
+       always ready and commit 2 to 8 cycles after delivery. ``DECODE_UOPS`` and ``CACHE_UOPS``,
+       read over APB for 3,000 cycles after a 2,000-cycle warm-up, must give at least 85 % from the
+       cache in every round
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15

@@ -29,4 +29,5 @@ dv/tb/kh_review_predict_tests.sv
 dv/tb/kh_interface_tests.sv
 dv/tb/kh_interface_more_tests.sv
 dv/tb/kh_cover_tests.sv
+dv/tb/kh_loop_shape_tests.sv
 dv/tb/tb.sv

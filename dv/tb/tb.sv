@@ -342,6 +342,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_loop_shape_tests loop_shape_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // No fetch for a redirect target with a target fault
   always @(posedge clk) begin
     if (rst_n && backend.target_fault_active && ifu_itlb_req_valid
@@ -565,7 +570,7 @@ module tb;
             && !restart_tests.set_knobs(test_name) && !review_tests.set_knobs(test_name)
             && !review_restart_tests.set_knobs(test_name) && !review_predict_tests.set_knobs(test_name)
             && !interface_tests.set_knobs(test_name) && !interface_more_tests.set_knobs(test_name)
-            && !cover_tests.set_knobs(test_name))
+            && !cover_tests.set_knobs(test_name) && !loop_shape_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -615,7 +620,8 @@ module tb;
         else if (review_predict_tests.is_test(test_name)) review_predict_tests.build(test_name);
         else if (!safety_tests.build(test_name) && !reg_tests.build(test_name) && !review_tests.build(test_name)
                  && !review_restart_tests.build(test_name) && !interface_tests.build(test_name)
-                 && !interface_more_tests.build(test_name) && !cover_tests.build(test_name))
+                 && !interface_more_tests.build(test_name) && !cover_tests.build(test_name)
+                 && !loop_shape_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -683,6 +689,7 @@ module tb;
         interface_tests.final_checks(test_name);
         interface_more_tests.final_checks(test_name);
         cover_tests.final_checks(test_name);
+        loop_shape_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -731,6 +738,7 @@ module tb;
     interface_tests.report();
     interface_more_tests.report();
     cover_tests.report();
+    loop_shape_tests.report();
   endfunction
 
   initial begin
@@ -775,6 +783,7 @@ module tb;
         interface_tests.run_events(test_name);
         interface_more_tests.run_events(test_name);
         cover_tests.run_events(test_name);
+        loop_shape_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
              || interface_more_tests.busy || cover_tests.busy) && error_count < max_errors) begin
