@@ -264,8 +264,14 @@ The fill takes the uops that delivery takes from decode, except in a squash cycl
 into lines. A line ends after 6 uops, after the window's last instruction (which may straddle),
 after a ``last_in_block`` uop with ``pred_taken``, and before a uop that does not follow the last one
 sequentially. Trap uops, refetch lanes and ``segment_end_only`` lanes end the line and are never
-cached. The first line that ends in a cycle enters a queue of two lines; a second line ending in the
-same cycle, or a line that finds the queue full, is dropped.
+cached. The first line that ends in a cycle enters a queue of two lines, and a second line ending in
+the same cycle is dropped.
+
+A line is wanted when its entry PC equals the end PC of the last hit that stopped before its block
+end, because it is the line whose absence stopped that hit. A line that finds the queue full is
+dropped, unless it is wanted and the line in the second entry is not. It then takes the second
+entry, and the line it replaces is dropped. The head keeps its entry in every case, because its tag
+read may be under way.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -273,6 +279,12 @@ data bank is free too, the line is written. Otherwise the write waits with its w
 in order: the way that already holds a line with the same entry PC unless the line must move
 (below), the first allowed way with both valid flops clear, the first allowed way whose
 not-recently-used bit is clear, and otherwise the first allowed way.
+
+When the way that holds the same entry PC has both valid flops set and the same tag entry (end
+halfword, count and straddle flag), and the line need not move, the head is skipped as present. It
+leaves the queue in its compare cycle without a write, needing no free tag port or data bank then, and
+counts as the previous line written for the bank rule below, with the bank of the way that holds it.
+A present line therefore costs one free tag-port cycle.
 
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
 both. The fill knows two such predecessors: the previous line written, and the last line of the last
@@ -419,6 +431,8 @@ follow only an accepted hit, taken as a result or by an early routing, and none 
 squash's target, and never together with a result, that a squash empties the pipeline, that every
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
+that a skipped line is held with both valid flops set and the same tag entry in the set that was
+compared, with no write in that cycle,
 that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
@@ -462,8 +476,13 @@ It does not check that every flipped line is reported, because a fill can overwr
 Known limits
 ------------
 
-- The fill writes at most one line every two free tag-port cycles and drops lines beyond its queue
-  of two, so at full decode rate many lines are not cached on their first pass.
+- The fill writes at most one line every two free tag-port cycles, skips a present line in one, and
+  drops lines beyond its queue of two, so at full decode rate many lines are not cached on their
+  first pass. A line is wanted only for the last hit that stopped, so when several hits stop before
+  their lines close, only the last one's line takes precedence in a full queue.
+- A present line is recognised by its tag entry and valid flops, without a code check. A line with a
+  flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
+  only after the next lookup of its set has reported and cleared it.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,

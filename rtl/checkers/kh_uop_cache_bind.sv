@@ -29,6 +29,7 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .notice_valid              (notice_valid),
     .notice_pair               (notice_pair),
     .fill_write                (fill_write),
+    .fill_skip                 (u_fill.head_skip),
     .fill_compare              (fill_compare_q),
     .tag_read_word             (tag_read_word),
     .fill_write_set            (fill_write_set),

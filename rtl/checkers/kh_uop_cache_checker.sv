@@ -40,6 +40,7 @@ module kh_uop_cache_checker
     input logic                                                    notice_valid,
     input logic      [UOP_CACHE_SET_WIDTH-2:0]                     notice_pair,
     input logic                                                    fill_write,
+    input logic                                                    fill_skip,
     input logic                                                    fill_compare,
     input tag_word_t [          TAG_BANKS-1:0][UOP_CACHE_WAYS-1:0] tag_read_word,
     input logic      [UOP_CACHE_SET_WIDTH-1:0]                     fill_write_set,
@@ -340,6 +341,24 @@ module kh_uop_cache_checker
 
   a_one_line_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
+
+  // A skipped line is held unchanged, with both valid flops set, in the set that was compared
+  logic skip_found;
+
+  always_comb begin
+    skip_found = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
+          tag_read_word[fill_write_set[0]][way][TAG_DATA_WIDTH-1:0] ==
+          fill_tag_word[TAG_DATA_WIDTH-1:0]) begin
+        skip_found = 1'b1;
+      end
+    end
+  end
+
+  a_fill_skip_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_skip |-> fill_compare && !fill_write && skip_found);
 
   // A move writes the other bank than its copy's, with no lookup in flight, and clears the copy
   logic [LINE_INDEX_WIDTH-1:0] moved_line;

@@ -70,6 +70,7 @@ module kh_uop_cache_fill
     logic [COUNT_WIDTH-1:0]          count;
     logic [END_WIDTH-1:0]            end_halfword;
     logic [EPOCH_WIDTH-1:0]          epoch;
+    logic                            wanted;
     line_slots_t                     slots;
   } fill_line_t;
 
@@ -126,6 +127,7 @@ module kh_uop_cache_fill
   logic       [DECODE_WIDTH-1:0]                lane_window_end;
   logic       [DECODE_WIDTH-1:0]                lane_taken_end;
   logic       [DECODE_WIDTH-1:0]                lane_follows;
+  logic       [DECODE_WIDTH-1:0]                lane_wanted;
   logic       [DECODE_WIDTH-1:0][ PC_WIDTH-1:0] lane_next_pc;
   logic       [DECODE_WIDTH-1:0][END_WIDTH-1:0] lane_end;
   slot_t      [DECODE_WIDTH-1:0]                lane_slot;
@@ -146,6 +148,9 @@ module kh_uop_cache_fill
     assign lane_next_pc[lane] = uop.pc + (uop.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
     assign lane_window_end[lane] = lane_end[lane] >= WINDOW_END;
     assign lane_taken_end[lane] = uop.last_in_block && uop.pred_taken;
+
+    // A line opened here continues the last hit that stopped before its block end
+    assign lane_wanted[lane] = stop_valid && (uop.pc == stop_end_pc);
 
     // Prediction, trap and block fields are not stored
     assign unused_fields = ^{fill_uop[lane].segment_last, fill_uop[lane].next_pc, uop.ftq_index,
@@ -215,6 +220,7 @@ module kh_uop_cache_fill
             line_f0.window = fill_uop[lane].uop.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
             line_f0.offset = fill_uop[lane].uop.pc[WINDOW_OFFSET_WIDTH-1:1];
             line_f0.epoch = epoch_q;
+            line_f0.wanted = lane_wanted[lane];
           end
           line_f0.slots[line_f0.count] = lane_slot[lane];
           line_f0.count = line_f0.count + 1'b1;
@@ -280,6 +286,8 @@ module kh_uop_cache_fill
   logic                            push;
   logic                            pop;
   logic                            head_drop;
+  logic                            head_skip;
+  logic                            tail_replace;
   logic          [QUEUE_DEPTH-1:0] queue_keep;
   engine_state_e                   engine_q;
   logic          [  WAY_WIDTH-1:0] chosen_way_q;
@@ -289,6 +297,8 @@ module kh_uop_cache_fill
   logic                            choice_move;
   logic          [  WAY_WIDTH-1:0] chosen_old_way_q;
   logic          [  WAY_WIDTH-1:0] choice_old_way;
+  logic                            choice_present;
+  tag_entry_t                      head_entry;
   logic          [  SET_WIDTH-1:0] head_set;
   logic                            last_valid_q;
   logic          [   PC_WIDTH-1:0] last_end_pc_q;
@@ -297,6 +307,10 @@ module kh_uop_cache_fill
   logic          [   PC_WIDTH-1:0] head_end_pc;
 
   assign head = queue_line_q[0];
+
+  // The wanted mark matters only at the tail
+  logic unused_head_wanted;
+  assign unused_head_wanted = head.wanted;
   assign head_set = head.window[SET_WIDTH-1:0];
   assign head_pc = {head.window, head.offset, 1'b0};
   assign head_end_pc = {head.window, {WINDOW_OFFSET_WIDTH{1'b0}}} +
@@ -307,6 +321,11 @@ module kh_uop_cache_fill
       !notice_push &&
       !((push_line_f0.end_halfword > WINDOW_END) &&
         blocked_straddle[push_line_f0.window[SET_WIDTH-1:0]]);
+
+  // Let a wanted line take a full queue's tail from a line that is not wanted. The tail never has
+  // a tag read in progress. The enable leaves out the late push conditions, so a replacing line
+  // that is then not pushed loses the tail, which costs only a refill.
+  assign tail_replace = push_found_f0 && push_line_f0.wanted && !queue_line_q[1].wanted;
 
   always_comb begin
     for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
@@ -325,7 +344,7 @@ module kh_uop_cache_fill
       unique case ({
         queue_keep[1], queue_keep[0]
       })
-        2'b11:   queue_valid_q <= 2'b11;
+        2'b11:   queue_valid_q <= {!tail_replace || push, 1'b1};
         2'b00:   queue_valid_q <= {1'b0, push};
         default: queue_valid_q <= {push, 1'b1};
       endcase
@@ -338,7 +357,7 @@ module kh_uop_cache_fill
     unique case ({
       queue_keep[1], queue_keep[0]
     })
-      2'b11:   ;
+      2'b11:   if (tail_replace) queue_line_q[1] <= push_line_f0;
       2'b01:   queue_line_q[1] <= push_line_f0;
       2'b10: begin
         queue_line_q[0] <= queue_line_q[1];
@@ -370,6 +389,7 @@ module kh_uop_cache_fill
     logic       [     WAYS-1:0] match;
     logic       [     WAYS-1:0] allowed;
     logic       [     WAYS-1:0] used;
+    logic       [     WAYS-1:0] same_line;
     logic       [WAY_WIDTH-1:0] copy_way;
     logic       [WAY_WIDTH-1:0] other_way;
     logic                       after_write;
@@ -388,6 +408,8 @@ module kh_uop_cache_fill
           (entry[index].high == head.window[WINDOW_WIDTH-1:SET_WIDTH]) &&
           (entry[index].offset == head.offset);
       allowed[index] = !constrained || (index[0] != avoid_bank);
+      same_line[index] = match[index] && line_valid_a[head_set*WAYS+index] &&
+          line_valid_b[head_set*WAYS+index] && (entry[index] == head_entry);
     end
     used = line_used[head_set*WAYS+:WAYS];
 
@@ -397,6 +419,7 @@ module kh_uop_cache_fill
     copy_way = way_index(first_way(match));
     choice_old_way = copy_way;
     choice_move = (match != '0) && constrained && (copy_way[0] == avoid_bank);
+    choice_present = ((same_line & first_way(match)) != '0) && !choice_move;
     if (match == '0) begin
       choice_way = pick_way(allowed, present, used);
     end else if (choice_move) begin
@@ -423,10 +446,14 @@ module kh_uop_cache_fill
   assign head_drop = head_stale || (queue_valid_q[0] && notice_head);
 
   // A move waits until no lookup in U1 or U2 can still hit the copy it clears
-  assign write_valid = queue_valid_q[0] && !head_stale && !flush_valid &&
+  assign write_valid = queue_valid_q[0] && !head_stale && !flush_valid && !head_skip &&
       (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]] &&
       !(write_move && lookup_busy);
-  assign pop = write_valid || head_drop;
+  // Pop a head that the set already holds unchanged, in its compare cycle, without a write
+  assign head_skip = queue_valid_q[0] && !head_stale && !flush_valid &&
+      (engine_q == ENGINE_COMPARE) && choice_present;
+
+  assign pop = write_valid || head_drop || head_skip;
 
   assign tag_read = queue_valid_q[0] && !head_stale && (engine_q == ENGINE_IDLE) && tag_port_free;
   assign tag_read_set = head_set;
@@ -481,13 +508,13 @@ module kh_uop_cache_fill
       last_valid_q <= 1'b0;
     end else if (flush_valid) begin
       last_valid_q <= 1'b0;
-    end else if (write_valid) begin
+    end else if (write_valid || head_skip) begin
       last_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_valid) begin
+    if (write_valid || head_skip) begin
       last_end_pc_q <= head_end_pc;
       last_bank_q   <= way[0];
     end
@@ -495,15 +522,15 @@ module kh_uop_cache_fill
 
   // Write data with its codes
   always_comb begin
-    tag_entry_t entry;
-    entry.straddle = head.end_halfword > WINDOW_END;
-    entry.count = head.count;
-    entry.end_halfword = head.end_halfword;
-    entry.high = head.window[WINDOW_WIDTH-1:SET_WIDTH];
-    entry.offset = head.offset;
-    write_tag_word = tag_encode(entry);
-    write_straddle = entry.straddle;
+    head_entry.straddle = head.end_halfword > WINDOW_END;
+    head_entry.count = head.count;
+    head_entry.end_halfword = head.end_halfword;
+    head_entry.high = head.window[WINDOW_WIDTH-1:SET_WIDTH];
+    head_entry.offset = head.offset;
   end
+
+  assign write_tag_word = tag_encode(head_entry);
+  assign write_straddle = head_entry.straddle;
 
   assign write_set = head_set;
   assign write_way = way;
