@@ -172,10 +172,10 @@ window belongs to the same block, is ``block_last`` and has no further instructi
 second case it also takes the ``END_TAKEN`` prediction of the new window when ``end_halfword`` is 1.
 
 A half is held only when a continuing window can follow, that is when the window is not
-``block_last`` or its ``next_pc`` is the next window's base. Otherwise (a predicted taken end inside
-the straddler) the next segment may come from the micro-op cache, and no window would ever join or
-drop the half. The aligner then gives the straddler up at once, and an incomplete lane goes out in
-its place.
+``block_last``, or its ``next_pc`` is the next window's base and ``cache_follows`` is low. Otherwise
+(a predicted taken end inside the straddler, or a window after which the router takes the next block
+from the micro-op cache) no window would ever join or drop the half. The aligner then gives the
+straddler up at once, and an incomplete lane goes out in its place.
 
 An incomplete lane has ``incomplete`` set, the PC and FTQ index of the first half, and the
 ``last_in_block`` and ``segment_last`` flags that the whole instruction would have had, so it closes
@@ -240,12 +240,12 @@ Checker
        with no fault, last in their block and not end-only
    * - Held half
      - Loaded only when a popped window ends with a 32-bit start at halfword 15 and is not
-       ``block_last`` or has ``next_pc`` at the next window's base, cleared by every other pop and
-       by a squash, dropped only when it was the last instruction of its block
+       ``block_last`` or has ``next_pc`` at the next window's base and ``cache_follows`` low, cleared
+       by every other pop and by a squash, dropped only when it was the last instruction of its block
    * - Given-up halves
      - A dropped held half leaves as an incomplete lane 0 at its own PC in the next cycle, and a
        lane at the straddler's PC of a popped ``block_last`` window whose ``next_pc`` is not the
-       next window's base is an incomplete lane
+       next window's base or whose ``cache_follows`` is set is an incomplete lane
    * - Segment closes
      - Every popped ``block_last`` window is closed once, no close comes ahead of a popped
        ``block_last`` window of its own FTQ index, and no block opens before the previous one is

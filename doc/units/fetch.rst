@@ -114,15 +114,17 @@ Routing
 -------
 
 The head block of the flight queue is routed in the cycle that its result is taken. The router keeps
-three facts about the previous segment: whether it went to decode and ended at a window end, whether
-it was a cache segment, and the end PC that the cache reported for it. A block is sequential when
-its ``start_pc`` equals the checked end of the previous accepted block. Every block is routed by the
-first rule that applies.
+three facts about the previous segment: whether it went to decode and ended at a window end where a
+straddling half may be carried over, whether it was a cache segment, and the end PC that the cache
+reported for it. It also notes whether a block has been routed since the last squash or reset. A
+block is sequential when its ``start_pc`` equals the checked end of the previous accepted block.
+Every block is routed by the first rule that applies.
 
 1. A block with a target fault goes to decode, from its start.
-2. A sequential block after a decode segment that ended at a window end goes to decode as a
-   continuation. Its first window has ``continues`` set. Only the aligner knows whether a straddling
-   half is carried over, so the cache result is not used.
+2. A sequential block after a decode segment that ended at a window end, and was not marked
+   ``cache_follows`` (below), goes to decode as a continuation. Its first window has ``continues``
+   set. Only the aligner knows whether a straddling half is carried over, so the cache result is not
+   used.
 3. The required start is the previous cache segment's end PC when the previous segment was a cache
    segment, the block is sequential and that end lies before the block end. Otherwise it is the
    block's ``start_pc``. A cache segment whose last line straddled ends two bytes into the next
@@ -166,6 +168,24 @@ After the decision the previous-segment facts are updated. A decode segment, wit
 segment ahead of it, records whether the block ends at a window end. A cache segment that finishes
 its block records the result's ``end_pc``.
 
+A decode segment that ends at a window end is marked ``cache_follows`` when its block was routed
+with a result whose ``next_base_line`` is set and it is not the first block routed since a squash or
+reset. The cache holds a line at that window end, so the next block is expected to hit there, and
+the segment then records that it did not end at a window end, which keeps rule 2 off the next block.
+The mark goes to the segment's last window, where the aligner gives up a straddler at the window end
+at once instead of holding it (``doc/units/align.rst``, section Straddling instructions). Routing
+does not depend on the hint being right:
+
+- Without a straddler, the next block is routed by rules 3 to 5 from its start, from the cache when
+  it still hits there and from decode without ``continues`` otherwise.
+- With a straddler, the line at the window end is stale or was decoded from another entry. The
+  straddler leaves as an incomplete lane, and delivery refetches it and drops every uop behind it.
+  The block that ends at that window end after the refetch is the first one routed since the squash,
+  so it is not marked, and rule 2 joins the two halves.
+
+The hint comes from a register of the cache and is written into registers of the router, so it is
+not on the path from the result to ``fetch_ucache_result_accept``.
+
 Tokens are written into a four-entry token queue, up to two a cycle, so a block with a cache segment
 and a remainder writes ``{PATH_UOP_CACHE, ftq_index}`` and then ``{PATH_DECODE, ftq_index}`` in one
 cycle. The queue offers one token a cycle to delivery. ``retry`` is carried to the first window of a
@@ -201,6 +221,9 @@ leaves the queue when its last window gets a slot. The fields of each window are
    * - ``continues``
      - 1 for a continuation (routing rule 2), else 0
      - 1
+   * - ``cache_follows``
+     - The segment's mark when ``block_last``, else 0
+     - The segment's mark
    * - ``retry``
      - The block's ``retry`` when the segment starts at the block start
      - 0
@@ -484,6 +507,13 @@ assertions.
    * - ``a_decode_segment_start``
      - Any other decode segment starts at the block start, or 2 bytes after it without
        ``continues``
+   * - ``a_cache_follows_shape``
+     - A window with ``cache_follows`` is ``block_last`` and ends at halfword 16
+   * - ``a_cache_follows_no_join``
+     - The first window of a continuation never follows a popped window with ``cache_follows``
+   * - ``a_cache_follows_routed``
+     - A segment is marked only when a block has been routed since the last squash and the result
+       routed with it has ``next_base_line``
 
 The checker does not rebuild the required start of each block, so an accept given for a hit at the
 wrong start is caught by the testbench model, not by these assertions.
@@ -491,8 +521,14 @@ wrong start is caught by the testbench model, not by these assertions.
 Known limits
 ------------
 
-Once a decode segment ends at a window end, rule 2 keeps every sequential block on the decode path
-until a taken transfer or a redirect, even when the cache holds the blocks that follow. Such
-continuations are counted as ``continuation_hit`` and ``continuation_miss`` in the cycle accounting
-of ``make throughput``, and they lower quicksort's micro-op cache share most. The fill's dropped lines
-are not counted by cause, so the runs do not show how many of the continuation misses they explain.
+Rule 2 still applies after a window-end decode segment when the cache held no line at that window
+end, which is the usual case when a straddling instruction crosses it (the cache then holds the line
+at the window base plus 2). The next block is then decoded in full even when it would hit, and rule 2
+ends only when a decode segment finds a line at its window end, a block ends before a window end, or
+a taken transfer or a redirect comes. Such continuations are counted as ``continuation_hit`` and
+``continuation_miss`` in the cycle accounting of ``make throughput``. The fill's dropped lines are not
+counted by cause, so the runs do not show how many of the continuation misses they explain.
+
+A stale line at the window base behind a straddler costs one refetch each time the block before it
+is routed with a window-end decode segment, because every such block except the first after a squash
+is marked again.

@@ -133,6 +133,12 @@ cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivere
 ``block_done`` is set when that is at or past the block's ``end_pc``. Uops whose PC is at or past
 the block's ``end_pc`` are never delivered.
 
+Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
+whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
+from the continuation compare of the next set, registered into U2 and held with the result. It is a
+hint for the router (``doc/units/fetch.rst``, section Routing), so its codes are not checked, and
+the line can be gone by the next lookup. An early lookup and a lookup that read no tags report 0.
+
 The uops of an accepted hit are loaded into a register of 12 lanes and presented to delivery in the
 next cycle. ``end_pc`` takes its window from the lookup's window, ``next_window`` or the windows
 after it, picked by the delivered end, rather than from an add. The lane contents are loaded
@@ -432,7 +438,8 @@ squash's target, and never together with a result, that a squash empties the pip
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
 that a skipped line is held with both valid flops set and the same tag entry in the set that was
-compared, with no write in that cycle,
+compared, with no write in that cycle, that ``next_base_line`` is known with
+every result,
 that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as

@@ -148,9 +148,9 @@ module kh_align_checker
 
   held_only_when_continued :
   assert property (held_load_a0 |-> !fetch_align_window.block_last ||
-                   fetch_align_window.next_pc ==
-                   {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
-                    {WINDOW_OFFSET_WIDTH{1'b0}}});
+                   (fetch_align_window.next_pc ==
+                    {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
+                     {WINDOW_OFFSET_WIDTH{1'b0}}} && !fetch_align_window.cache_follows));
 
   held_after_load :
   assert property (held_load_a0 |=> held_valid_a0);
@@ -360,9 +360,9 @@ module kh_align_checker
   assign give_up_window = pop && fetch_align_window.block_last &&
       fetch_align_window.end_halfword == HALFWORD_COUNT_WIDTH'(WINDOW_HALFWORDS) &&
       fetch_align_window.data[LAST_HALFWORD*HALFWORD_BITS+:2] == 2'b11 &&
-      fetch_align_window.next_pc !=
-      {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
-       {WINDOW_OFFSET_WIDTH{1'b0}}};
+      (fetch_align_window.next_pc !=
+       {fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1,
+        {WINDOW_OFFSET_WIDTH{1'b0}}} || fetch_align_window.cache_follows);
   assign give_up_held = window_taken && held_valid_a0 && !fetch_align_window.continues;
   assign straddler_pc = {
     fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],

@@ -52,5 +52,7 @@ bind kh_fetch kh_fetch_checker #(
     .buffer_head               (u_buffer.head_q),
     .buffer_tail               (u_buffer.tail_q),
     .flight_count              (flight_write_q - flight_route_q),
-    .segment_count             (u_window.segment_count_q)
+    .segment_count             (u_window.segment_count_q),
+    .segment_push              (segment_push),
+    .segment_cache_follows     (routed_segment.cache_follows)
 );

@@ -66,7 +66,11 @@ module kh_fetch_checker
     input logic [  FETCH_SLOT_WIDTH:0] buffer_head,
     input logic [  FETCH_SLOT_WIDTH:0] buffer_tail,
     input logic [FETCH_SLOT_WIDTH+1:0] flight_count,
-    input logic [                 1:0] segment_count
+    input logic [                 1:0] segment_count,
+
+    // Routed segment
+    input logic segment_push,
+    input logic segment_cache_follows
 );
 
   localparam int unsigned TRACK_DEPTH = 16;
@@ -362,14 +366,32 @@ module kh_fetch_checker
   end
 
   // Track window order
+  logic previous_cache_follows_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      previous_window_valid_q <= 1'b0;
+      previous_window_valid_q  <= 1'b0;
+      previous_cache_follows_q <= 1'b0;
     end else if (squash_valid) begin
-      previous_window_valid_q <= 1'b0;
+      previous_window_valid_q  <= 1'b0;
+      previous_cache_follows_q <= 1'b0;
     end else if (align_fire) begin
-      previous_window_valid_q <= 1'b1;
+      previous_window_valid_q  <= 1'b1;
+      previous_cache_follows_q <= fetch_align_window.cache_follows;
       previous_window_q <= fetch_align_window.base_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+    end
+  end
+
+  // Track whether a block was routed since the last squash
+  logic routed_since_squash_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      routed_since_squash_q <= 1'b0;
+    end else if (squash_valid) begin
+      routed_since_squash_q <= 1'b0;
+    end else if (routed_fire) begin
+      routed_since_squash_q <= 1'b1;
     end
   end
 
@@ -534,6 +556,23 @@ module kh_fetch_checker
                    && (!fetch_align_window.continues || (fetch_align_window.start_halfword == '0))
                    && (fetch_align_window.block_last
                        || (fetch_align_window.end_halfword == FULL_WINDOW)));
+
+  a_cache_follows_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_align_valid && fetch_align_window.cache_follows
+                   |-> fetch_align_window.block_last
+                   && (fetch_align_window.end_halfword == FULL_WINDOW));
+
+  a_cache_follows_no_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fetch_align_valid && fetch_align_window.continues && segment_first_q
+                   |-> !previous_cache_follows_q);
+
+  a_cache_follows_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   segment_push && segment_cache_follows
+                   |-> routed_since_squash_q && (result_fire || early_fire)
+                   && ucache_fetch_result.next_base_line);
 
   a_align_continues_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -360,6 +360,11 @@ module kh_uop_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_skip |-> fill_compare && !fill_write && skip_found);
 
+  // The hint of a line at the next window base is known with every result
+  a_next_base_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid |-> !$isunknown(ucache_fetch_result.next_base_line));
+
   // A move writes the other bank than its copy's, with no lookup in flight, and clears the copy
   logic [LINE_INDEX_WIDTH-1:0] moved_line;
   assign moved_line = {fill_write_set, fill_old_way};

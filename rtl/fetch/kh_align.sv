@@ -266,13 +266,15 @@ module kh_align
 
   // Hold a straddler only when a continuing window will follow
   // After a block-last window that happens only when the next block starts at
-  // the window end. Otherwise the next segment can come from the micro-op cache
-  // and no window would ever join or drop the half, so it goes out at once as an
-  // incomplete lane, which decode turns into a refetch.
+  // the window end and the router has not marked the window cache_follows.
+  // Otherwise the next segment can come from the micro-op cache and no window
+  // would ever join or drop the half, so it goes out at once as an incomplete
+  // lane, which decode turns into a refetch.
   assign next_tag_a0 = fetch_align_window.next_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
   assign next_follows_a0 = window_follows(window_tag_a0, next_tag_a0);
   assign continued_a0 = ~fetch_align_window.block_last |
-      ((fetch_align_window.next_pc[WINDOW_OFFSET_WIDTH-1:0] == '0) & next_follows_a0);
+      ((fetch_align_window.next_pc[WINDOW_OFFSET_WIDTH-1:0] == '0) & next_follows_a0 &
+       ~fetch_align_window.cache_follows);
   assign straddle_held_a0 = straddle_a0 & continued_a0;
   assign emit_a0 = candidate_a0 & ~({straddle_held_a0, {(WINDOW_HALFWORDS - 1) {1'b0}}});
 

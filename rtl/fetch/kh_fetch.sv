@@ -128,6 +128,7 @@ module kh_fetch
   logic                                    previous_decode_aligned_q;
   logic                                    previous_cache_q;
   logic            [         PC_WIDTH-1:0] previous_cache_end_q;
+  logic                                    first_route_q;
 
   // Routing decision
   logic                                    route_fire;
@@ -137,6 +138,7 @@ module kh_fetch
   logic            [         PC_WIDTH-1:0] required_start;
   logic                                    take_cache;
   logic                                    take_decode;
+  logic                                    cache_follows;
   logic            [         PC_WIDTH-1:0] segment_start;
   segment_t                                routed_segment;
 
@@ -360,6 +362,13 @@ module kh_fetch
     segment_start = take_cache ? ucache_fetch_result.end_pc : required_start;
   end
 
+  // Let the next block skip the continuation when the cache holds a line at the window end.
+  // The aligner then gives up a straddler at the window end instead of holding it, and the
+  // refetch of that straddler restarts with a first block, which is never marked, so the halves
+  // are joined on the second try.
+  assign cache_follows = route_block.ends_aligned && result_present && !first_route_q &&
+      ucache_fetch_result.next_base_line;
+
   assign fetch_ucache_result_accept = route_fire && take_cache;
 
   // Build the decode segment
@@ -379,6 +388,7 @@ module kh_fetch
     routed_segment.first_end_halfword = route_block.first_end_halfword;
     routed_segment.second_end_halfword = route_block.second_end_halfword;
     routed_segment.continues = route_continues;
+    routed_segment.cache_follows = cache_follows;
     routed_segment.retry = route_block.block.retry && !take_cache;
     routed_segment.target_fault = route_block.block.target_fault;
     routed_segment.end_kind = route_block.block.end_kind;
@@ -395,12 +405,15 @@ module kh_fetch
     if (!rst_n) begin
       previous_decode_aligned_q <= 1'b0;
       previous_cache_q          <= 1'b0;
+      first_route_q             <= 1'b1;
     end else if (squash_valid) begin
       previous_decode_aligned_q <= 1'b0;
       previous_cache_q          <= 1'b0;
+      first_route_q             <= 1'b1;
     end else if (route_fire) begin
-      previous_decode_aligned_q <= take_decode && route_block.ends_aligned;
+      previous_decode_aligned_q <= take_decode && route_block.ends_aligned && !cache_follows;
       previous_cache_q          <= !take_decode;
+      first_route_q             <= 1'b0;
     end
   end
 

@@ -15,6 +15,7 @@ package kh_fetch_pkg;
     logic [HALFWORD_COUNT_WIDTH-1:0]      first_end_halfword;
     logic [HALFWORD_COUNT_WIDTH-1:0]      second_end_halfword;
     logic                                 continues;
+    logic                                 cache_follows;
     logic                                 retry;
     target_fault_e                        target_fault;
     block_end_e                           end_kind;

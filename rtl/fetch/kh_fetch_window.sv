@@ -135,6 +135,7 @@ module kh_fetch_window
     end
 
     if (head_last) begin
+      head_window.cache_follows = head_segment.cache_follows;
       head_window.end_kind = head_segment.end_kind;
       head_window.end_cfi  = head_segment.end_cfi;
       head_window.next_pc  = head_segment.next_pc;

@@ -251,6 +251,7 @@ package kh_pkg;
     logic [HALFWORD_COUNT_WIDTH-1:0]      end_halfword;
     logic                                 block_last;
     logic                                 continues;
+    logic                                 cache_follows;
     logic                                 retry;
     block_end_e                           end_kind;
     cfi_kind_e                            end_cfi;
@@ -310,6 +311,7 @@ package kh_pkg;
     logic [PC_WIDTH-1:0] lookup_pc;
     logic [PC_WIDTH-1:0] end_pc;
     logic                block_done;
+    logic                next_base_line;
   } uop_cache_result_t;
 
   // Safety-manager fault event

@@ -326,6 +326,7 @@ module kh_uop_cache_lookup
     match_u1.second_set_tag_error = second_tag_error_u1;
     match_u1.first_set_present = first_present_u1;
     match_u1.second_set_present = second_present_u1;
+    match_u1.next_base_line = (|next_zero_u1) && !early_u1_q;
   end
 
   // Place each lane in the first line or a continuation slot.
