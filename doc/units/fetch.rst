@@ -531,4 +531,7 @@ counted by cause, so the runs do not show how many of the continuation misses th
 
 A stale line at the window base behind a straddler costs one refetch each time the block before it
 is routed with a window-end decode segment, because every such block except the first after a squash
-is marked again.
+is marked again. Such a line can also be written again by the fill, since the fill takes the decode
+lanes that delivery accepts and drops behind a redirect. When a marked block's successor misses, the
+window base is decoded from halfword 0 behind the incomplete lane, and that line is cached. No test
+measures how often this happens.
