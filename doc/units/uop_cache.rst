@@ -127,7 +127,11 @@ read data a held stage still needs. The verdict of the U2 checks and the enable 
 first U2 cycle, so a held result never changes, also when the enable register is written.
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
-set. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended with a
+set. A lookup whose lines stop before the block end at a line that holds fewer than 6 uops and ends
+inside its window is a miss. Such a line was cut at a predicted-taken end of another path, so the
+block goes to decode whole and the fill writes the longer line in its place (see Fill and
+replacement). U1 decides this from the two tag entries and the block end, and U2 reads it from a
+register. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended with a
 straddling uop inside its block and this lookup starts at that straddler's next window base, the
 cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
 ``block_done`` is set when that is at or past the block's ``end_pc``. Uops whose PC is at or past
@@ -286,11 +290,13 @@ in order: the way that already holds a line with the same entry PC unless the li
 (below), the first allowed way with both valid flops clear, the first allowed way whose
 not-recently-used bit is clear, and otherwise the first allowed way.
 
-When the way that holds the same entry PC has both valid flops set and the same tag entry (end
-halfword, count and straddle flag), and the line need not move, the head is skipped as present. It
-leaves the queue in its compare cycle without a write, needing no free tag port or data bank then, and
-counts as the previous line written for the bank rule below, with the bank of the way that holds it.
-A present line therefore costs one free tag-port cycle.
+When the way that holds the same entry PC has both valid flops set and ends no earlier than the
+head, and the line need not move, the head is skipped as present. Two lines with one entry PC decode
+the same bytes from the same start, so the shorter one is a prefix of the longer, and a lookup cuts
+the longer one at its block end. The head leaves the queue in its compare cycle without a write,
+needing no free tag port or data bank then, and counts as the previous line written for the bank rule
+below, with the bank of the way that holds it. A present line therefore costs one free tag-port cycle,
+and a line cut short at a predicted-taken end never replaces a longer line that serves both paths.
 
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
 both. The fill knows two such predecessors: the previous line written, and the last line of the last
@@ -437,8 +443,8 @@ follow only an accepted hit, taken as a result or by an early routing, and none 
 squash's target, and never together with a result, that a squash empties the pipeline, that every
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
-that a skipped line is held with both valid flops set and the same tag entry in the set that was
-compared, with no write in that cycle, that ``next_base_line`` is known with
+that a skipped line is held with both valid flops set, the same entry PC and an end no earlier in
+the set that was compared, with no write in that cycle, that ``next_base_line`` is known with
 every result,
 that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
@@ -490,6 +496,9 @@ Known limits
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
   only after the next lookup of its set has reported and cleared it.
+- A line that ends inside its window before a uop that is never cached (a trap, a refetch lane or a
+  segment close) is short for good, so a block that runs past it misses on every pass and is decoded
+  whole.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,

@@ -342,15 +342,18 @@ module kh_uop_cache_checker
   a_one_line_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
 
-  // A skipped line is held unchanged, with both valid flops set, in the set that was compared
+  // A skipped line is held, with both valid flops set, in the set that was compared, by a line
+  // with the same entry PC that ends no earlier
   logic skip_found;
 
   always_comb begin
     skip_found = 1'b0;
     for (int unsigned way = 0; way < WAYS; way++) begin
+      tag_entry_t held;
+      held = tag_entry_t'(tag_read_word[fill_write_set[0]][way][TAG_DATA_WIDTH-1:0]);
       if (line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
-          tag_read_word[fill_write_set[0]][way][TAG_DATA_WIDTH-1:0] ==
-          fill_tag_word[TAG_DATA_WIDTH-1:0]) begin
+          held.high == fill_entry.high && held.offset == fill_entry.offset &&
+          held.end_halfword >= fill_entry.end_halfword) begin
         skip_found = 1'b1;
       end
     end

@@ -409,7 +409,7 @@ module kh_uop_cache_fill
           (entry[index].offset == head.offset);
       allowed[index] = !constrained || (index[0] != avoid_bank);
       same_line[index] = match[index] && line_valid_a[head_set*WAYS+index] &&
-          line_valid_b[head_set*WAYS+index] && (entry[index] == head_entry);
+          line_valid_b[head_set*WAYS+index] && (entry[index].end_halfword >= head.end_halfword);
     end
     used = line_used[head_set*WAYS+:WAYS];
 
@@ -449,7 +449,8 @@ module kh_uop_cache_fill
   assign write_valid = queue_valid_q[0] && !head_stale && !flush_valid && !head_skip &&
       (engine_q != ENGINE_IDLE) && tag_port_free && data_bank_free[way[0]] &&
       !(write_move && lookup_busy);
-  // Pop a head that the set already holds unchanged, in its compare cycle, without a write
+  // Pop a head that the set already holds, equal or longer, in its compare cycle without a write.
+  // Lines with one entry PC decode the same bytes, so a shorter line is a prefix of a longer one.
   assign head_skip = queue_valid_q[0] && !head_stale && !flush_valid &&
       (engine_q == ENGINE_COMPARE) && choice_present;
 

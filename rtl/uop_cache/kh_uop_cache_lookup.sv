@@ -216,11 +216,13 @@ module kh_uop_cache_lookup
   logic          [HALFWORD_INDEX_WIDTH-1:0]           entry_offset_u1;
   lookup_match_t                                      match_u1;
   logic          [         COUNT_WIDTH-1:0]           second_count_u1;
+  logic          [           END_WIDTH-1:0]           second_end_u1;
   logic                                               second_straddle_u1;
   logic                                               straddle_valid_q;
   logic          [        WINDOW_WIDTH-1:0]           straddle_window_q;
   logic                                               straddle_end_u1;
   logic                                               tags_usable_u1;
+  logic                                               short_stop_u1;
 
   // A lookup that read no tags, or meets an offline array in U1, sees every way as absent, so it
   // misses, reads no line and reports nothing
@@ -303,6 +305,7 @@ module kh_uop_cache_lookup
   always_comb begin
     match_u1 = '0;
     second_count_u1 = '0;
+    second_end_u1 = '0;
     second_straddle_u1 = 1'b0;
     match_u1.entry_offset = entry_offset_u1;
     match_u1.first_hit = |entry_hit_u1;
@@ -315,9 +318,11 @@ module kh_uop_cache_lookup
       if (second_hit_u1[way]) begin
         if (second_next_u1) begin
           second_count_u1    = second_entry_u1[way].count;
+          second_end_u1      = second_entry_u1[way].end_halfword;
           second_straddle_u1 = second_entry_u1[way].straddle;
         end else begin
           second_count_u1    = first_entry_u1[way].count;
+          second_end_u1      = first_entry_u1[way].end_halfword;
           second_straddle_u1 = first_entry_u1[way].straddle;
         end
       end
@@ -327,6 +332,30 @@ module kh_uop_cache_lookup
     match_u1.first_set_present = first_present_u1;
     match_u1.second_set_present = second_present_u1;
     match_u1.next_base_line = (|next_zero_u1) && !early_u1_q;
+  end
+
+  // Miss a block whose lines stop before its end at a line cut short inside its window, which a
+  // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
+  // fill writes the longer line in its place. An early lookup has no block end and never misses so.
+  always_comb begin
+    logic [BLOCK_END_WIDTH-1:0] first_end;
+    logic [BLOCK_END_WIDTH-1:0] last_end;
+    logic [      END_WIDTH-1:0] last_end_halfword;
+    logic [    COUNT_WIDTH-1:0] last_count;
+
+    first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
+    last_end = first_end;
+    last_end_halfword = match_u1.first_entry.end_halfword;
+    last_count = match_u1.first_entry.count;
+    if (match_u1.second_read) begin
+      last_end = BLOCK_END_WIDTH'(second_end_u1) +
+          (match_u1.second_next ? BLOCK_END_WIDTH'(WINDOW_HALFWORDS) : '0);
+      last_end_halfword = second_end_u1;
+      last_count = second_count_u1;
+    end
+    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
+        (first_end < u1_request_q.block_end) && (last_end < u1_request_q.block_end) &&
+        (last_count < COUNT_WIDTH'(LINE_UOPS)) && (last_end_halfword < WINDOW_END);
   end
 
   // Place each lane in the first line or a continuation slot.
@@ -457,6 +486,7 @@ module kh_uop_cache_lookup
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
       u2_match_q <= match_u1;
+      u2_match_q.short_stop <= short_stop_u1;
       second_straddle_u2_q <= second_straddle_u1;
       lane_first_u2_q <= lane_first_u1;
       lane_in_line_u2_q <= lane_in_line_u1;
