@@ -277,11 +277,15 @@ sequentially. Trap uops, refetch lanes and ``segment_end_only`` lanes end the li
 cached. The first line that ends in a cycle enters a queue of two lines, and a second line ending in
 the same cycle is dropped.
 
-A line is wanted when its entry PC equals the end PC of the last hit that stopped before its block
-end, because it is the line whose absence stopped that hit. A line that finds the queue full is
-dropped, unless it is wanted and the line in the second entry is not. It then takes the second
-entry, and the line it replaces is dropped. The head keeps its entry in every case, because its tag
-read may be under way.
+A hit that stops before its block end after its first line marks its end PC as wanted. Its
+continuation was missing, in error or in the first line's data bank. A hit that used two lines
+stopped at the lookup's limit and marks nothing, because the line after it is not read by this
+block's lookup and can well be present. A line is wanted when its entry PC equals the marked PC.
+A line that finds the queue full is dropped, unless it is wanted and the line in the second entry
+is not. It then takes the second entry, and the line it replaces is dropped. The head keeps its
+entry in every case, because its tag read may be under way. The mark is cleared when a wanted line
+enters the queue and by a flush, so each stop gives precedence to one line. A line lost after that
+is marked again on the next pass, because the hit stops again.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -491,8 +495,9 @@ Known limits
 
 - The fill writes at most one line every two free tag-port cycles, skips a present line in one, and
   drops lines beyond its queue of two, so at full decode rate many lines are not cached on their
-  first pass. A line is wanted only for the last hit that stopped, so when several hits stop before
-  their lines close, only the last one's line takes precedence in a full queue.
+  first pass. Only the last hit that stopped after its first line marks a line, so when several
+  such hits are routed before their lines close, only the last one's line takes precedence in a
+  full queue. The others are written on later passes, once the marked lines are held.
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
   only after the next lookup of its set has reported and cleared it.

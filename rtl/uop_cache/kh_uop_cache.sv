@@ -93,6 +93,7 @@ module kh_uop_cache
   logic                                            fill_write_straddle;
   logic                                            fill_write_move;
   logic       [ WAY_WIDTH-1:0]                     fill_old_way;
+  logic                                            second_used_u2;
   logic                                            last_bank_u2;
   logic                                            tag_port_free;
   logic                                            fill_port_request;
@@ -175,6 +176,7 @@ module kh_uop_cache
       .line_error_first_set_u2 (line_error_first_set_u2),
       .line_error_second_set_u2(line_error_second_set_u2),
       .hit_lines_u2            (hit_lines_u2),
+      .second_used_u2          (second_used_u2),
       .last_bank_u2            (last_bank_u2)
   );
 
@@ -204,6 +206,35 @@ module kh_uop_cache
     if (stop_load) begin
       stop_end_pc_q <= ucache_fetch_result.end_pc;
       stop_bank_q   <= last_bank_u2;
+    end
+  end
+
+  // Mark the line that a hit found absent, erroneous or in its first line's bank, so that the fill
+  // keeps it ahead of other lines. A hit that used two lines stopped at the lookup's limit, and the
+  // line after it may well be present, so it sets no mark. The fill clears the mark when it queues
+  // the marked line.
+  logic                want_valid_q;
+  logic [PC_WIDTH-1:0] want_pc_q;
+  logic                want_load;
+  logic                want_taken;
+
+  assign want_load = stop_load && !second_used_u2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_valid_q <= 1'b0;
+    end else if (be_ucache_flush_valid) begin
+      want_valid_q <= 1'b0;
+    end else if (want_load) begin
+      want_valid_q <= 1'b1;
+    end else if (want_taken) begin
+      want_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (want_load) begin
+      want_pc_q <= ucache_fetch_result.end_pc;
     end
   end
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
@@ -245,6 +276,9 @@ module kh_uop_cache
       .stop_end_pc     (stop_end_pc_q),
       .stop_bank       (stop_bank_q),
       .lookup_busy     (lookup_read_busy),
+      .want_valid      (want_valid_q),
+      .want_pc         (want_pc_q),
+      .want_taken      (want_taken),
       .blocked_set     (blocked_set),
       .blocked_straddle(blocked_straddle)
   );

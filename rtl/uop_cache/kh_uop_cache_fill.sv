@@ -51,6 +51,11 @@ module kh_uop_cache_fill
     input logic                stop_bank,
     input logic                lookup_busy,
 
+    // Start of the line whose absence stopped the last such hit, and its line taken into the queue
+    input  logic                want_valid,
+    input  logic [PC_WIDTH-1:0] want_pc,
+    output logic                want_taken,
+
     // Sets closed to fills until the next squash
     output logic [UOP_CACHE_SETS-1:0] blocked_set,
     output logic [UOP_CACHE_SETS-1:0] blocked_straddle
@@ -149,8 +154,8 @@ module kh_uop_cache_fill
     assign lane_window_end[lane] = lane_end[lane] >= WINDOW_END;
     assign lane_taken_end[lane] = uop.last_in_block && uop.pred_taken;
 
-    // A line opened here continues the last hit that stopped before its block end
-    assign lane_wanted[lane] = stop_valid && (uop.pc == stop_end_pc);
+    // Mark a line that opens where a hit stopped for want of it
+    assign lane_wanted[lane] = want_valid && (uop.pc == want_pc);
 
     // Prediction, trap and block fields are not stored
     assign unused_fields = ^{fill_uop[lane].segment_last, fill_uop[lane].next_pc, uop.ftq_index,
@@ -326,6 +331,9 @@ module kh_uop_cache_fill
   // a tag read in progress. The enable leaves out the late push conditions, so a replacing line
   // that is then not pushed loses the tail, which costs only a refill.
   assign tail_replace = push_found_f0 && push_line_f0.wanted && !queue_line_q[1].wanted;
+
+  // Use each mark once
+  assign want_taken = push && push_line_f0.wanted && (!(&queue_keep) || tail_replace);
 
   always_comb begin
     for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin

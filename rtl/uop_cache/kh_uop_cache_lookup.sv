@@ -63,6 +63,7 @@ module kh_uop_cache_lookup
     output logic [     UOP_CACHE_WAYS-1:0] line_error_first_set_u2,
     output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
     output logic [              LINES-1:0] hit_lines_u2,
+    output logic                           second_used_u2,
     output logic                           last_bank_u2
 );
 
@@ -532,6 +533,7 @@ module kh_uop_cache_lookup
       .line_error_first_set_u2 (line_error_first_set_u2),
       .line_error_second_set_u2(line_error_second_set_u2),
       .hit_lines_u2            (hit_lines_u2),
+      .second_used_u2          (second_used_u2),
       .last_bank_u2            (last_bank_u2)
   );
 

@@ -58,6 +58,7 @@ module kh_uop_cache_result
     output logic [     UOP_CACHE_WAYS-1:0] line_error_first_set_u2,
     output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
     output logic [              LINES-1:0] hit_lines_u2,
+    output logic                           second_used_u2,
     output logic                           last_bank_u2
 );
 
@@ -437,8 +438,8 @@ module kh_uop_cache_result
   end
 
   // Data bank of the last line that the hit uses
-  assign last_bank_u2 = lane_valid_u2[LANE_INDEX_WIDTH'(match_u2.first_entry.count)] ?
-      match_u2.second_way[0] : match_u2.first_way[0];
+  assign second_used_u2 = lane_valid_u2[LANE_INDEX_WIDTH'(match_u2.first_entry.count)];
+  assign last_bank_u2 = second_used_u2 ? match_u2.second_way[0] : match_u2.first_way[0];
 
   // Uop register to delivery
   assign out_load = u2_advance && result_accept && hit_u2 && !squash_valid;
