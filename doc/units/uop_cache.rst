@@ -141,7 +141,8 @@ Every result, hit or miss, also carries ``next_base_line``: U1 found a line with
 whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
 from the continuation compare of the next set, registered into U2 and held with the result. It is a
 hint for the router (``doc/units/fetch.rst``, section Routing), so its codes are not checked, and
-the line can be gone by the next lookup. An early lookup and a lookup that read no tags report 0.
+the line can be gone by the next lookup. An early lookup, a lookup that read no tags and a result
+shown while the enable (as kept from the first U2 cycle) is low report 0.
 
 The uops of an accepted hit are loaded into a register of 12 lanes and presented to delivery in the
 next cycle. ``end_pc`` takes its window from the lookup's window, ``next_window`` or the windows

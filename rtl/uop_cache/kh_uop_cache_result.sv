@@ -409,7 +409,7 @@ module kh_uop_cache_result
     result.lookup_pc = {window_u2, match_u2.entry_offset, 1'b0};
     result.end_pc = result.lookup_pc;
     result.block_done = 1'b0;
-    result.next_base_line = match_u2.next_base_line;
+    result.next_base_line = match_u2.next_base_line && enable_u2;
     if (hit_u2) begin
       result.end_pc = {end_window_u2, delivered_end_u2[HALFWORD_INDEX_WIDTH-1:0], 1'b0};
       result.block_done = delivered_end_u2 >= block_end_u2;
