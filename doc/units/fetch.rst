@@ -169,8 +169,8 @@ segment ahead of it, records whether the block ends at a window end. A cache seg
 its block records the result's ``end_pc``.
 
 A decode segment that ends at a window end is marked ``cache_follows`` when its block was routed
-with a result whose ``next_base_line`` is set and it is not the first block routed since a squash or
-reset. The cache holds a line at that window end, so the next block is expected to hit there, and
+with a result whose ``next_base_line`` is set, it is not the first block routed since a squash or
+reset, and its window end is not the one held in the no-follow register. The cache holds a line at that window end, so the next block is expected to hit there, and
 the segment then records that it did not end at a window end, which keeps rule 2 off the next block.
 The mark goes to the segment's last window, where the aligner gives up a straddler at the window end
 at once instead of holding it (``doc/units/align.rst``, section Straddling instructions). Routing
@@ -182,6 +182,13 @@ does not depend on the hint being right:
   straddler leaves as an incomplete lane, and delivery refetches it and drops every uop behind it.
   The block that ends at that window end after the refetch is the first one routed since the squash,
   so it is not marked, and rule 2 joins the two halves.
+
+Every squash whose target is the last halfword of its window, as the refetch of a given-up
+straddler is, loads the no-follow register with the following window. Reset clears it, and other
+squashes leave it. A segment that ends at that window end is not marked again on later passes, so
+a stale line behind a straddler costs one refetch rather than one a pass. A squash to the last
+halfword for another reason, such as a branch target there, only keeps rule 2 at that window end,
+which is how it was routed before the mark existed.
 
 The hint comes from a register of the cache and is written into registers of the router, so it is
 not on the path from the result to ``fetch_ucache_result_accept``.
@@ -514,6 +521,9 @@ assertions.
    * - ``a_cache_follows_routed``
      - A segment is marked only when a block has been routed since the last squash and the result
        routed with it has ``next_base_line``
+   * - ``a_cache_follows_not_refetched``
+     - No segment is marked that ends at the window after the target of the last squash to a
+       window's last halfword
 
 The checker does not rebuild the required start of each block, so an accept given for a hit at the
 wrong start is caught by the testbench model, not by these assertions.
@@ -529,9 +539,10 @@ a taken transfer or a redirect comes. Such continuations are counted as ``contin
 ``continuation_miss`` in the cycle accounting of ``make throughput``. The fill's dropped lines are not
 counted by cause, so the runs do not show how many of the continuation misses they explain.
 
-A stale line at the window base behind a straddler costs one refetch each time the block before it
-is routed with a window-end decode segment, because every such block except the first after a squash
-is marked again. Such a line can also be written again by the fill, since the fill takes the decode
-lanes that delivery accepts and drops behind a redirect. When a marked block's successor misses, the
-window base is decoded from halfword 0 behind the incomplete lane, and that line is cached. No test
-measures how often this happens.
+A stale line at the window base behind a straddler costs one refetch, after which the no-follow
+register holds that window end. The register has one entry, so a loop with two or more such window
+ends reloads it in turn, and each of them costs one refetch a pass. The stale line is not cleared.
+It can also be written again by the fill, since the fill takes the decode lanes that delivery
+accepts and drops behind a redirect. When a marked block's successor misses, the window base is
+decoded from halfword 0 behind the incomplete lane, and that line is cached. No test measures how
+often this happens.

@@ -54,5 +54,6 @@ bind kh_fetch kh_fetch_checker #(
     .flight_count              (flight_write_q - flight_route_q),
     .segment_count             (u_window.segment_count_q),
     .segment_push              (segment_push),
-    .segment_cache_follows     (routed_segment.cache_follows)
+    .segment_cache_follows     (routed_segment.cache_follows),
+    .segment_end_window        (route_block.block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH])
 );

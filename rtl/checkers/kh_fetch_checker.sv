@@ -70,7 +70,8 @@ module kh_fetch_checker
 
     // Routed segment
     input logic segment_push,
-    input logic segment_cache_follows
+    input logic                                segment_cache_follows,
+    input logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] segment_end_window
 );
 
   localparam int unsigned TRACK_DEPTH = 16;
@@ -556,6 +557,24 @@ module kh_fetch_checker
                    && (!fetch_align_window.continues || (fetch_align_window.start_halfword == '0))
                    && (fetch_align_window.block_last
                        || (fetch_align_window.end_halfword == FULL_WINDOW)));
+
+  // Track the window after the last squash to a window's last halfword
+  logic                                    last_straddle_valid_q;
+  logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] last_straddle_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_straddle_valid_q <= 1'b0;
+    end else if (squash_valid && (&ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
+      last_straddle_valid_q <= 1'b1;
+      last_straddle_next_q  <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+    end
+  end
+
+  a_cache_follows_not_refetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   segment_push && segment_cache_follows
+                   |-> !(last_straddle_valid_q && (segment_end_window == last_straddle_next_q)));
 
   a_cache_follows_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

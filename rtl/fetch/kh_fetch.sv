@@ -129,6 +129,8 @@ module kh_fetch
   logic                                    previous_cache_q;
   logic            [         PC_WIDTH-1:0] previous_cache_end_q;
   logic                                    first_route_q;
+  logic                                    no_follow_valid_q;
+  logic            [WINDOW_INDEX_WIDTH-1:0] no_follow_window_q;
 
   // Routing decision
   logic                                    route_fire;
@@ -366,8 +368,28 @@ module kh_fetch
   // The aligner then gives up a straddler at the window end instead of holding it, and the
   // refetch of that straddler restarts with a first block, which is never marked, so the halves
   // are joined on the second try.
+  // A squash to the last halfword of a window is usually the refetch of a straddler that was given
+  // up, which means the line at the next window base was not the straddler's successor. Mark no
+  // later segment that ends at that window base, so that the straddler is joined by a continuation
+  // on every later pass instead of refetched again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_follow_valid_q <= 1'b0;
+    end else if (squash_valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1)) begin
+      no_follow_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (squash_valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1)) begin
+      no_follow_window_q <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+    end
+  end
+
   assign cache_follows = route_block.ends_aligned && result_present && !first_route_q &&
-      ucache_fetch_result.next_base_line;
+      ucache_fetch_result.next_base_line &&
+      !(no_follow_valid_q &&
+        (route_block.block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] == no_follow_window_q));
 
   assign fetch_ucache_result_accept = route_fire && take_cache;
 
