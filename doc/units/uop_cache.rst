@@ -501,7 +501,9 @@ Known limits
   full queue. The others are written on later passes, once the marked lines are held.
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
-  only after the next lookup of its set has reported and cleared it.
+  only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
+  in which an eviction notice or a lookup's error clear removes the line that holds it is not
+  written either, and is filled again on a later pass.
 - A line that ends inside its window before a uop that is never cached (a trap, a refetch lane or a
   segment close) is short for good, so a block that runs past it misses on every pass and is decoded
   whole.

@@ -343,7 +343,9 @@ module kh_uop_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
 
   // A skipped line is held, with both valid flops set, in the set that was compared, by a line
-  // with the same entry PC that ends no earlier
+  // with the same entry PC that ends no earlier. The property reads the flops of the skip cycle,
+  // as the fill does. A notice, a U2 error clear or a flush in that cycle clears them only at the
+  // next edge, so it may remove the held line without failing the property.
   logic skip_found;
 
   always_comb begin
