@@ -537,7 +537,12 @@ at the window base plus 2). The next block is then decoded in full even when it 
 ends only when a decode segment finds a line at its window end, a block ends before a window end, or
 a taken transfer or a redirect comes. Such continuations are counted as ``continuation_hit`` and
 ``continuation_miss`` in the cycle accounting of ``make throughput``. The fill's dropped lines are not
-counted by cause, so the runs do not show how many of the continuation misses they explain.
+counted by cause, so the runs do not show how many of the continuation misses they explain. A loop
+whose window ends are crossed by straddlers one after another is therefore decoded in full up to
+its back edge, although the cache holds its lines at base plus 2. ``next_base_line`` reports only a
+line at halfword 0, because using a line at halfword 1 would need a continuation window of one
+halfword ahead of a cache segment in the same block, which the router, the window builder and the
+aligner do not form.
 
 A stale line at the window base behind a straddler costs one refetch, after which the no-follow
 register holds that window end. The register has one entry, so a loop with two or more such window
