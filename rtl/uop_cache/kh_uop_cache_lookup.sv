@@ -338,25 +338,26 @@ module kh_uop_cache_lookup
   // Miss a block whose lines stop before its end at a line cut short inside its window, which a
   // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
   // fill writes the longer line in its place. An early lookup has no block end and never misses so.
+  // A short second line is left unread instead, as for two lines in one bank. The hit then ends at
+  // the first line, and the remainder's decode closes only the longer line, which the stop marks.
+  logic second_kept_u1;
+
   always_comb begin
     logic [BLOCK_END_WIDTH-1:0] first_end;
-    logic [BLOCK_END_WIDTH-1:0] last_end;
-    logic [      END_WIDTH-1:0] last_end_halfword;
-    logic [    COUNT_WIDTH-1:0] last_count;
+    logic [BLOCK_END_WIDTH-1:0] second_last_end;
+    logic                       second_short;
 
     first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
-    last_end = first_end;
-    last_end_halfword = match_u1.first_entry.end_halfword;
-    last_count = match_u1.first_entry.count;
-    if (match_u1.second_read) begin
-      last_end = BLOCK_END_WIDTH'(second_end_u1) +
-          (match_u1.second_next ? BLOCK_END_WIDTH'(WINDOW_HALFWORDS) : '0);
-      last_end_halfword = second_end_u1;
-      last_count = second_count_u1;
-    end
-    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
-        (first_end < u1_request_q.block_end) && (last_end < u1_request_q.block_end) &&
-        (last_count < COUNT_WIDTH'(LINE_UOPS)) && (last_end_halfword < WINDOW_END);
+    second_last_end = BLOCK_END_WIDTH'(second_end_u1) +
+        (match_u1.second_next ? BLOCK_END_WIDTH'(WINDOW_HALFWORDS) : '0);
+    second_short = !early_u1_q && (first_end < u1_request_q.block_end) &&
+        (second_last_end < u1_request_q.block_end) &&
+        (second_count_u1 < COUNT_WIDTH'(LINE_UOPS)) && (second_end_u1 < WINDOW_END);
+    second_kept_u1 = match_u1.second_read && !second_short;
+    short_stop_u1 = match_u1.first_hit && !early_u1_q && !second_kept_u1 &&
+        (first_end < u1_request_q.block_end) &&
+        (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
+        (match_u1.first_entry.end_halfword < WINDOW_END);
   end
 
   // Place each lane in the first line or a continuation slot.
@@ -419,7 +420,7 @@ module kh_uop_cache_lookup
   assign straddle_end_u1 = straddle_end_of(
       match_u1.first_entry.end_halfword,
       match_u1.first_entry.straddle,
-      match_u1.second_read,
+      second_kept_u1,
       match_u1.second_next,
       second_straddle_u1,
       u1_request_q.block_end
@@ -487,6 +488,7 @@ module kh_uop_cache_lookup
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
       u2_match_q <= match_u1;
+      u2_match_q.second_read <= second_kept_u1;
       u2_match_q.short_stop <= short_stop_u1;
       second_straddle_u2_q <= second_straddle_u1;
       lane_first_u2_q <= lane_first_u1;
