@@ -209,12 +209,13 @@ module kh_uop_cache
     end
   end
 
-  // Mark the line that a hit found absent, erroneous or in its first line's bank, so that the fill
-  // keeps it ahead of other lines. A hit that used two lines stopped at the lookup's limit, and the
-  // line after it may well be present, so it sets no mark. The fill clears the mark when it queues
-  // the marked line.
+  // Mark the line that a hit found absent, erroneous, short or in its first line's bank, so that
+  // the fill keeps it ahead of other lines and out of that bank. A hit that used two lines stopped
+  // at the lookup's limit, and the line after it may well be present, so it sets no mark. The fill
+  // clears the mark when it queues the marked line.
   logic                want_valid_q;
   logic [PC_WIDTH-1:0] want_pc_q;
+  logic                want_bank_q;
   logic                want_load;
   logic                want_taken;
 
@@ -234,7 +235,8 @@ module kh_uop_cache
 
   always_ff @(posedge clk) begin
     if (want_load) begin
-      want_pc_q <= ucache_fetch_result.end_pc;
+      want_pc_q   <= ucache_fetch_result.end_pc;
+      want_bank_q <= last_bank_u2;
     end
   end
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
@@ -278,6 +280,7 @@ module kh_uop_cache
       .lookup_busy     (lookup_read_busy),
       .want_valid      (want_valid_q),
       .want_pc         (want_pc_q),
+      .want_bank       (want_bank_q),
       .want_taken      (want_taken),
       .blocked_set     (blocked_set),
       .blocked_straddle(blocked_straddle)

@@ -54,6 +54,7 @@ module kh_uop_cache_fill
     // Start of the line whose absence stopped the last such hit, and its line taken into the queue
     input  logic                want_valid,
     input  logic [PC_WIDTH-1:0] want_pc,
+    input  logic                want_bank,
     output logic                want_taken,
 
     // Sets closed to fills until the next squash
@@ -76,6 +77,7 @@ module kh_uop_cache_fill
     logic [END_WIDTH-1:0]            end_halfword;
     logic [EPOCH_WIDTH-1:0]          epoch;
     logic                            wanted;
+    logic                            want_bank;
     line_slots_t                     slots;
   } fill_line_t;
 
@@ -226,6 +228,7 @@ module kh_uop_cache_fill
             line_f0.offset = fill_uop[lane].uop.pc[WINDOW_OFFSET_WIDTH-1:1];
             line_f0.epoch = epoch_q;
             line_f0.wanted = lane_wanted[lane];
+            line_f0.want_bank = want_bank;
           end
           line_f0.slots[line_f0.count] = lane_slot[lane];
           line_f0.count = line_f0.count + 1'b1;
@@ -313,9 +316,6 @@ module kh_uop_cache_fill
 
   assign head = queue_line_q[0];
 
-  // The wanted mark matters only at the tail
-  logic unused_head_wanted;
-  assign unused_head_wanted = head.wanted;
   assign head_set = head.window[SET_WIDTH-1:0];
   assign head_pc = {head.window, head.offset, 1'b0};
   assign head_end_pc = {head.window, {WINDOW_OFFSET_WIDTH{1'b0}}} +
@@ -405,10 +405,11 @@ module kh_uop_cache_fill
     logic                       constrained;
     logic                       avoid_bank;
 
+    // A marked line keeps the bank of its own stop, which later stops can overwrite in stop_bank
     after_write = last_valid_q && (last_end_pc_q == head_pc);
     after_stop  = stop_valid && (stop_end_pc == head_pc);
-    constrained = after_write || after_stop;
-    avoid_bank  = after_write ? last_bank_q : stop_bank;
+    constrained = after_write || after_stop || head.wanted;
+    avoid_bank  = after_write ? last_bank_q : (head.wanted ? head.want_bank : stop_bank);
     for (int unsigned index = 0; index < WAYS; index++) begin
       entry[index] = tag_entry_t'(tag_read_word[head_set[0]][index][TAG_DATA_WIDTH-1:0]);
       present[index] = line_valid_a[head_set*WAYS+index] || line_valid_b[head_set*WAYS+index];
