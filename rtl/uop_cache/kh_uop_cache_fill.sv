@@ -332,8 +332,9 @@ module kh_uop_cache_fill
   // that is then not pushed loses the tail, which costs only a refill.
   assign tail_replace = push_found_f0 && push_line_f0.wanted && !queue_line_q[1].wanted;
 
-  // Use each mark once
-  assign want_taken = push && push_line_f0.wanted && (!(&queue_keep) || tail_replace);
+  // Use each mark once, and clear it only for its own line, since a later stop may have moved it
+  assign want_taken = push && push_line_f0.wanted && (!(&queue_keep) || tail_replace) &&
+      ({push_line_f0.window, push_line_f0.offset, 1'b0} == want_pc);
 
   always_comb begin
     for (int unsigned entry = 0; entry < QUEUE_DEPTH; entry++) begin
