@@ -338,6 +338,8 @@ module kh_uop_cache_lookup
   // Miss a block whose lines stop before its end at a line cut short inside its window, which a
   // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
   // fill writes the longer line in its place. An early lookup has no block end and never misses so.
+  // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
+  // the match itself stays for the line checks.
   // A short second line is left unread instead, as for two lines in one bank. The hit then ends at
   // the first line, and the remainder's decode closes only the longer line, which the stop marks.
   logic second_kept_u1;
@@ -489,10 +491,9 @@ module kh_uop_cache_lookup
       u2_request_q <= u1_request_q;
       u2_match_q <= match_u1;
       u2_match_q.second_read <= second_kept_u1;
-      u2_match_q.short_stop <= short_stop_u1;
       second_straddle_u2_q <= second_straddle_u1;
       lane_first_u2_q <= lane_first_u1;
-      lane_in_line_u2_q <= lane_in_line_u1;
+      lane_in_line_u2_q <= short_stop_u1 ? '0 : lane_in_line_u1;
       lane_second_u2_q <= lane_second_u1;
     end
   end

@@ -127,7 +127,6 @@ package kh_uop_cache_pkg;
     logic [UOP_CACHE_WAYS-1:0]       first_set_present;
     logic [UOP_CACHE_WAYS-1:0]       second_set_present;
     logic                            next_base_line;
-    logic                            short_stop;
   } lookup_match_t;
 
   // Block end in halfwords from the start window base

@@ -388,8 +388,7 @@ module kh_uop_cache_result
   // Keep the enable of the first U2 cycle too, so that a register write leaves a held result as it
   // was shown
   assign enable_u2 = checked_q ? enable_q : enable;
-  assign hit_u2 = enable_u2 && lane_valid_u2[0] && (block_u2.target_fault == TARGET_FAULT_NONE) &&
-      !match_u2.short_stop;
+  assign hit_u2 = enable_u2 && lane_valid_u2[0] && (block_u2.target_fault == TARGET_FAULT_NONE);
 
   // Result to the router
   logic                    out_busy;
