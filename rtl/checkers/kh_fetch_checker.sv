@@ -558,14 +558,15 @@ module kh_fetch_checker
                    && (fetch_align_window.block_last
                        || (fetch_align_window.end_halfword == FULL_WINDOW)));
 
-  // Track the window after the last squash to a window's last halfword
+  // Track the window after the last delivery squash to a window's last halfword
   logic                                    last_straddle_valid_q;
   logic [PC_WIDTH-WINDOW_OFFSET_WIDTH-1:0] last_straddle_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_straddle_valid_q <= 1'b0;
-    end else if (squash_valid && (&ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
+    end else if (squash_valid && !ftq_squash.from_backend &&
+                 (&ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
       last_straddle_valid_q <= 1'b1;
       last_straddle_next_q  <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end

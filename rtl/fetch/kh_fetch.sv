@@ -371,17 +371,23 @@ module kh_fetch
   // A squash to the last halfword of a window is usually the refetch of a straddler that was given
   // up, which means the line at the next window base was not the straddler's successor. Mark no
   // later segment that ends at that window base, so that the straddler is joined by a continuation
-  // on every later pass instead of refetched again.
+  // on every later pass instead of refetched again. Back-end squashes never refetch a straddler and
+  // leave the register as it is.
+  logic no_follow_load;
+
+  assign no_follow_load = squash_valid && !ftq_squash.from_backend &&
+      (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       no_follow_valid_q <= 1'b0;
-    end else if (squash_valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1)) begin
+    end else if (no_follow_load) begin
       no_follow_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (squash_valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1)) begin
+    if (no_follow_load) begin
       no_follow_window_q <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end
   end
