@@ -340,8 +340,10 @@ module kh_uop_cache_lookup
   // fill writes the longer line in its place. An early lookup has no block end and never misses so.
   // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
   // the match itself stays for the line checks.
-  // A short second line is left unread instead, as for two lines in one bank. The hit then ends at
-  // the first line, and the remainder's decode closes only the longer line, which the stop marks.
+  // A short first line misses even when a second line is read, if the hit would stop before the
+  // block end. A short second line is left unread instead, as for two lines in one bank. The hit
+  // then ends at the first line, and the remainder's decode closes only the longer line, which the
+  // stop marks.
   logic second_kept_u1;
 
   always_comb begin
@@ -356,8 +358,8 @@ module kh_uop_cache_lookup
         (second_last_end < u1_request_q.block_end) &&
         (second_count_u1 < COUNT_WIDTH'(LINE_UOPS)) && (second_end_u1 < WINDOW_END);
     second_kept_u1 = match_u1.second_read && !second_short;
-    short_stop_u1 = match_u1.first_hit && !early_u1_q && !second_kept_u1 &&
-        (first_end < u1_request_q.block_end) &&
+    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
+        ((second_kept_u1 ? second_last_end : first_end) < u1_request_q.block_end) &&
         (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
         (match_u1.first_entry.end_halfword < WINDOW_END);
   end
