@@ -341,15 +341,18 @@ module kh_uop_cache_lookup
   // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
   // the match itself stays for the line checks.
   // A short first line misses even when a second line is read, if the hit would stop before the
-  // block end. A short second line is left unread instead, as for two lines in one bank. The hit
-  // then ends at the first line, and the remainder's decode closes only the longer line, which the
-  // stop marks.
+  // block end. A short second line in the first line's window is left unread instead, as for two
+  // lines in one bank. The hit then ends at the first line, and the remainder's decode closes only
+  // the longer line, which the stop marks. A short second line in the next window still misses,
+  // because leaving it unread there moves a straddling first line and its continuation between
+  // the banks on every pass.
   logic second_kept_u1;
 
   always_comb begin
     logic [BLOCK_END_WIDTH-1:0] first_end;
     logic [BLOCK_END_WIDTH-1:0] second_last_end;
     logic                       second_short;
+    logic                       first_short;
 
     first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
     second_last_end = BLOCK_END_WIDTH'(second_end_u1) +
@@ -357,11 +360,12 @@ module kh_uop_cache_lookup
     second_short = !early_u1_q && (first_end < u1_request_q.block_end) &&
         (second_last_end < u1_request_q.block_end) &&
         (second_count_u1 < COUNT_WIDTH'(LINE_UOPS)) && (second_end_u1 < WINDOW_END);
-    second_kept_u1 = match_u1.second_read && !second_short;
-    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
-        ((second_kept_u1 ? second_last_end : first_end) < u1_request_q.block_end) &&
-        (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
+    second_kept_u1 = match_u1.second_read && !(second_short && !match_u1.second_next);
+    first_short = (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
         (match_u1.first_entry.end_halfword < WINDOW_END);
+    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
+        ((first_short && ((second_kept_u1 ? second_last_end : first_end) <
+                          u1_request_q.block_end)) || (second_kept_u1 && second_short));
   end
 
   // Place each lane in the first line or a continuation slot.
