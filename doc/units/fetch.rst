@@ -170,11 +170,12 @@ its block records the result's ``end_pc``.
 
 A decode segment that ends at a window end is marked ``cache_follows`` when its block was routed
 with a result whose ``next_base_line`` is set, it is not the first block routed since a squash or
-reset, and its window end is not the one held in the no-follow register. The cache holds a line at that window end, so the next block is expected to hit there, and
-the segment then records that it did not end at a window end, which keeps rule 2 off the next block.
-The mark goes to the segment's last window, where the aligner gives up a straddler at the window end
-at once instead of holding it (``doc/units/align.rst``, section Straddling instructions). Routing
-does not depend on the hint being right:
+reset, and its window end is not the one held in the no-follow register. The cache holds a line at
+that window end, so the next block is expected to hit there, and the segment then records that it
+did not end at a window end, which keeps rule 2 off the next block. The mark goes to the segment's
+last window, where the aligner gives up a straddler at the window end at once instead of holding it
+(``doc/units/align.rst``, section Straddling instructions). Routing does not depend on the hint
+being right:
 
 - Without a straddler, the next block is routed by rules 3 to 5 from its start, from the cache when
   it still hits there and from decode without ``continues`` otherwise.
@@ -183,12 +184,12 @@ does not depend on the hint being right:
   The block that ends at that window end after the refetch is the first one routed since the squash,
   so it is not marked, and rule 2 joins the two halves.
 
-Every squash whose target is the last halfword of its window, as the refetch of a given-up
-straddler is, loads the no-follow register with the following window. Reset clears it, and other
-squashes leave it. A segment that ends at that window end is not marked again on later passes, so
-a stale line behind a straddler costs one refetch rather than one a pass. A squash to the last
-halfword for another reason, such as a branch target there, only keeps rule 2 at that window end,
-which is how it was routed before the mark existed.
+Every squash from delivery whose target is the last halfword of its window, as the refetch of a
+given-up straddler is, loads the no-follow register with the following window. Reset clears it, and
+back-end squashes leave it. A segment that ends at that window end is not marked again on later
+passes, so a stale line behind a straddler costs one refetch rather than one a pass. A decoder
+redirect to the last halfword for another reason, such as a branch target there, only keeps rule 2
+at that window end, which is how it was routed before the mark existed.
 
 The hint comes from a register of the cache and is written into registers of the router, so it is
 not on the path from the result to ``fetch_ucache_result_accept``.
@@ -545,9 +546,9 @@ halfword ahead of a cache segment in the same block, which the router, the windo
 aligner do not form.
 
 A stale line at the window base behind a straddler costs one refetch, after which the no-follow
-register holds that window end. The register has one entry, so a loop with two or more such window
-ends reloads it in turn, and each of them costs one refetch a pass. The stale line is not cleared.
-It can also be written again by the fill, since the fill takes the decode lanes that delivery
-accepts and drops behind a redirect. When a marked block's successor misses, the window base is
-decoded from halfword 0 behind the incomplete lane, and that line is cached. No test measures how
-often this happens.
+register holds that window end. The register has one entry, and every delivery squash to the last
+halfword of a window loads it, a decoder redirect to a branch target there included. A loop with two
+or more such window ends, or with such a redirect on every pass, therefore reloads it in turn, and
+each stale line then costs one refetch a pass. The stale line is not cleared. It can also be written
+again by the fill, since the fill takes the decode lanes that delivery accepts and drops behind a
+redirect. No test measures how often this happens.

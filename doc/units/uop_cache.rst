@@ -127,13 +127,18 @@ read data a held stage still needs. The verdict of the U2 checks and the enable 
 first U2 cycle, so a held result never changes, also when the enable register is written.
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
-set. A lookup whose lines stop before the block end at a line that holds fewer than 6 uops and ends
-inside its window is a miss. Such a line was cut at a predicted-taken end of another path, so the
-block goes to decode whole and the fill writes the longer line in its place (see Fill and
-replacement). U1 decides this from the two tag entries and the block end, and U2 reads it from a
-register. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended with a
-straddling uop inside its block and this lookup starts at that straddler's next window base, the
-cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
+set. A line that holds fewer than 6 uops and ends inside its window is short: it was cut at a
+predicted-taken end of another path, and a longer line with the same entry PC can take its place
+(see Fill and replacement). A lookup is a miss when its first line is short and its lines stop
+before the block end, or when its second line lies in the next window, is short and stops before the
+block end. The block then goes to decode whole and the fill writes the longer line. A short second
+line in the first line's window is left unread instead, as for two lines in one bank. The hit ends
+at the first line, and the rest of the block is decoded from the short line's entry PC, so the
+longer line is the only line that closes, and the stop marks it. U1 decides this from the two tag
+entries and the block end, and a miss clears the lane flags as they are registered, so the U2 hit
+has no term for it. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended
+with a straddling uop inside its block and this lookup starts at that straddler's next window base,
+the cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
 ``block_done`` is set when that is at or past the block's ``end_pc``. Uops whose PC is at or past
 the block's ``end_pc`` are never delivered.
 
@@ -279,14 +284,16 @@ cached. The first line that ends in a cycle enters a queue of two lines, and a s
 the same cycle is dropped.
 
 A hit that stops before its block end after its first line marks its end PC as wanted. Its
-continuation was missing, in error or in the first line's data bank. A hit that used two lines
-stopped at the lookup's limit and marks nothing, because the line after it is not read by this
+continuation was missing, in error, short or in the first line's data bank. A hit that used two
+lines stopped at the lookup's limit and marks nothing, because the line after it is not read by this
 block's lookup and can well be present. A line is wanted when its entry PC equals the marked PC.
 A line that finds the queue full is dropped, unless it is wanted and the line in the second entry
 is not. It then takes the second entry, and the line it replaces is dropped. The head keeps its
-entry in every case, because its tag read may be under way. The mark is cleared when a wanted line
-enters the queue and by a flush, so each stop gives precedence to one line. A line lost after that
-is marked again on the next pass, because the hit stops again.
+entry in every case, because its tag read may be under way. The mark is cleared by a flush, and when
+a wanted line that starts at the marked PC enters the queue, so each stop gives precedence to one
+line. A line marked for an earlier stop leaves a newer mark in place, and a new mark wins over a
+clear in the same cycle. A line lost after that is marked again on the next pass, because the hit
+stops again.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -301,11 +308,14 @@ the same bytes from the same start, so the shorter one is a prefix of the longer
 the longer one at its block end. The head leaves the queue in its compare cycle without a write,
 needing no free tag port or data bank then, and counts as the previous line written for the bank rule
 below, with the bank of the way that holds it. A present line therefore costs one free tag-port cycle,
-and a line cut short at a predicted-taken end never replaces a longer line that serves both paths.
+and a line cut short at a predicted-taken end does not replace a longer line that serves both paths,
+except by a move (below), which costs one more decode of the rest of the block.
 
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
-both. The fill knows two such predecessors: the previous line written, and the last line of the last
-hit that ended before its block end (its end PC and bank are kept from the result the router took).
+both. The fill knows three such predecessors: the previous line written, the last line of the last
+hit that ended before its block end (its end PC and bank are kept from the result the router took),
+and, for a wanted line, the line of the hit that marked it. The mark keeps that line's bank, and the
+wanted line carries it from the cycle it opens, so a later stop cannot change which bank it avoids.
 If the set already holds the line in the bank it must avoid, the line moves: it is written into a way
 of the other bank and the copy's valid flops are cleared in the same cycle. A move waits until no
 lookup is left in U1 or U2, because such a lookup could still hit the copy. Rewriting the copy in
@@ -504,9 +514,13 @@ Known limits
   only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
   in which an eviction notice or a lookup's error clear removes the line that holds it is not
   written either, and is filled again on a later pass.
-- A line that ends inside its window before a uop that is never cached (a trap, a refetch lane or a
-  segment close) is short for good, so a block that runs past it misses on every pass and is decoded
-  whole.
+- A line that ends inside its window before a uop that is never cached on any pass (a trap uop, or
+  a refetch lane or segment close that recurs) is short for good. A block that runs past it misses
+  on every pass and is decoded whole, or, when the line is its second line in the first line's
+  window, takes its rest from decode on every pass.
+- A block that misses at a short second line in the next window is decoded whole. When its first
+  line and the longer second line close in one cycle, the second of them is dropped and the first
+  is skipped as present, so the block misses again on every pass.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,
@@ -514,8 +528,9 @@ Known limits
 - A result that the router does not take keeps ``offline_ready`` low, so a slice cannot start
   while the router stalls the cache.
 - A hit ends at its first line when the line that continues it is missing, was dropped by the fill
-  queue, or sits in the same data bank, and the rest of the block goes to decode. The router counts
-  these blocks as ``cache_remainder`` in the cycle accounting of ``make throughput``.
+  queue, is short in the same window or sits in the same data bank, and the rest of the block goes
+  to decode. The router counts these blocks as ``cache_remainder`` in the cycle accounting of
+  ``make throughput``.
 - The fill does not check the tag codes of the set it compares. A line whose tag has a flipped bit
   is not recognised as holding the entry PC, so the fill can write a second copy of it into
   another way. The copy with the flipped tag misses and is reported and cleared by the next lookup
