@@ -127,11 +127,27 @@ read data a held stage still needs. The verdict of the U2 checks and the enable 
 first U2 cycle, so a held result never changes, also when the enable register is written.
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
-set. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended with a
-straddling uop inside its block and this lookup starts at that straddler's next window base, the
-cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
+set. A line that holds fewer than 6 uops and ends inside its window is short: it was cut at a
+predicted-taken end of another path, and a longer line with the same entry PC can take its place
+(see Fill and replacement). A lookup is a miss when its first line is short and its lines stop
+before the block end, or when its second line lies in the next window, is short and stops before the
+block end. The block then goes to decode whole and the fill writes the longer line. A short second
+line in the first line's window is left unread instead, as for two lines in one bank. The hit ends
+at the first line, and the rest of the block is decoded from the short line's entry PC, so the
+longer line is the only line that closes, and the stop marks it. U1 decides this from the two tag
+entries and the block end, and a miss clears the lane flags as they are registered, so the U2 hit
+has no term for it. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended
+with a straddling uop inside its block and this lookup starts at that straddler's next window base,
+the cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
 ``block_done`` is set when that is at or past the block's ``end_pc``. Uops whose PC is at or past
 the block's ``end_pc`` are never delivered.
+
+Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
+whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
+from the continuation compare of the next set, registered into U2 and held with the result. It is a
+hint for the router (``doc/units/fetch.rst``, section Routing), so its codes are not checked, and
+the line can be gone by the next lookup. An early lookup, a lookup that read no tags and a result
+shown while the enable (as kept from the first U2 cycle) is low report 0.
 
 The uops of an accepted hit are loaded into a register of 12 lanes and presented to delivery in the
 next cycle. ``end_pc`` takes its window from the lookup's window, ``next_window`` or the windows
@@ -264,8 +280,20 @@ The fill takes the uops that delivery takes from decode, except in a squash cycl
 into lines. A line ends after 6 uops, after the window's last instruction (which may straddle),
 after a ``last_in_block`` uop with ``pred_taken``, and before a uop that does not follow the last one
 sequentially. Trap uops, refetch lanes and ``segment_end_only`` lanes end the line and are never
-cached. The first line that ends in a cycle enters a queue of two lines; a second line ending in the
-same cycle, or a line that finds the queue full, is dropped.
+cached. The first line that ends in a cycle enters a queue of two lines, and a second line ending in
+the same cycle is dropped.
+
+A hit that stops before its block end after its first line marks its end PC as wanted. Its
+continuation was missing, in error, short or in the first line's data bank. A hit that used two
+lines stopped at the lookup's limit and marks nothing, because the line after it is not read by this
+block's lookup and can well be present. A line is wanted when its entry PC equals the marked PC.
+A line that finds the queue full is dropped, unless it is wanted and the line in the second entry
+is not. It then takes the second entry, and the line it replaces is dropped. The head keeps its
+entry in every case, because its tag read may be under way. The mark is cleared by a flush, and when
+a wanted line that starts at the marked PC enters the queue, so each stop gives precedence to one
+line. A line marked for an earlier stop leaves a newer mark in place, and a new mark wins over a
+clear in the same cycle. A line lost after that is marked again on the next pass, because the hit
+stops again.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -274,9 +302,20 @@ in order: the way that already holds a line with the same entry PC unless the li
 (below), the first allowed way with both valid flops clear, the first allowed way whose
 not-recently-used bit is clear, and otherwise the first allowed way.
 
+When the way that holds the same entry PC has both valid flops set and ends no earlier than the
+head, and the line need not move, the head is skipped as present. Two lines with one entry PC decode
+the same bytes from the same start, so the shorter one is a prefix of the longer, and a lookup cuts
+the longer one at its block end. The head leaves the queue in its compare cycle without a write,
+needing no free tag port or data bank then, and counts as the previous line written for the bank rule
+below, with the bank of the way that holds it. A present line therefore costs one free tag-port cycle,
+and a line cut short at a predicted-taken end does not replace a longer line that serves both paths,
+except by a move (below), which costs one more decode of the rest of the block.
+
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
-both. The fill knows two such predecessors: the previous line written, and the last line of the last
-hit that ended before its block end (its end PC and bank are kept from the result the router took).
+both. The fill knows three such predecessors: the previous line written, the last line of the last
+hit that ended before its block end (its end PC and bank are kept from the result the router took),
+and, for a wanted line, the line of the hit that marked it. The mark keeps that line's bank, and the
+wanted line carries it from the cycle it opens, so a later stop cannot change which bank it avoids.
 If the set already holds the line in the bank it must avoid, the line moves: it is written into a way
 of the other bank and the copy's valid flops are cleared in the same cycle. A move waits until no
 lookup is left in U1 or U2, because such a lookup could still hit the copy. Rewriting the copy in
@@ -419,6 +458,9 @@ follow only an accepted hit, taken as a result or by an early routing, and none 
 squash's target, and never together with a result, that a squash empties the pipeline, that every
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
+that a skipped line is held with both valid flops set, the same entry PC and an end no earlier in
+the set that was compared, with no write in that cycle, that ``next_base_line`` is known with
+every result,
 that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
@@ -462,8 +504,23 @@ It does not check that every flipped line is reported, because a fill can overwr
 Known limits
 ------------
 
-- The fill writes at most one line every two free tag-port cycles and drops lines beyond its queue
-  of two, so at full decode rate many lines are not cached on their first pass.
+- The fill writes at most one line every two free tag-port cycles, skips a present line in one, and
+  drops lines beyond its queue of two, so at full decode rate many lines are not cached on their
+  first pass. Only the last hit that stopped after its first line marks a line, so when several
+  such hits are routed before their lines close, only the last one's line takes precedence in a
+  full queue. The others are written on later passes, once the marked lines are held.
+- A present line is recognised by its tag entry and valid flops, without a code check. A line with a
+  flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
+  only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
+  in which an eviction notice or a lookup's error clear removes the line that holds it is not
+  written either, and is filled again on a later pass.
+- A line that ends inside its window before a uop that is never cached on any pass (a trap uop, or
+  a refetch lane or segment close that recurs) is short for good. A block that runs past it misses
+  on every pass and is decoded whole, or, when the line is its second line in the first line's
+  window, takes its rest from decode on every pass.
+- A block that misses at a short second line in the next window is decoded whole. When its first
+  line and the longer second line close in one cycle, the second of them is dropped and the first
+  is skipped as present, so the block misses again on every pass.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,
@@ -471,8 +528,9 @@ Known limits
 - A result that the router does not take keeps ``offline_ready`` low, so a slice cannot start
   while the router stalls the cache.
 - A hit ends at its first line when the line that continues it is missing, was dropped by the fill
-  queue, or sits in the same data bank, and the rest of the block goes to decode. The router counts
-  these blocks as ``cache_remainder`` in the cycle accounting of ``make throughput``.
+  queue, is short in the same window or sits in the same data bank, and the rest of the block goes
+  to decode. The router counts these blocks as ``cache_remainder`` in the cycle accounting of
+  ``make throughput``.
 - The fill does not check the tag codes of the set it compares. A line whose tag has a flipped bit
   is not recognised as holding the entry PC, so the fill can write a second copy of it into
   another way. The copy with the flipped tag misses and is reported and cleared by the next lookup

@@ -40,6 +40,7 @@ module kh_uop_cache_checker
     input logic                                                    notice_valid,
     input logic      [UOP_CACHE_SET_WIDTH-2:0]                     notice_pair,
     input logic                                                    fill_write,
+    input logic                                                    fill_skip,
     input logic                                                    fill_compare,
     input tag_word_t [          TAG_BANKS-1:0][UOP_CACHE_WAYS-1:0] tag_read_word,
     input logic      [UOP_CACHE_SET_WIDTH-1:0]                     fill_write_set,
@@ -340,6 +341,34 @@ module kh_uop_cache_checker
 
   a_one_line_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !duplicate_tag);
+
+  // A skipped line is held, with both valid flops set, in the set that was compared, by a line
+  // with the same entry PC that ends no earlier. The property reads the flops of the skip cycle,
+  // as the fill does. A notice, a U2 error clear or a flush in that cycle clears them only at the
+  // next edge, so it may remove the held line without failing the property.
+  logic skip_found;
+
+  always_comb begin
+    skip_found = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      tag_entry_t held;
+      held = tag_entry_t'(tag_read_word[fill_write_set[0]][way][TAG_DATA_WIDTH-1:0]);
+      if (line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
+          held.high == fill_entry.high && held.offset == fill_entry.offset &&
+          held.end_halfword >= fill_entry.end_halfword) begin
+        skip_found = 1'b1;
+      end
+    end
+  end
+
+  a_fill_skip_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_skip |-> fill_compare && !fill_write && skip_found);
+
+  // The hint of a line at the next window base is known with every result
+  a_next_base_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid |-> !$isunknown(ucache_fetch_result.next_base_line));
 
   // A move writes the other bank than its copy's, with no lookup in flight, and clears the copy
   logic [LINE_INDEX_WIDTH-1:0] moved_line;

@@ -63,6 +63,7 @@ module kh_uop_cache_lookup
     output logic [     UOP_CACHE_WAYS-1:0] line_error_first_set_u2,
     output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
     output logic [              LINES-1:0] hit_lines_u2,
+    output logic                           second_used_u2,
     output logic                           last_bank_u2
 );
 
@@ -216,11 +217,13 @@ module kh_uop_cache_lookup
   logic          [HALFWORD_INDEX_WIDTH-1:0]           entry_offset_u1;
   lookup_match_t                                      match_u1;
   logic          [         COUNT_WIDTH-1:0]           second_count_u1;
+  logic          [           END_WIDTH-1:0]           second_end_u1;
   logic                                               second_straddle_u1;
   logic                                               straddle_valid_q;
   logic          [        WINDOW_WIDTH-1:0]           straddle_window_q;
   logic                                               straddle_end_u1;
   logic                                               tags_usable_u1;
+  logic                                               short_stop_u1;
 
   // A lookup that read no tags, or meets an offline array in U1, sees every way as absent, so it
   // misses, reads no line and reports nothing
@@ -303,6 +306,7 @@ module kh_uop_cache_lookup
   always_comb begin
     match_u1 = '0;
     second_count_u1 = '0;
+    second_end_u1 = '0;
     second_straddle_u1 = 1'b0;
     match_u1.entry_offset = entry_offset_u1;
     match_u1.first_hit = |entry_hit_u1;
@@ -315,9 +319,11 @@ module kh_uop_cache_lookup
       if (second_hit_u1[way]) begin
         if (second_next_u1) begin
           second_count_u1    = second_entry_u1[way].count;
+          second_end_u1      = second_entry_u1[way].end_halfword;
           second_straddle_u1 = second_entry_u1[way].straddle;
         end else begin
           second_count_u1    = first_entry_u1[way].count;
+          second_end_u1      = first_entry_u1[way].end_halfword;
           second_straddle_u1 = first_entry_u1[way].straddle;
         end
       end
@@ -326,6 +332,40 @@ module kh_uop_cache_lookup
     match_u1.second_set_tag_error = second_tag_error_u1;
     match_u1.first_set_present = first_present_u1;
     match_u1.second_set_present = second_present_u1;
+    match_u1.next_base_line = (|next_zero_u1) && !early_u1_q;
+  end
+
+  // Miss a block whose lines stop before its end at a line cut short inside its window, which a
+  // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
+  // fill writes the longer line in its place. An early lookup has no block end and never misses so.
+  // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
+  // the match itself stays for the line checks.
+  // A short first line misses even when a second line is read, if the hit would stop before the
+  // block end. A short second line in the first line's window is left unread instead, as for two
+  // lines in one bank. The hit then ends at the first line, and the remainder's decode closes only
+  // the longer line, which the stop marks. A short second line in the next window still misses,
+  // because leaving it unread there moves a straddling first line and its continuation between
+  // the banks on every pass.
+  logic second_kept_u1;
+
+  always_comb begin
+    logic [BLOCK_END_WIDTH-1:0] first_end;
+    logic [BLOCK_END_WIDTH-1:0] second_last_end;
+    logic                       second_short;
+    logic                       first_short;
+
+    first_end = BLOCK_END_WIDTH'(match_u1.first_entry.end_halfword);
+    second_last_end = BLOCK_END_WIDTH'(second_end_u1) +
+        (match_u1.second_next ? BLOCK_END_WIDTH'(WINDOW_HALFWORDS) : '0);
+    second_short = !early_u1_q && (first_end < u1_request_q.block_end) &&
+        (second_last_end < u1_request_q.block_end) &&
+        (second_count_u1 < COUNT_WIDTH'(LINE_UOPS)) && (second_end_u1 < WINDOW_END);
+    second_kept_u1 = match_u1.second_read && !(second_short && !match_u1.second_next);
+    first_short = (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
+        (match_u1.first_entry.end_halfword < WINDOW_END);
+    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
+        ((first_short && ((second_kept_u1 ? second_last_end : first_end) <
+                          u1_request_q.block_end)) || (second_kept_u1 && second_short));
   end
 
   // Place each lane in the first line or a continuation slot.
@@ -388,7 +428,7 @@ module kh_uop_cache_lookup
   assign straddle_end_u1 = straddle_end_of(
       match_u1.first_entry.end_halfword,
       match_u1.first_entry.straddle,
-      match_u1.second_read,
+      second_kept_u1,
       match_u1.second_next,
       second_straddle_u1,
       u1_request_q.block_end
@@ -456,9 +496,10 @@ module kh_uop_cache_lookup
     if (u1_advance) begin
       u2_request_q <= u1_request_q;
       u2_match_q <= match_u1;
+      u2_match_q.second_read <= second_kept_u1;
       second_straddle_u2_q <= second_straddle_u1;
       lane_first_u2_q <= lane_first_u1;
-      lane_in_line_u2_q <= lane_in_line_u1;
+      lane_in_line_u2_q <= short_stop_u1 ? '0 : lane_in_line_u1;
       lane_second_u2_q <= lane_second_u1;
     end
   end
@@ -501,6 +542,7 @@ module kh_uop_cache_lookup
       .line_error_first_set_u2 (line_error_first_set_u2),
       .line_error_second_set_u2(line_error_second_set_u2),
       .hit_lines_u2            (hit_lines_u2),
+      .second_used_u2          (second_used_u2),
       .last_bank_u2            (last_bank_u2)
   );
 
