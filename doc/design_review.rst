@@ -624,3 +624,113 @@ edited copies of the top level.
      - Low
      - The SDC prints budgeted port bits against all port bits, and the summary compares them.
      - ``make pnr-summary``
+
+Review of the micro-op cache routing and fill change
+----------------------------------------------------
+
+The change that lets a block after a window-end decode segment hit the cache (``next_base_line``
+and ``cache_follows``), skips lines that the cache already holds and gives the missing continuation
+of a stopped hit a place in the fill queue was reviewed twice from its description, first as
+proposed (U1 to U5) and then with the short-line rules and the first mends (U6 to U14). Neither
+review read the RTL. The built design is described in ``doc/units/fetch.rst`` (Routing) and
+``doc/units/uop_cache.rst`` (Fill). ``hot_loop_100_*``, ``loop_shape_nest_*`` and
+``loop_shape_errors_*`` cover the starvation that the change mends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A stale line at the base of the next window behind a straddler at the window end costs a
+       refetch on every pass: the segment is marked, the straddler is given up and refetched, and
+       the next pass marks it again.
+     - Medium
+     - The router keeps one window whose end was refetched (``no_follow``) and marks no segment
+       that ends there. One entry, so two such window ends in one loop still refetch in turn.
+     - ``cache_review_u1_*``; known issue ``ucache_no_follow_one_entry``
+   * - U2
+     - The ``wanted`` mark also named lines that were present (a stop at the two-line limit) and
+       was read long after the stop, so a missing line lost its queue place on every pass.
+     - Medium
+     - The mark has its own registers, loaded only by a stop at a missing, erroneous or same-bank
+       continuation, and cleared when its own line is queued.
+     - ``cache_review_u2_*``
+   * - U3
+     - After a window end crossed by a straddler the next window's lines start at halfword 1, which
+       ``next_base_line`` does not report, so a chain of such window ends stays on decode.
+     - Medium
+     - Not changed. A one-halfword continuation ahead of a cache segment in one block would need the
+       router, the window builder and the aligner to form a new segment kind.
+     - ``cache_review_u3_*`` and ``loop_shape_compressed_*`` fail as listed (known issue
+       ``ucache_straddle_chain``)
+   * - U4
+     - A checker property that the set still holds a skipped line would fire on a notice or an
+       error clear in the skip cycle.
+     - Low
+     - The property reads the state that the fill compares in the skip cycle, which a clear in that
+       cycle does not change yet.
+     - ``kh_uop_cache_checker`` in every test
+   * - U5
+     - ``next_base_line`` was not defined while the cache is disabled.
+     - Low
+     - It is gated by the enable that gates the hit.
+     - No directed test
+   * - U6
+     - A lookup that stopped at a short second line missed, and the whole decode of the block closed
+       the longer first-window line and the next line in one cycle, so the longer line was dropped on
+       every pass.
+     - Medium
+     - A short second line in the first line's window is treated as unread, so the hit ends at the
+       first line and the remainder writes the longer line. A short second line in the next window
+       still misses.
+     - ``kernel_conv_int8``; known issue ``ucache_short_next_window``
+   * - U7
+     - A marked line whose present copy sat in the stop's own bank was skipped as present, so the
+       stop repeated on every pass.
+     - Medium
+     - The mark keeps the stop's bank, and a marked line avoids it, so such a copy is moved.
+     - No directed test
+   * - U8
+     - The one-entry ``no_follow`` register was reloaded by any squash to a window's last halfword.
+     - Medium
+     - Only squashes from delivery load it. A decoder redirect to a branch target there still does.
+     - Known issue ``ucache_no_follow_one_entry``
+   * - U9
+     - A short first line followed by a full second line ended the hit at the two-line limit, so the
+       first line was never lengthened.
+     - Medium
+     - A short first line misses whenever the lines used stop before the block end.
+     - No directed test
+   * - U10
+     - The push of one marked line cleared a mark loaded for another.
+     - Low
+     - The mark is cleared only by the push of its own line.
+     - No directed test
+   * - U11
+     - The rule that a longer line is never shortened did not hold for a move.
+     - Low
+     - The rule text names the move.
+     - No test, nothing to cover
+   * - U12
+     - The checker's skip property accepts a skipped line that must move, and no property covers the
+       short-line miss.
+     - Low
+     - Not changed.
+     - Known issue ``ucache_checker_gaps``
+   * - U13
+     - The short-line miss added a gate to the hit, at the head of the result and accept path.
+     - Low
+     - The miss clears the lane flags on their way into the U1 to U2 register, so the hit keeps its
+       terms.
+     - ``make pnr`` (``uop_cache``) and ``make synth``
+   * - U14
+     - The known limits of the fetch and cache documents still described the old rule 2 and left
+       out the U8 case.
+     - Low
+     - Both documents state the built rules and their limits.
+     - No test, nothing to cover
