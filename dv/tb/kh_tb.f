@@ -32,4 +32,5 @@ dv/tb/kh_cover_tests.sv
 dv/tb/kh_retire_tests.sv
 dv/tb/kh_hot_loop_tests.sv
 dv/tb/kh_loop_shape_tests.sv
+dv/tb/kh_cache_review_tests.sv
 dv/tb/tb.sv
