@@ -57,6 +57,7 @@ module kh_cache_review_tests
   longint unsigned decode_at_clear, cache_at_clear;
   longint unsigned decode_share_first, cache_share_first, decode_last, cache_last;
   int unsigned reads_settled_first, reads_last, reads_at_clear;
+  int unsigned next_reads_settled_first, next_reads_last;
   longint unsigned cycle, cycle_share_first, cycle_last;
 
   function automatic bit is_test(string name);
@@ -315,9 +316,9 @@ module kh_cache_review_tests
     return rst_n && error_count == 0 && !tb.backend.done;
   endfunction
 
-  function automatic int unsigned reads_now();
+  function automatic int unsigned reads_now(int window = 0);
     /*verilator no_inline_task*/
-    logic [PA_WIDTH-1:0] pa = pa_of(read_window);
+    logic [PA_WIDTH-1:0] pa = pa_of(read_window + window * WINDOW_BYTES);
     return window_reads.exists(pa) ? window_reads[pa] : 0;
   endfunction
 
@@ -369,6 +370,7 @@ module kh_cache_review_tests
     // Reads after the settling passes, share over the last passes
     wait_pass(settle_pass);
     reads_settled_first = reads_now();
+    next_reads_settled_first = reads_now(1);
     wait_pass(last_pass - share_passes);
     decode_share_first = tb.probe.decode_count;
     cache_share_first = tb.probe.cache_count;
@@ -379,6 +381,7 @@ module kh_cache_review_tests
     cache_last = tb.probe.cache_count;
     cycle_last = cycle;
     reads_last = reads_now();
+    next_reads_last = reads_now(1);
     watched_line_after = watched_pc != '0 && line_present(watched_pc);
     cleared_line_after = cleared_pc != '0 && line_present(cleared_pc);
     measured = 1;
@@ -438,10 +441,13 @@ module kh_cache_review_tests
   function automatic void report();
     /*verilator no_inline_task*/
     if (active_test == "" || !measured) return;
-    $display("cache review %s: cache share %.1f%% over the last %0d passes (%0d decode, %0d cache uops in %0d cycles), %0d L1I reads of %h after pass %0d",
+    $display("cache review %s: cache share %.1f%% over the last %0d passes (%0d decode, %0d cache uops in %0d cycles)",
              active_test, share(), share_passes, decode_last - decode_share_first, cache_last - cache_share_first,
-             cycle_last - cycle_share_first, reads_last - reads_settled_first, read_window,
-             warm_passes + (active_test == "cache_review_u1" ? U1_SETTLE_PASSES : 0));
+             cycle_last - cycle_share_first);
+    $display("cache review %s: L1I reads after pass %0d: %0d of %h and %0d of %h; %0d of %h from pass %0d",
+             active_test, warm_passes + (active_test == "cache_review_u1" ? U1_SETTLE_PASSES : 0),
+             reads_last - reads_settled_first, read_window, next_reads_last - next_reads_settled_first,
+             read_window + WINDOW_BYTES, reads_last - reads_at_clear, read_window, warm_passes);
     if (watched_pc != '0)
       $display("cache review %s: line at %h %s after the warm-up and %s at the end, line at %h %s at the end",
                active_test, watched_pc, watched_line_before ? "present" : "absent",
