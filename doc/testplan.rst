@@ -63,6 +63,8 @@ later fetch.
      - Tests of requests that meet and of port rules that no other test checks
    * - ``dv/tb/kh_hot_loop_tests.sv``
      - Hot-loop test of the micro-op cache share
+   * - ``dv/tb/kh_cache_review_tests.sv``
+     - Loops that clear a micro-op cache line through the backdoor or straddle every window end
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -723,6 +725,24 @@ Test plan
        always ready and commit 2 to 8 cycles after delivery. ``DECODE_UOPS`` and ``CACHE_UOPS``,
        read over APB for 3,000 cycles after a 2,000-cycle warm-up, must give at least 85 % from the
        cache in every round
+   * - Stale line at the window after a straddler
+     - ``cache_review_u1_*``
+     - A loop from 0x800C_0100 whose second window ends with a full-size straddler at W-2. Its upper
+       half is a compressed instruction, and one jump from the entry to W fills a line tagged W,
+       halfword 0. After 10 passes the line of the window's seventh uop is cleared through the valid
+       flops. In passes 14 to 60 the L1I may read the straddler's window at most twice, because
+       every decoder redirect to W-2 reads it again, and the last 20 passes need 85 % from the cache
+   * - Continuation line that loses its fill queue place
+     - ``cache_review_u2_*``
+     - Block C of seven full-size instructions at 0x800C_0100 jumps to block A at 0x800C_0124, whose
+       seven full-size instructions end at a jump back at 0x800C_0140. After 10 passes C's second
+       line M at 0x800C_0118 is cleared. After 20 more passes M must be valid again (backdoor tag
+       check), or the last 10 passes must give at least 85 % from the cache
+   * - Window ends that straddle up to the back edge
+     - ``cache_review_u3_*``
+     - A window of full-size code, then window B of 14 uops (11 compressed) ending with a straddler
+       at halfword 15, three windows entered at halfword 1 that also end with a straddler, and a
+       BNE back. Passes 20 to 50 must give at least 85 % from the cache
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
@@ -1796,6 +1816,14 @@ What the testbench does not check
   at that return in a run of seed 1 were on wrong paths, where the return-stack top did not replace
   the planted target.
 - A replay pass ends in a flush with ``cache_flush``, which also empties the micro-op cache.
+- The ``cache_review_*`` tests use iTLB latency 2, L1I latency 3, rename always ready and commit 2
+  cycles after delivery, and take the cache share from ``deliver_regs_decode_count`` and
+  ``deliver_regs_cache_count``. A decoder redirect is seen only as the L1I read of the window it
+  restarts in, which a decode segment of that window also causes, so the count of
+  ``cache_review_u1`` bounds redirects and decode segments together.
+- ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
+  cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
+  passes wherever M is written again.
 - A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
   lookup read is seen from the next lookup of another set on.
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
