@@ -54,6 +54,7 @@ module kh_cache_review_tests
   bit watched_line_before;
   bit watched_line_after;
   bit cleared_line_after;
+  string entry_lines;
   longint unsigned decode_at_clear, cache_at_clear;
   longint unsigned decode_share_first, cache_share_first, decode_last, cache_last;
   int unsigned reads_settled_first, reads_last, reads_at_clear;
@@ -384,6 +385,10 @@ module kh_cache_review_tests
     next_reads_last = reads_now(1);
     watched_line_after = watched_pc != '0 && line_present(watched_pc);
     cleared_line_after = cleared_pc != '0 && line_present(cleared_pc);
+    if (active_test == "cache_review_u3")
+      for (int window = 1; window <= 3; window++)
+        entry_lines = {entry_lines, $sformatf(" %h %s", straddle_pc + WINDOW_BYTES * (window - 1) + 4,
+                                              line_present(straddle_pc + WINDOW_BYTES * (window - 1) + 4) ? "present" : "absent")};
     measured = 1;
     $display("progress: pass %0d at cycle %0d, %0d decode and %0d cache uops over the last %0d passes, %0d L1I reads of %h since pass %0d",
              last_pass, cycle, decode_last - decode_share_first, cache_last - cache_share_first, share_passes,
@@ -448,6 +453,8 @@ module kh_cache_review_tests
              active_test, warm_passes + (active_test == "cache_review_u1" ? U1_SETTLE_PASSES : 0),
              reads_last - reads_settled_first, read_window, next_reads_last - next_reads_settled_first,
              read_window + WINDOW_BYTES, reads_last - reads_at_clear, read_window, warm_passes);
+    if (entry_lines != "")
+      $display("cache review %s: lines at halfword 1 of the windows after B at the end:%s", active_test, entry_lines);
     if (watched_pc != '0)
       $display("cache review %s: line at %h %s after the warm-up and %s at the end, line at %h %s at the end",
                active_test, watched_pc, watched_line_before ? "present" : "absent",
