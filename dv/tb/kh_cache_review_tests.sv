@@ -15,21 +15,21 @@ module kh_cache_review_tests
   localparam logic [PC_WIDTH-1:0] REVIEW_BASE = 40'h00_800C_0000;
   localparam int unsigned SHARE_TARGET = 85;
 
-  // U1: straddler at W-2 with a line at W
-  localparam int unsigned U1_WARM_PASSES = 10;
-  localparam int unsigned U1_PASSES = 50;
-  localparam int unsigned U1_SETTLE_PASSES = 4;
-  localparam int unsigned U1_SHARE_PASSES = 20;
-  localparam int unsigned U1_READ_LIMIT = 2;
+  // Stale line at W behind a straddler at W-2
+  localparam int unsigned STALE_WARM_PASSES = 10;
+  localparam int unsigned STALE_PASSES = 50;
+  localparam int unsigned STALE_SETTLE_PASSES = 4;
+  localparam int unsigned STALE_SHARE_PASSES = 20;
+  localparam int unsigned STALE_READ_LIMIT = 2;
 
-  // U2: loop C then A, C's continuation line cleared
-  localparam int unsigned U2_WARM_PASSES = 10;
-  localparam int unsigned U2_PASSES = 20;
-  localparam int unsigned U2_SHARE_PASSES = 10;
+  // Loop C then A with C's second line cleared
+  localparam int unsigned LOST_WARM_PASSES = 10;
+  localparam int unsigned LOST_PASSES = 20;
+  localparam int unsigned LOST_SHARE_PASSES = 10;
 
-  // U3: window ends that straddle up to the back edge
-  localparam int unsigned U3_WARM_PASSES = 20;
-  localparam int unsigned U3_PASSES = 30;
+  // Window ends that straddle up to the back edge
+  localparam int unsigned CHAIN_WARM_PASSES = 20;
+  localparam int unsigned CHAIN_PASSES = 30;
 
   localparam int unsigned SPARE_PASSES = 4;
   localparam int unsigned DRAW_ATTEMPTS = 1000;
@@ -180,11 +180,11 @@ module kh_cache_review_tests
     end
   endfunction
 
-  // U1: windows L (8 full-size), A = [X,W) with one compressed and a straddler at W-2 whose upper
+  // Windows L (8 full-size), A = [X,W) with one compressed and a straddler at W-2 whose upper
   // half is a compressed instruction, W (realigned by one compressed) and a last window with the
   // back edge. A jump from the entry to W runs once, so the decode path fills a line tagged W,
   // halfword 0, which the loop itself never starts at.
-  function automatic void u1_program();
+  function automatic void stale_line_program();
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] entry_pc = REVIEW_BASE;
     logic [PC_WIDTH-1:0] window_x, window_w, pc;
@@ -207,7 +207,7 @@ module kh_cache_review_tests
     pc = emit_mix(pc, 7, 0);
     emit_back_edge(pc);
 
-    // Entry jump to W, then the rest of a pass from W
+    // Add the entry jump to W and the rest of a pass from W
     add_slot(entry_pc, enc_j(int'(window_w - entry_pc), 0), SLOT_PLAIN);
     entry.push_back(entry_pc);
     entry.push_back(window_w);
@@ -215,19 +215,19 @@ module kh_cache_review_tests
 
     watched_pc = window_w;
     read_window = window_x;
-    warm_passes = U1_WARM_PASSES;
-    measured_passes = U1_PASSES;
-    share_passes = U1_SHARE_PASSES;
+    warm_passes = STALE_WARM_PASSES;
+    measured_passes = STALE_PASSES;
+    share_passes = STALE_SHARE_PASSES;
     region_low = REVIEW_BASE;
     region_high = pc + 4;
-    loop_trace(entry, U1_WARM_PASSES + U1_PASSES + SPARE_PASSES);
+    loop_trace(entry, STALE_WARM_PASSES + STALE_PASSES + SPARE_PASSES);
     $display("program: loop %h to %h, %0d instructions, window A %h with a straddler at %h, line at %h from the entry jump, line at %h to clear",
              loop_start, pc + 4, loop_pcs.size(), window_x, straddle_pc, window_w, cleared_pc);
   endfunction
 
-  // U2: C = [0x100,0x120) of full-size code ending in a jump to 0x124; A = [0x124,0x144) of seven
+  // C = [0x100,0x120) of full-size code ends in a jump to 0x124. A = [0x124,0x144) holds seven
   // full-size instructions and a jump back at 0x140. C's second line M starts at 0x118.
-  function automatic void u2_program();
+  function automatic void lost_place_program();
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] c_start, a_start, pc;
     logic [PC_WIDTH-1:0] entry[$];
@@ -248,20 +248,20 @@ module kh_cache_review_tests
     cleared_pc = REVIEW_BASE + 32'h118;
     watched_pc = REVIEW_BASE + 32'h140;
     read_window = REVIEW_BASE + 32'h100;
-    warm_passes = U2_WARM_PASSES;
-    measured_passes = U2_PASSES;
-    share_passes = U2_SHARE_PASSES;
+    warm_passes = LOST_WARM_PASSES;
+    measured_passes = LOST_PASSES;
+    share_passes = LOST_SHARE_PASSES;
     region_low = REVIEW_BASE;
     region_high = pc + 4;
-    loop_trace(entry, U2_WARM_PASSES + U2_PASSES + SPARE_PASSES);
+    loop_trace(entry, LOST_WARM_PASSES + LOST_PASSES + SPARE_PASSES);
     $display("program: loop C %h then A %h to %h, line M at %h to clear, line at %h kept", c_start, a_start, pc + 4,
              cleared_pc, watched_pc);
   endfunction
 
-  // U3: window P of full-size code, window B of 14 uops (2 full-size, 11 compressed, then a
+  // Window P of full-size code, window B of 14 uops (2 full-size, 11 compressed, then a
   // straddler), three windows entered at halfword 1 that end in a straddler, and a last window with
   // the back edge
-  function automatic void u3_program();
+  function automatic void straddle_chain_program();
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] window_b, pc;
     logic [PC_WIDTH-1:0] entry[$];
@@ -285,12 +285,12 @@ module kh_cache_review_tests
     cleared_pc = '0;
     watched_pc = '0;
     read_window = window_b + WINDOW_BYTES;
-    warm_passes = U3_WARM_PASSES;
-    measured_passes = U3_PASSES;
-    share_passes = U3_PASSES;
+    warm_passes = CHAIN_WARM_PASSES;
+    measured_passes = CHAIN_PASSES;
+    share_passes = CHAIN_PASSES;
     region_low = REVIEW_BASE;
     region_high = pc + 4;
-    loop_trace(entry, U3_WARM_PASSES + U3_PASSES + SPARE_PASSES);
+    loop_trace(entry, CHAIN_WARM_PASSES + CHAIN_PASSES + SPARE_PASSES);
     $display("program: loop %h to %h, %0d instructions, window B %h of 14 uops with a straddler at %h",
              loop_start, pc + 4, loop_pcs.size(), window_b, straddle_pc);
   endfunction
@@ -300,9 +300,9 @@ module kh_cache_review_tests
     if (!is_test(name)) return 0;
     loop_pcs.delete();
     case (name)
-      "cache_review_u1": u1_program();
-      "cache_review_u2": u2_program();
-      default: u3_program();
+      "cache_review_u1": stale_line_program();
+      "cache_review_u2": lost_place_program();
+      default: straddle_chain_program();
     endcase
     return 1;
   endfunction
@@ -351,10 +351,10 @@ module kh_cache_review_tests
 
   task automatic run_test();
     /*verilator no_inline_task*/
-    int settle_pass = warm_passes + (active_test == "cache_review_u1" ? U1_SETTLE_PASSES : 0);
+    int settle_pass = warm_passes + (active_test == "cache_review_u1" ? STALE_SETTLE_PASSES : 0);
     int last_pass = warm_passes + measured_passes;
 
-    // Warm-up, then the disturbance
+    // Run the warm-up, then clear the line
     wait_pass(warm_passes);
     if (!running()) return;
     watched_line_before = watched_pc != '0 && line_present(watched_pc);
@@ -368,7 +368,7 @@ module kh_cache_review_tests
     $display("progress: pass %0d at cycle %0d, line at %h %s", warm_passes, cycle, watched_pc,
              watched_line_before ? "present" : "absent");
 
-    // Reads after the settling passes, share over the last passes
+    // Count reads after the settling passes and the share over the last passes
     wait_pass(settle_pass);
     reads_settled_first = reads_now();
     next_reads_settled_first = reads_now(1);
@@ -423,10 +423,10 @@ module kh_cache_review_tests
       "cache_review_u1": begin
         require(watched_line_before, $sformatf("a valid line tagged %h, halfword 0, after the warm-up", watched_pc));
         require(cleared, $sformatf("the line at %h cleared after the warm-up", cleared_pc));
-        require(reads_last - reads_settled_first <= U1_READ_LIMIT,
+        require(reads_last - reads_settled_first <= STALE_READ_LIMIT,
                 $sformatf("%0d L1I reads of window %h, which holds the straddler at %h, in passes %0d to %0d, at most %0d allowed",
                           reads_last - reads_settled_first, read_window, straddle_pc,
-                          warm_passes + U1_SETTLE_PASSES, warm_passes + measured_passes, U1_READ_LIMIT));
+                          warm_passes + STALE_SETTLE_PASSES, warm_passes + measured_passes, STALE_READ_LIMIT));
         require(share_met(), $sformatf("cache share %.1f%% over the last %0d passes, at least %0d%% required", share(),
                                        share_passes, SHARE_TARGET));
       end
@@ -450,7 +450,7 @@ module kh_cache_review_tests
              active_test, share(), share_passes, decode_last - decode_share_first, cache_last - cache_share_first,
              cycle_last - cycle_share_first);
     $display("cache review %s: L1I reads after pass %0d: %0d of %h and %0d of %h; %0d of %h from pass %0d",
-             active_test, warm_passes + (active_test == "cache_review_u1" ? U1_SETTLE_PASSES : 0),
+             active_test, warm_passes + (active_test == "cache_review_u1" ? STALE_SETTLE_PASSES : 0),
              reads_last - reads_settled_first, read_window, next_reads_last - next_reads_settled_first,
              read_window + WINDOW_BYTES, reads_last - reads_at_clear, read_window, warm_passes);
     if (entry_lines != "")
