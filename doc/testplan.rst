@@ -729,8 +729,8 @@ Test plan
      - ``cache_review_u1_*``
      - A loop from 0x800C_0100 whose second window ends with a full-size straddler at W-2. Its upper
        half is a compressed instruction, and one jump from the entry to W fills a line tagged W,
-       halfword 0. After 10 passes the line of the window's seventh uop is cleared through the valid
-       flops. In passes 14 to 60 the L1I may read the straddler's window at most twice, because
+       halfword 0, which must be valid after 10 passes. The line of the window's seventh uop is then
+       cleared through the valid flops. In passes 14 to 60 the L1I may read the straddler's window at most twice, because
        every decoder redirect to W-2 reads it again, and the last 20 passes need 85 % from the cache
    * - Continuation line that loses its fill queue place
      - ``cache_review_u2_*``
@@ -1820,7 +1820,9 @@ What the testbench does not check
   cycles after delivery, and take the cache share from ``deliver_regs_decode_count`` and
   ``deliver_regs_cache_count``. A decoder redirect is seen only as the L1I read of the window it
   restarts in, which a decode segment of that window also causes, so the count of
-  ``cache_review_u1`` bounds redirects and decode segments together.
+  ``cache_review_u1`` bounds redirects and decode segments together. The backdoor can clear valid
+  flops and flip bits but has no encoder for the tag and line codes, so the line at W is written by
+  the design from a committed jump rather than planted.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
   passes wherever M is written again.
