@@ -1554,7 +1554,7 @@ top-level test checks.
    * - Fault events: handshake, source and severity pairs, order
      - ``sm_order``, ``ecc_*``, every test
      - Held until ready, allowed pairs (safety-manager model); drain order in ``sm_order``
-   * - Event presented two cycles after its bit at the earliest
+   * - Event presented at the earliest when ``ifu_sm_fault_pending`` can first show its bit
      - ``meet_event_clear``
      - A pin pulse in cycle 0 sets its bit in cycle 2 and presents its event from cycle 4
    * - ``ifu_sm_fault_pending`` follows ``PENDING_ENABLE``

@@ -746,10 +746,10 @@ The counted units are registered and reach ``ERROR_COUNT``, ``WAY_COUNT``, the s
 limits one cycle after their report. Only the BTB reports corrected units, and units above an
 array's count in the table of section Error reports are ignored. ``kh_regs`` shows the sticky bits
 that a write clears in its access phase (``error_clear`` of ``regs_control_t``), from which
-``kh_safety`` queues an event again or drops it. An event is presented two cycles after its bit is
-set at the earliest, and a presented event stays until it is taken even when software clears its
-bit. The choice of the next event reads the queue flops alone, so an event whose bit software clears
-in the cycle it is chosen is still presented.
+``kh_safety`` queues an event again or drops it. An event is presented at the earliest in the cycle
+in which ``ifu_sm_fault_pending`` can first show its bit, and a presented event stays until it is
+taken even when software clears its bit. The choice of the next event reads the queue flops alone,
+so an event whose bit software clears in the cycle it is chosen is still presented.
 ``ifu_sm_fault_pending`` follows the stored sticky bits one cycle later.
 
 Unit ports
