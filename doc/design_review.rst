@@ -659,7 +659,8 @@ review read the RTL. The built design is described in ``doc/units/fetch.rst`` (R
      - Medium
      - The mark has its own registers, loaded only by a stop at a missing, erroneous or same-bank
        continuation, and cleared when its own line is queued.
-     - ``cache_review_u2_*``
+     - In part. ``cache_review_u2_*`` clears a continuation line and checks that it is written again
+       or that the cache share holds. Its fill queue is never full, so the case itself is not reached.
    * - U3
      - After a window end crossed by a straddler the next window's lines start at halfword 1, which
        ``next_base_line`` does not report, so a chain of such window ends stays on decode.
