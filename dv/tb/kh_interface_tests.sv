@@ -774,7 +774,8 @@ module kh_interface_tests
     $display("progress: a pin pulse raised in cycle 0 presents its event from cycle %0d", latency);
     checks++;
     if (latency < EARLIEST_PIN_EVENT)
-      fail($sformatf("the pin's event came %0d cycles after the pulse, before the synchronizer and the two cycles allow", latency));
+      fail($sformatf("the pin's event came %0d cycles after the pulse, before cycle %0d, in which ifu_sm_fault_pending can first show its bit",
+                     latency, EARLIEST_PIN_EVENT));
 
     // Clears from the pulse's own cycle to two cycles after the event's first cycle
     for (int clear_cycle = 1; clear_cycle <= int'(latency) + 2 && error_count == 0; clear_cycle++) begin
