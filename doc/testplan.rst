@@ -1825,7 +1825,10 @@ What the testbench does not check
   the design from a committed jump rather than planted.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
-  passes wherever M is written again.
+  passes wherever M is written again. Block A's jump at 0x800C_0140 is a third line, which A's lookup
+  never reads, so it is decoded on every pass. A pass therefore takes 15 of its 16 uops from the cache
+  with M and 13 (81.25 %) without it, and a line M that is never written again fails the test only
+  through that shortfall from 85 %.
 - A planted BTB row is not copied into the BTB's reuse buffer, so a plant in a set that the last
   lookup read is seen from the next lookup of another set on.
 - Only the bimodal counters of the second-branch plants are set. The other plants take the
