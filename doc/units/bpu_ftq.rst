@@ -454,9 +454,10 @@ position, for the back-end and the decoder PC apart, and shifts its own checkpoi
 bits. An AND-OR tree then selects X's entry, so the back-end valid and index reach the repair
 through one wide select each and never through a compare behind a select. The BPU registers the
 restart and the repair before P0 and the return stack use them. In ``make synth`` at commit
-``2157f91`` the worst path of ``u_bpu`` (+108.5 ps) lies elsewhere. The slack of the path into
-``repair_q`` is not reported, and it is not known to exceed the run-to-run spread of about 150 ps
-(known issue ``repair_path_margin``).
+``6965ec2`` no bit of ``repair_q`` fails, and the worst path of ``u_bpu`` (-126.5 ps) runs from the
+return stack pointer into ``ghist_p0``. The slack of the path into ``repair_q`` is not reported,
+and it is not known to exceed the spread of about 230 ps between runs of different trees (known
+issue ``repair_path_margin``).
 
 Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
 next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
