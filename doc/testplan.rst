@@ -136,8 +136,10 @@ with ``last_in_block`` set.
 
 A trap uop acts as the trap handler when it commits. For a fetch fault the model repairs the world
 (``clear_faults()`` on both halfwords and a remap of a faulting page) and flushes to the same PC, with
-``cache_flush`` set. For an illegal instruction it flushes to the next trace PC. Random flushes follow
-any committed uop, so their targets fall at every offset: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
+``cache_flush`` set. For an illegal instruction it flushes to the next trace PC. With
+``+trap_cache_flush=0`` these flushes leave ``cache_flush`` clear, as for a trap that is taken and
+returned in one privilege mode with translation off, which the interface specification allows.
+Random flushes follow any committed uop, so their targets fall at every offset: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
 decides the restart PC, or a flush with a target fault to a random PC (non-canonical for a page fault),
 after which exactly one trap uop at that PC is expected before the handler flushes back to the trace.
 
@@ -269,6 +271,9 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
    * - ``+watchdog_cycles``, ``+max_errors``
      - 20000, 1
      - Watchdog limit and failures before the test stops
+   * - ``+trap_cache_flush``
+     - 1
+     - ``cache_flush`` on the back-end model's flush after a trap uop
 
 Prediction tests
 ~~~~~~~~~~~~~~~~

@@ -390,16 +390,16 @@ module kh_backend_bfm
       if (entry.trap) begin
         if (entry.position < 0) begin
           restart_at(resume_position);
-          choose_flush(restart_target(), 1'b1);
+          choose_flush(restart_target(), trap_cache_flush != 0);
         end else if (entry.uop.trap_cause == CAUSE_ILLEGAL) begin
           committed_position = entry.position + 1;
           committed_uops++;
           restart_at(entry.position + 1);
-          if (mode != MODE_DONE) choose_flush(trace[position], 1'b1);
+          if (mode != MODE_DONE) choose_flush(trace[position], trap_cache_flush != 0);
         end else begin
           repair(entry.uop.pc);
           restart_at(entry.position);
-          choose_flush(trace[position], 1'b1);
+          choose_flush(trace[position], trap_cache_flush != 0);
         end
         commit_queue.delete();
         return;

@@ -21,6 +21,7 @@ package kh_tb_pkg;
   int unsigned apb_permille = 0;
   int unsigned safe_pin_permille = 0;
   int unsigned watchdog_cycles = 20000;
+  int unsigned trap_cache_flush = 1;
   int unsigned max_errors = 1;
 
   // Micro-op cache traffic knobs
@@ -178,6 +179,7 @@ package kh_tb_pkg;
     void'($value$plusargs("apb_permille=%d", apb_permille));
     void'($value$plusargs("safe_pin_permille=%d", safe_pin_permille));
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
+    void'($value$plusargs("trap_cache_flush=%d", trap_cache_flush));
     void'($value$plusargs("max_errors=%d", max_errors));
     void'($value$plusargs("code_evict_permille=%d", code_evict_permille));
     void'($value$plusargs("patch_percent=%d", patch_percent));
