@@ -337,7 +337,6 @@ module kh_cache_review_tests
 
   // Make a line missing by clearing both of its valid flops between two edges
   task automatic clear_line(logic [PC_WIDTH-1:0] pc);
-    /*verilator no_inline_task*/
     int set, way;
     @(negedge clk);
     if (!tb.probe.find_line(pc, set, way)) begin
@@ -350,7 +349,6 @@ module kh_cache_review_tests
   endtask
 
   task automatic run_test();
-    /*verilator no_inline_task*/
     int settle_pass = warm_passes + (active_test == "cache_review_u1" ? STALE_SETTLE_PASSES : 0);
     int last_pass = warm_passes + measured_passes;
 
