@@ -65,6 +65,8 @@ later fetch.
      - Hot-loop test of the micro-op cache share
    * - ``dv/tb/kh_cache_review_tests.sv``
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
+   * - ``dv/tb/kh_cache_limit_tests.sv``
+     - Loops whose micro-op cache lines stay short, before a trap uop or at the next window
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -748,6 +750,22 @@ Test plan
      - A window of full-size code, then window B of 14 uops (11 compressed) ending with a straddler
        at halfword 15, three windows entered at halfword 1 that also end with a straddler, and a
        BNE back. Passes 20 to 50 must give at least 85 % from the cache
+   * - Short second line in the next window
+     - ``cache_limit_next_window_*``
+     - A loop from 0x8010_0118 (halfword 12) whose head line of 3 uops ends with a straddler, then a
+       BNE at halfword 3 of the next window, which is also the back edge of an inner loop from
+       halfword 1 there, and a JAL back at halfword 5. The inner loop runs 300 trips through the
+       init sweep, the loop runs 10 passes, and the inner loop 20 trips, on the second of which the
+       line at 0x8010_0122 is cleared through the valid flops. On the last trip the head line and a
+       short line of 2 uops at 0x8010_0122 must be valid. Passes 50 to 150 of the loop that
+       follows must give at least 85 % from the cache (``DECODE_UOPS`` and ``CACHE_UOPS`` over APB)
+   * - Line cut short before a trap uop
+     - ``cache_limit_trap_line_*``
+     - A loop of 14 full-size instructions from 0x8010_0208 whose sixth, the last of its first
+       window, is illegal. Every pass traps, and the back-end model flushes to the next instruction
+       without ``cache_flush``. ``STATUS.INIT_DONE`` must be set at pass 50, every pass must trap
+       once, and passes 50 to 150 must give at least 85 % from the cache, which leaves room for
+       the trap uop, the one uop of a pass that decode must deliver
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
@@ -1828,6 +1846,9 @@ What the testbench does not check
   ``cache_review_u1`` bounds redirects and decode segments together. The backdoor can clear valid
   flops and flip bits but has no encoder for the tag and line codes, so the line at W is written by
   the design from a committed jump rather than planted.
+- ``cache_limit_next_window`` reaches a valid head line beside a short line in the next window by
+  clearing the longer line through the valid flops, which stands for a line lost to replacement, an
+  error or an eviction notice. It does not show how often a program reaches that state on its own.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
   passes wherever M is written again.

@@ -1,0 +1,424 @@
+// Micro-op cache short lines in hot loops
+
+module kh_cache_limit_tests
+  import kh_pkg::*;
+  import kh_tb_pkg::*;
+  import kh_prog_pkg::*;
+  import kh_reg_map_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam logic [PC_WIDTH-1:0] LIMIT_BASE = 40'h00_8010_0000;
+  localparam int unsigned SHARE_TARGET = 85;
+  localparam int unsigned WARM_PASSES = 50;
+  localparam int unsigned MEASURED_PASSES = 100;
+  localparam int unsigned SPARE_PASSES = 10;
+  localparam int unsigned DRAW_ATTEMPTS = 1000;
+
+  // Inner loop and the passes ahead of the measured loop
+  localparam int unsigned TRAIN_PASSES = 300;
+  localparam int unsigned SETTLE_PASSES = 10;
+  localparam int unsigned REFILL_TRIPS = 20;
+  localparam int unsigned SHORT_UOPS = 2;
+  localparam int unsigned HEAD_LINE_UOPS = 3;
+
+  // Trap loop
+  localparam int unsigned HEAD_UOPS = 5;
+  localparam int unsigned TAIL_UOPS = 7;
+
+  string active_test;
+  longint unsigned cycle;
+
+  // Layout
+  logic [PC_WIDTH-1:0] loop_pcs[$];
+  logic [PC_WIDTH-1:0] loop_start;
+  logic [PC_WIDTH-1:0] short_pc;
+  logic [PC_WIDTH-1:0] trap_pc;
+  logic [PC_WIDTH-1:0] read_window;
+  int pass_start[$];
+  int clear_position;
+  int check_position;
+  int total_passes;
+
+  // Figures
+  bit init_done;
+  bit cleared;
+  bit short_seen, head_seen;
+  int unsigned short_count, short_end, head_count, head_end;
+  bit end_seen;
+  int unsigned end_count, end_end;
+  bit measured;
+  logic [31:0] decode_first, cache_first, decode_last, cache_last;
+  int unsigned reads_first[2], reads_last[2];
+  longint unsigned cycle_first, cycle_last;
+
+  function automatic bit is_test(string name);
+    /*verilator no_inline_task*/
+    return name inside {"cache_limit_next_window", "cache_limit_trap_line"};
+  endfunction
+
+  // Fixed latencies and a back end that never stalls
+  function automatic bit set_knobs(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return 0;
+    active_test = name;
+    itlb_min_latency = 2;
+    itlb_max_latency = 2;
+    itlb_ready_percent = 100;
+    l1i_min_latency = 3;
+    l1i_max_latency = 3;
+    l1i_ready_percent = 100;
+    rename_stall_percent = 0;
+    rename_burst_percent = 0;
+    commit_latency = 2;
+    mispredict_max_delay = 4;
+    evict_percent = 0;
+    flush_permille = 0;
+    flush_pair_permille = 0;
+    target_fault_permille = 0;
+    apb_permille = 0;
+    safe_pin_permille = 0;
+
+    // The trap loop runs in one privilege mode with translation off, so its trap entries keep the
+    // micro-op cache, as the interface specification allows
+    if (name == "cache_limit_trap_line") trap_cache_flush = 0;
+    return 1;
+  endfunction
+
+  // Instruction that the reference decodes without a trap, a transfer or a serializing kind
+  function automatic bit plain(logic [PC_WIDTH-1:0] pc, logic [31:0] bits);
+    /*verilator no_inline_task*/
+    uop_t decoded = kh_ref_pkg::decode(pc, bits);
+    return !decoded.trap && decoded.cfi == CFI_NONE
+           && !(decoded.op inside {OP_FENCE_I, OP_CSR, OP_SYSTEM, OP_TRAP});
+  endfunction
+
+  function automatic logic [31:0] draw_plain(logic [PC_WIDTH-1:0] pc, bit compressed);
+    /*verilator no_inline_task*/
+    inst_class_e classes[8] = '{CLASS_OP, CLASS_OP_IMM, CLASS_OP_32, CLASS_OP_IMM_32, CLASS_LUI, CLASS_AUIPC,
+                                CLASS_LOAD, CLASS_STORE};
+    for (int attempt = 0; attempt < DRAW_ATTEMPTS; attempt++) begin
+      logic [31:0] bits;
+      bits = compressed ? {16'h0, rand_inst16(pick(0, 2))} : rand_inst32(classes[pick(0, $size(classes) - 1)]);
+      if (plain(pc, bits)) return bits;
+    end
+    fail($sformatf("no plain %s instruction drawn for %h", compressed ? "compressed" : "full-size", pc));
+    return 32'h0000_0013;
+  endfunction
+
+  // Full-size encoding in the custom-0 space, which the reference decodes as illegal
+  function automatic logic [31:0] draw_illegal(logic [PC_WIDTH-1:0] pc);
+    /*verilator no_inline_task*/
+    for (int attempt = 0; attempt < DRAW_ATTEMPTS; attempt++) begin
+      logic [31:0] bits;
+      uop_t decoded;
+      bits = enc_i(pick(0, 4095), rand_reg(), pick(0, 7), rand_reg(), 7'h0b);
+      decoded = kh_ref_pkg::decode(pc, bits);
+      if (decoded.trap && decoded.trap_cause == CAUSE_ILLEGAL) return bits;
+    end
+    fail($sformatf("no illegal full-size instruction drawn for %h", pc));
+    return 32'h0000_000b;
+  endfunction
+
+  function automatic logic [PC_WIDTH-1:0] emit(logic [PC_WIDTH-1:0] pc, bit compressed);
+    /*verilator no_inline_task*/
+    add_slot(pc, draw_plain(pc, compressed), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    return pc + (compressed ? 2 : 4);
+  endfunction
+
+  function automatic void check_layout(logic [PC_WIDTH-1:0] pc, logic [PC_WIDTH-1:0] expected, string what);
+    /*verilator no_inline_task*/
+    if (pc != expected) fail($sformatf("layout: %s ends at %h, expected %h", what, pc, expected));
+  endfunction
+
+  // Passes of the loop, appended to the committed path
+  function automatic void append_passes(int passes);
+    /*verilator no_inline_task*/
+    for (int pass = 0; pass < passes; pass++) begin
+      pass_start.push_back(trace.size());
+      foreach (loop_pcs[i]) trace.push_back(loop_pcs[i]);
+    end
+    total_passes = passes;
+  endfunction
+
+  // The loop starts at halfword 12 of window W and ends with a straddler at halfword 15, then runs
+  // on in W+1 through a BNE at halfword 3 and a JAL back at halfword 5. The BNE is also the back
+  // edge of an inner loop from halfword 1 of W+1, whose line ends at the BNE.
+  function automatic void next_window_program();
+    /*verilator no_inline_task*/
+    logic [PC_WIDTH-1:0] window = LIMIT_BASE + 40'h100;
+    logic [PC_WIDTH-1:0] branch_pc, jump_pc, pc;
+
+    // Lay out the head and its straddler
+    loop_start = window + 24;
+    pc = emit(loop_start, 0);
+    pc = emit(pc, 1);
+    pc = emit(pc, 0);
+    check_layout(pc, window + WINDOW_BYTES + 2, "the head and its straddler");
+
+    // Add the inner loop and the jump back
+    short_pc = pc;
+    pc = emit(pc, 0);
+    branch_pc = pc;
+    add_slot(pc, enc_b(int'(short_pc - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    jump_pc = pc + 4;
+    add_slot(jump_pc, enc_j(int'(loop_start - jump_pc), 0), SLOT_PLAIN);
+    loop_pcs.push_back(jump_pc);
+
+    // Build the committed path: inner trips through the init sweep, single passes that fill the
+    // head line and the long line at the inner loop's start, inner trips that fill the short line
+    // once the long one is cleared, and the measured single passes
+    trace.delete();
+    flush_after.delete();
+    pass_start.delete();
+    for (int trip = 0; trip < TRAIN_PASSES; trip++) begin
+      trace.push_back(short_pc);
+      trace.push_back(branch_pc);
+    end
+    trace.push_back(jump_pc);
+    for (int pass = 0; pass < SETTLE_PASSES; pass++) begin
+      foreach (loop_pcs[i]) trace.push_back(loop_pcs[i]);
+    end
+
+    // The last single pass takes the BNE back into the inner loop
+    void'(trace.pop_back());
+    for (int trip = 0; trip < REFILL_TRIPS; trip++) begin
+      if (trip == 1) clear_position = trace.size();
+      if (trip == REFILL_TRIPS - 1) check_position = trace.size();
+      trace.push_back(short_pc);
+      trace.push_back(branch_pc);
+    end
+    trace.push_back(jump_pc);
+    append_passes(WARM_PASSES + MEASURED_PASSES + SPARE_PASSES);
+
+    read_window = window;
+    region_low = LIMIT_BASE;
+    region_high = jump_pc + 4;
+    $display("program: loop %h to %h with a straddler at %h, inner loop %h to %h, %0d inner trips, %0d passes, %0d inner trips, then %0d passes",
+             loop_start, jump_pc + 4, short_pc - 4, short_pc, branch_pc + 4, TRAIN_PASSES, SETTLE_PASSES,
+             REFILL_TRIPS, total_passes);
+  endfunction
+
+  // Window A holds five full-size instructions from halfword 4 and an illegal one at its end, and
+  // window B seven full-size instructions and the BNE back.
+  function automatic void trap_line_program();
+    /*verilator no_inline_task*/
+    logic [PC_WIDTH-1:0] window = LIMIT_BASE + 40'h200;
+    logic [PC_WIDTH-1:0] pc;
+
+    // Lay out both windows
+    loop_start = window + 8;
+    pc = loop_start;
+    repeat (HEAD_UOPS) pc = emit(pc, 0);
+    trap_pc = pc;
+    add_slot(pc, draw_illegal(pc), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    pc += 4;
+    check_layout(pc, window + WINDOW_BYTES, "window A");
+    repeat (TAIL_UOPS) pc = emit(pc, 0);
+    check_layout(pc, window + 2 * WINDOW_BYTES - 4, "window B");
+    add_slot(pc, enc_b(int'(loop_start - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+
+    // Build the committed path
+    trace.delete();
+    flush_after.delete();
+    pass_start.delete();
+    append_passes(WARM_PASSES + MEASURED_PASSES + SPARE_PASSES);
+
+    short_pc = loop_start;
+    read_window = window;
+    region_low = LIMIT_BASE;
+    region_high = pc + 4;
+    $display("program: loop %h to %h, %0d instructions, an illegal instruction at %h, %0d passes",
+             loop_start, pc + 4, loop_pcs.size(), trap_pc, total_passes);
+  endfunction
+
+  function automatic bit build(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return 0;
+    load();
+    loop_pcs.delete();
+    if (name == "cache_limit_next_window") next_window_program();
+    else trap_line_program();
+    return 1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle = 0;
+    else cycle++;
+  end
+
+  function automatic bit running();
+    /*verilator no_inline_task*/
+    return rst_n && error_count == 0 && !tb.backend.done;
+  endfunction
+
+  // Wait until delivery reaches a trace position
+  task automatic wait_position(int position);
+    /*verilator no_inline_task*/
+    while (running() && tb.backend.position < position) @(posedge clk);
+  endtask
+
+  function automatic int unsigned reads_of(int window);
+    /*verilator no_inline_task*/
+    logic [PA_WIDTH-1:0] pa = pa_of(read_window + window * WINDOW_BYTES);
+    return window_reads.exists(pa) ? window_reads[pa] : 0;
+  endfunction
+
+  // Uop count and end halfword of the valid line at pc
+  function automatic bit line_shape(logic [PC_WIDTH-1:0] pc, output int unsigned count,
+                                    output int unsigned end_halfword);
+    /*verilator no_inline_task*/
+    int set, way;
+    logic [82:0] tag;
+    count = 0;
+    end_halfword = 0;
+    if (!tb.probe.find_line(pc, set, way)) return 0;
+    tag = tb.probe.peek_tag(set, way);
+    count = tag[41:39];
+    end_halfword = tag[38:34];
+    return 1;
+  endfunction
+
+  task automatic read_counters(output logic [31:0] decode_count, output logic [31:0] cache_count);
+    /*verilator no_inline_task*/
+    tb.apb.read_data(offset_of("DECODE_UOPS"), decode_count);
+    tb.apb.read_data(offset_of("CACHE_UOPS"), cache_count);
+  endtask
+
+  task automatic read_init_done();
+    /*verilator no_inline_task*/
+    logic [31:0] status;
+    tb.apb.read_data(offset_of("STATUS"), status);
+    init_done = get(status, "STATUS", "INIT_DONE") != 0;
+    $display("progress: cycle %0d, trace position %0d, STATUS.INIT_DONE %0d", cycle, tb.backend.position,
+             init_done);
+  endtask
+
+  // Counters, L1I reads and the line at short_pc over the measured passes
+  task automatic measure();
+    /*verilator no_inline_task*/
+    // Take the figures at the first measured pass
+    wait_position(pass_start[WARM_PASSES]);
+    if (!running()) return;
+    cycle_first = cycle;
+    foreach (reads_first[w]) reads_first[w] = reads_of(w);
+    read_counters(decode_first, cache_first);
+    if (active_test == "cache_limit_trap_line") read_init_done();
+    $display("progress: pass %0d of the loop at cycle %0d", WARM_PASSES, cycle_first);
+
+    // Take them again after the last one
+    wait_position(pass_start[WARM_PASSES + MEASURED_PASSES]);
+    if (!running()) return;
+    cycle_last = cycle;
+    foreach (reads_last[w]) reads_last[w] = reads_of(w);
+    read_counters(decode_last, cache_last);
+    end_seen = line_shape(short_pc, end_count, end_end);
+    measured = 1;
+    $display("progress: pass %0d of the loop at cycle %0d, %0d decode and %0d cache uops since pass %0d",
+             WARM_PASSES + MEASURED_PASSES, cycle_last, decode_last - decode_first, cache_last - cache_first,
+             WARM_PASSES);
+  endtask
+
+  // Make a line missing by clearing both of its valid flops between two edges
+  task automatic clear_line(logic [PC_WIDTH-1:0] pc);
+    int set, way;
+    @(negedge clk);
+    if (!tb.probe.find_line(pc, set, way)) begin
+      $display("progress: cycle %0d no valid line at %h to clear", cycle, pc);
+      return;
+    end
+    tb.probe.set_valid_flop(set, way, 0, 0);
+    tb.probe.set_valid_flop(set, way, 1, 0);
+    cleared = 1;
+    $display("progress: cycle %0d cleared the line at %h in set %0d way %0d", cycle, pc, set, way);
+  endtask
+
+  task automatic next_window_test();
+    int unsigned count, end_halfword;
+
+    // Clear the long line at the inner loop's start. The first single pass wrote it beside the head
+    // line, and the test stands for its loss, after which the inner trips leave the short line.
+    wait_position(clear_position);
+    if (!running()) return;
+    read_init_done();
+    if (line_shape(short_pc, count, end_halfword))
+      $display("progress: cycle %0d, line at %h holds %0d uops to halfword %0d", cycle, short_pc, count, end_halfword);
+    clear_line(short_pc);
+
+    // Check both lines on the last inner trip
+    wait_position(check_position);
+    if (!running()) return;
+    short_seen = line_shape(short_pc, short_count, short_end);
+    head_seen = line_shape(loop_start, head_count, head_end);
+    $display("progress: cycle %0d, last inner trip, line at %h %s (%0d uops, end halfword %0d), line at %h %s (%0d uops, end halfword %0d)",
+             cycle, short_pc, short_seen ? "present" : "absent", short_count, short_end, loop_start,
+             head_seen ? "present" : "absent", head_count, head_end);
+    measure();
+  endtask
+
+  task automatic run_events(string name);
+    if (!is_test(name)) return;
+    if (name == "cache_limit_next_window") next_window_test();
+    else measure();
+  endtask
+
+  function automatic real share();
+    /*verilator no_inline_task*/
+    longint unsigned decode_uops = decode_last - decode_first;
+    longint unsigned cache_uops = cache_last - cache_first;
+    return decode_uops + cache_uops > 0 ? 100.0 * real'(cache_uops) / real'(decode_uops + cache_uops) : 0.0;
+  endfunction
+
+  function automatic bit share_met();
+    /*verilator no_inline_task*/
+    longint unsigned decode_uops = decode_last - decode_first;
+    longint unsigned cache_uops = cache_last - cache_first;
+    return decode_uops + cache_uops > 0 && 100 * cache_uops >= SHARE_TARGET * (decode_uops + cache_uops);
+  endfunction
+
+  function automatic void final_checks(string name);
+    /*verilator no_inline_task*/
+    if (!is_test(name)) return;
+    require(measured, $sformatf("%0d passes of the loop measured", WARM_PASSES + MEASURED_PASSES));
+    if (!measured) return;
+    if (name == "cache_limit_next_window") begin
+      require(init_done, $sformatf("STATUS.INIT_DONE set when the line at %h was cleared", short_pc));
+      require(cleared, $sformatf("the line at %h cleared ahead of the last inner trips", short_pc));
+      require(head_seen && head_count == HEAD_LINE_UOPS && head_end == 17,
+              $sformatf("a straddling line of %0d uops at %h on the last inner trip", HEAD_LINE_UOPS, loop_start));
+      require(short_seen && short_count == SHORT_UOPS && short_end < 16,
+              $sformatf("a short line of %0d uops at %h on the last inner trip", SHORT_UOPS, short_pc));
+    end else begin
+      require(init_done, "STATUS.INIT_DONE set when the measured passes began");
+      require(trap_count[CAUSE_ILLEGAL] == total_passes,
+              $sformatf("one illegal-instruction trap a pass (%0d in %0d passes)", trap_count[CAUSE_ILLEGAL],
+                        total_passes));
+    end
+    require(share_met(), $sformatf("cache share %.1f%% over passes %0d to %0d of the loop from %h, at least %0d%% required",
+                                   share(), WARM_PASSES, WARM_PASSES + MEASURED_PASSES, loop_start, SHARE_TARGET));
+  endfunction
+
+  function automatic void report();
+    /*verilator no_inline_task*/
+    if (active_test == "" || !measured) return;
+    $display("cache limit %s: cache share %.1f%% over passes %0d to %0d (%0d decode, %0d cache uops in %0d cycles, %.2f decode uops a pass)",
+             active_test, share(), WARM_PASSES, WARM_PASSES + MEASURED_PASSES, decode_last - decode_first,
+             cache_last - cache_first, cycle_last - cycle_first,
+             real'(decode_last - decode_first) / real'(MEASURED_PASSES));
+    $display("cache limit %s: L1I reads in those passes: %0d of %h and %0d of %h",
+             active_test, reads_last[0] - reads_first[0], read_window, reads_last[1] - reads_first[1],
+             read_window + WINDOW_BYTES);
+    $display("cache limit %s: line at %h %s at the end (%0d uops, end halfword %0d)", active_test, short_pc,
+             end_seen ? "present" : "absent", end_count, end_end);
+  endfunction
+
+endmodule
