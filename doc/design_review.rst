@@ -688,7 +688,8 @@ review read the RTL. The built design is described in ``doc/units/fetch.rst`` (R
      - A short second line in the first line's window is treated as unread, so the hit ends at the
        first line and the remainder writes the longer line. A short second line in the next window
        still misses.
-     - ``kernel_conv_int8``; known issue ``ucache_short_next_window``
+     - ``kernel_conv_int8``; ``cache_limit_next_window_*`` fails as listed (known issue
+       ``ucache_short_next_window``)
    * - U7
      - A marked line whose present copy sat in the stop's own bank was skipped as present, so the
        stop repeated on every pass.
