@@ -19,6 +19,9 @@ sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 sim_error_line  := ^(ERROR|FATAL):
 sim_fail_status := 1
 
+# Samples of those error lines, from which make verdict-check plants its logs
+sim_error_samples := tools/sim_error_lines.txt
+
 # Synthesis: elaboration check that refuses latches, combinational loops, and undriven or
 # multiply driven nets under the hand-written chip rules
 SYNTH          := gatesyn
