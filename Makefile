@@ -40,7 +40,7 @@ TEST_NAMES    := $(TOP_TESTS) $(UNIT_TESTS:%=unit_%) unit_ref_model
 TEST_SUMMARY  := scripts/test_summary.py --known $(KNOWN_ISSUES) --tests '$(TEST_NAMES)'
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
-        kernels check-lists check-test-list mutants mutants-ci mutants-draw synth clean FORCE \
+        kernels check-lists check-test-list verdict-check mutants mutants-ci mutants-draw synth clean FORCE \
         regs-header regs-check formal \
         $(UNIT_TESTS:%=test-%) test-ref-model
 
@@ -50,6 +50,7 @@ help:
 	@echo "make regs-header    generate $(REGS_HEADER) from $(REGS_TABLE)"
 	@echo "make elab           synthesis elaboration check of $(TOP)"
 	@echo "make test           every unit test and every line of $(TEST_LIST)"
+	@echo "make verdict-check  the verdict scripts on planted runs and known-issue lists, no simulation"
 	@echo "make test-NAME      one unit test: $(UNIT_TESTS:%=test-%) test-ref-model"
 	@echo "make run-test TEST=NAME   one test by its name in the summary"
 	@echo "make formal         every SymbiYosys proof in formal/, report in $(FORMAL_DIR)/report.txt"
@@ -157,6 +158,13 @@ check-test-list:
 	  if ($$1 in seen) { print FILENAME ":" NR ": " $$1 " is listed twice"; bad = 1 } \
 	  seen[$$1] = 1 } END { exit bad }' $(TEST_LIST)
 	@test -f $(KNOWN_ISSUES) || { echo "$(KNOWN_ISSUES) is missing"; exit 1; }
+
+# The verdict rules of run_test.sh, the summary and the coverage report on planted runs and lists,
+# without a simulation
+verdict-check:
+	@python3 scripts/verdict_check.py --known $(KNOWN_ISSUES) \
+	  --sim-errors '$(sim_error_line)' --sim-fail-status $(sim_fail_status) --sim-samples $(sim_error_samples) \
+	  --cov-errors '$(COV_ERROR_LINE)' --cov-fail-status $(COV_FAIL_STATUS) --cov-samples $(COV_ERROR_SAMPLES)
 
 unit-tests: $(UNIT_RESULTS)
 	@$(TEST_SUMMARY) $^

@@ -251,6 +251,20 @@ message that names what was measured. The test's checks of correctness, such as 
 on every uop, the retired-way check of ``review_train_retire`` and the jump counts of
 ``train_queue_burst``, then still fail it with lines that no pin matches.
 
+``make verdict-check`` checks these rules without a simulation. ``scripts/verdict_check.py`` plants
+logs of both simulators, each with error lines as the simulator prints them
+(``tools/sim_error_lines.txt`` and ``dv/coverage/verilator_error_lines.txt``), passes them through
+``run_test.sh`` and then through the summary or the coverage report with planted lists, and compares
+each verdict with the one that the rules above give. The cases cover a pinned failure, another or an
+extra message, a failed assertion, a ``$fatal``, a run without ``TEST FAILED``, a crash, a time-out,
+a pin that matches only part of a message, a listed test without a pin, a pin on a name that is no
+test, and the ``fails`` lines of ``dv/coverage/verilator_tests.txt``. A case that shows a script
+letting a failure pass would be marked with its known issue and reported as a gap, which does not
+fail the target while that issue stays listed. No case is marked so. On copies of ``scripts/`` with
+deliberate test bugs the check failed for each bug that changes a verdict: a ``pin-re`` searched
+instead of matched whole, error lines without the marker skipped, any ending of a run taken as the
+test's own verdict, and the check for a pin on a name that is no test left out.
+
 Seed soak
 ---------
 

@@ -77,9 +77,11 @@ coverage-build: $(COV_BUILDS:%=$(COV_DIR)/%/Vtb)
 # testbench's own verdict instead, as in make test, so that every failure prints its line and the
 # known-failure pins see them all; the run then exits 0, and run_test.sh fails it on its error lines.
 COV_ERROR_LINE := %(Error|Fatal)
+COV_FAIL_STATUS := 0
+COV_ERROR_SAMPLES := dv/coverage/verilator_error_lines.txt
 COV_ERROR_LIMIT := 100000
 cov_run = mkdir -p $(COV_RUN_DIR); rm -f $(COV_RUN_DIR)/$(1).dat $(COV_RUN_DIR)/$(1).time; start=$$(date +%s); \
-  $(COV_TIME) -o $(COV_RUN_DIR)/$(1).cpu scripts/run_test.sh --errors '$(COV_ERROR_LINE)' --fail-status 0 \
+  $(COV_TIME) -o $(COV_RUN_DIR)/$(1).cpu scripts/run_test.sh --errors '$(COV_ERROR_LINE)' --fail-status $(COV_FAIL_STATUS) \
     $(1) $(COV_RUN_DIR) $(COV_TIMEOUT) $(2) +verilator+error+limit+$(COV_ERROR_LIMIT) \
     +verilator+coverage+file+$(COV_RUN_DIR)/$(1).dat $(3); \
   echo "$$start $$(date +%s) $$(cat $(COV_RUN_DIR)/$(1).cpu)" > $(COV_RUN_DIR)/$(1).time
