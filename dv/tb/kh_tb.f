@@ -33,4 +33,5 @@ dv/tb/kh_retire_tests.sv
 dv/tb/kh_hot_loop_tests.sv
 dv/tb/kh_loop_shape_tests.sv
 dv/tb/kh_cache_review_tests.sv
+dv/tb/kh_no_follow_tests.sv
 dv/tb/tb.sv

@@ -357,6 +357,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_no_follow_tests no_follow_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_hot_loop_tests hot_loop_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -589,7 +594,7 @@ module tb;
             && !interface_tests.set_knobs(test_name) && !interface_more_tests.set_knobs(test_name)
             && !cover_tests.set_knobs(test_name) && !retire_tests.set_knobs(test_name)
             && !hot_loop_tests.set_knobs(test_name) && !loop_shape_tests.set_knobs(test_name)
-            && !cache_review_tests.set_knobs(test_name))
+            && !cache_review_tests.set_knobs(test_name) && !no_follow_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -641,7 +646,8 @@ module tb;
                  && !review_restart_tests.build(test_name) && !interface_tests.build(test_name)
                  && !interface_more_tests.build(test_name) && !cover_tests.build(test_name)
                  && !retire_tests.build(test_name) && !hot_loop_tests.build(test_name)
-                 && !loop_shape_tests.build(test_name) && !cache_review_tests.build(test_name))
+                 && !loop_shape_tests.build(test_name) && !cache_review_tests.build(test_name)
+                 && !no_follow_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -713,6 +719,7 @@ module tb;
         hot_loop_tests.final_checks(test_name);
         loop_shape_tests.final_checks(test_name);
         cache_review_tests.final_checks(test_name);
+        no_follow_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -765,6 +772,7 @@ module tb;
     hot_loop_tests.report();
     loop_shape_tests.report();
     cache_review_tests.report();
+    no_follow_tests.report();
   endfunction
 
   initial begin
@@ -813,6 +821,7 @@ module tb;
         hot_loop_tests.run_events(test_name);
         loop_shape_tests.run_events(test_name);
         cache_review_tests.run_events(test_name);
+        no_follow_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
              || interface_more_tests.busy || cover_tests.busy) && error_count < max_errors) begin
