@@ -652,7 +652,7 @@ review read the RTL. The built design is described in ``doc/units/fetch.rst`` (R
      - Medium
      - The router keeps one window whose end was refetched (``no_follow``) and marks no segment
        that ends there. One entry, so two such window ends in one loop still refetch in turn.
-     - ``cache_review_u1_*``; known issue ``ucache_no_follow_one_entry``
+     - ``cache_review_u1_*``; ``no_follow_two_stale_1`` fails as listed (known issue)
    * - U2
      - The ``wanted`` mark also named lines that were present (a stop at the two-line limit) and
        was read long after the stop, so a missing line lost its queue place on every pass.
@@ -699,7 +699,8 @@ review read the RTL. The built design is described in ``doc/units/fetch.rst`` (R
      - The one-entry ``no_follow`` register was reloaded by any squash to a window's last halfword.
      - Medium
      - Only squashes from delivery load it. A decoder redirect to a branch target there still does.
-     - Known issue ``ucache_no_follow_one_entry``
+     - Known issue of ``no_follow_two_stale_1``, which measures two stale lines. No test drives the
+       redirect.
    * - U9
      - A short first line followed by a full second line ended the hit at the two-line limit, so the
        first line was never lengthened.

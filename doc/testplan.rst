@@ -743,6 +743,15 @@ Test plan
      - A window of full-size code, then window B of 14 uops (11 compressed) ending with a straddler
        at halfword 15, three windows entered at halfword 1 that also end with a straddler, and a
        BNE back. Passes 20 to 50 must give at least 85 % from the cache
+   * - Two stale lines behind straddlers in one loop
+     - ``no_follow_two_stale_1``
+     - A loop from 0x800E_0100 in which windows A and E end with a full-size straddler whose upper
+       half is a compressed instruction, and windows B and C behind them are entered at halfword 1.
+       The entry jumps to C's base and falls through the back edge once to a jump to B's base, so
+       lines tagged at halfword 0 of B and of C are filled, and both must be valid after 10 passes.
+       A line of A and one of E are then cleared through the valid flops. In passes 14 to 60 the L1I
+       may read A's window and E's window at most twice each, and the last 20 passes need 85 % from
+       the cache
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
@@ -1816,7 +1825,7 @@ What the testbench does not check
   at that return in a run of seed 1 were on wrong paths, where the return-stack top did not replace
   the planted target.
 - A replay pass ends in a flush with ``cache_flush``, which also empties the micro-op cache.
-- The ``cache_review_*`` tests use iTLB latency 2, L1I latency 3, rename always ready and commit 2
+- The ``cache_review_*`` tests and ``no_follow_two_stale_1`` use iTLB latency 2, L1I latency 3, rename always ready and commit 2
   cycles after delivery, and take the cache share from ``deliver_regs_decode_count`` and
   ``deliver_regs_cache_count``. A decoder redirect is seen only as the L1I read of the window it
   restarts in, which a decode segment of that window also causes, so the count of
