@@ -241,8 +241,9 @@ module kh_no_follow_tests
   endfunction
 
   // Clear both valid flops of a line between two edges
+  // This task and its callers stay inlined, because Verilator refuses the probe's blocking write
+  // of the valid flops across a function call (BLKANDNBLK)
   task automatic clear_line(logic [PC_WIDTH-1:0] pc);
-    /*verilator no_inline_task*/
     int set, way;
     @(negedge clk);
     if (!tb.probe.find_line(pc, set, way)) begin
@@ -255,7 +256,6 @@ module kh_no_follow_tests
   endtask
 
   task automatic run_test();
-    /*verilator no_inline_task*/
     int last_pass = WARM_PASSES + MEASURED_PASSES;
 
     // Run the warm-up, then clear a line in each window that holds a straddler
