@@ -65,6 +65,8 @@ later fetch.
      - Hot-loop test of the micro-op cache share
    * - ``dv/tb/kh_cache_review_tests.sv``
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
+   * - ``dv/tb/kh_no_follow_tests.sv``
+     - A loop with two stale micro-op cache lines behind straddlers
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
