@@ -67,6 +67,8 @@ later fetch.
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
    * - ``dv/tb/kh_cache_limit_tests.sv``
      - Loops whose micro-op cache lines stay short, before a trap uop or at the next window
+   * - ``dv/tb/kh_no_follow_tests.sv``
+     - A loop with two stale micro-op cache lines behind straddlers
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -766,6 +768,15 @@ Test plan
        without ``cache_flush``. ``STATUS.INIT_DONE`` must be set at pass 50, every pass must trap
        once, and passes 50 to 150 must give at least 85 % from the cache, which leaves room for
        the trap uop, the one uop of a pass that decode must deliver
+   * - Two stale lines behind straddlers in one loop
+     - ``no_follow_two_stale_1``
+     - A loop from 0x800E_0100 in which windows A and E end with a full-size straddler whose upper
+       half is a compressed instruction, and windows B and C behind them are entered at halfword 1.
+       The entry jumps to C's base and falls through the back edge once to a jump to B's base, so
+       lines tagged at halfword 0 of B and of C are filled, and both must be valid after 10 passes.
+       A line of A and one of E are then cleared through the valid flops. In passes 14 to 60 the L1I
+       may read A's window and E's window at most twice each, and the last 20 passes need 85 % from
+       the cache
    * - Bogus BTB entries in real code
      - ``btb_bogus_kernel_*``
      - Each kernel runs while bogus entries of the first four kinds, and 2-byte jumps at halfword 15
@@ -1839,13 +1850,13 @@ What the testbench does not check
   at that return in a run of seed 1 were on wrong paths, where the return-stack top did not replace
   the planted target.
 - A replay pass ends in a flush with ``cache_flush``, which also empties the micro-op cache.
-- The ``cache_review_*`` tests use iTLB latency 2, L1I latency 3, rename always ready and commit 2
-  cycles after delivery, and take the cache share from ``deliver_regs_decode_count`` and
-  ``deliver_regs_cache_count``. A decoder redirect is seen only as the L1I read of the window it
-  restarts in, which a decode segment of that window also causes, so the count of
-  ``cache_review_u1`` bounds redirects and decode segments together. The backdoor can clear valid
-  flops and flip bits but has no encoder for the tag and line codes, so the line at W is written by
-  the design from a committed jump rather than planted.
+- The ``cache_review_*`` tests and ``no_follow_two_stale_1`` use iTLB latency 2, L1I latency 3,
+  rename always ready and commit 2 cycles after delivery, and take the cache share from
+  ``deliver_regs_decode_count`` and ``deliver_regs_cache_count``. A decoder redirect is seen only as
+  the L1I read of the window it restarts in, which a decode segment of that window also causes, so
+  the count of ``cache_review_u1`` bounds redirects and decode segments together. The backdoor can
+  clear valid flops and flip bits but has no encoder for the tag and line codes, so the line at W is
+  written by the design from a committed jump rather than planted.
 - ``cache_limit_next_window`` reaches a valid head line beside a short line in the next window by
   clearing the longer line through the valid flops, which stands for a line lost to replacement, an
   error or an eviction notice. It does not show how often a program reaches that state on its own.

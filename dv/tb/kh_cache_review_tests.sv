@@ -336,6 +336,8 @@ module kh_cache_review_tests
   endfunction
 
   // Make a line missing by clearing both of its valid flops between two edges
+  // This task and its callers stay inlined, because Verilator refuses the probe's blocking write
+  // of the valid flops across a function call (BLKANDNBLK)
   task automatic clear_line(logic [PC_WIDTH-1:0] pc);
     int set, way;
     @(negedge clk);
