@@ -1332,15 +1332,15 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
      - ``make run-test TEST=bist_loss_*``
    * - Full BIST pass at the reset interval under the FIR kernel
      - 3,729,544 cycles (limit 4,194,304)
-     - ``make bist-pass``
+     - ``make bist-pass`` at ``1aa1d14``
    * - Throughput loss over that pass against the run without BIST, on the release design
-     - 0.075 % (limit 2 %)
-     - ``make bist-pass``
+     - 0.109 % (limit 2 %)
+     - ``make bist-pass`` at ``1aa1d14``
    * - Decay run, 4,001,099 cycles of FIR at one upset every 10,000 cycles, three in four in a BTB
        way that lookups read
-     - 400 upsets, 295 corrected BTB errors (one a way about every 54,000 cycles), 46 detected,
-       highest ``WAY_COUNT`` field 4 (limit 64), no way retired
-     - ``make decay-run``
+     - 400 upsets, 300 corrected BTB errors (one a way about every 53,000 cycles), 33 detected,
+       highest ``WAY_COUNT`` field 3 (limit 64), no way retired
+     - ``make decay-run`` at ``1aa1d14``
 
 The two runs of ``make bist-pass`` differ in their random L1I latencies and mispredict delays, so a
 loss this small lies within their noise, and an earlier design gave -1.35 %. The bounds from
