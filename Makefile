@@ -54,6 +54,7 @@ help:
 	@echo "make run-test TEST=NAME   one test by its name in the summary"
 	@echo "make formal         every SymbiYosys proof in formal/, report in $(FORMAL_DIR)/report.txt"
 	@echo "make mutants        every row of the mutant table; make mutants-ci: joined units only"
+	@echo "                    (MUTANT_JOBS=N runs N rows at a time)"
 	@echo "make mutants-draw UNITS='...'   add rows for units to the mutant table"
 	@echo "make throughput     the four kernels at a fixed commit latency and a sweep, report in build/throughput"
 	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
@@ -236,12 +237,15 @@ formal:
 # Mutants: deliberate test bugs applied to copies of rtl/ in build/mutants
 MUTANT_TABLE := dv/mutants/table.csv
 MUTANT_UNITS := dv/mutants/units.txt
+MUTANT_JOBS  ?=
+MUTANT_RUN   := python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) \
+                $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 mutants:
-	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --all
+	$(MUTANT_RUN) --all
 
 mutants-ci:
-	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) --joined
+	$(MUTANT_RUN) --joined
 
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='fetch align'"; exit 1; }
