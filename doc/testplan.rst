@@ -430,13 +430,15 @@ same run with each plusarg, seed 1:
      - Fail
      - Fail
 
-Of the mutant rows that name this test, the BTB row that merges training writes into lookups
-(row 20) is killed by the BTB checker, and the ITC row that inverts the reset (row 24) by the ITC
-checker and by the indirect-jump requirement (300 of 300 mispredicted). Rows 21 (a wider tag array
-in P1), 22 (a bimodal direction with ``||`` for ``&&``) and 23 (the reset value of the bimodal bank
-flag) survive this test. Rows 21 and 23 were not shown to change behaviour. Row 22 changes the
-bimodal direction only, which the tagged tables override once they hold an entry for the context,
-and every measured branch has a context that table 1 or a longer table learns during the warm-up.
+Four rows of the mutant table name this test. In the run of ``make mutants`` on commit ``68d9006``
+(``dv/mutants/README.rst``), the ITC row that inverts the reset (row 24) was killed by the
+indirect-jump requirement (300 of 300 mispredicted), the BTB row that inverts the mismatch flag of a
+maintenance read (row 36) by the pattern and loop requirements, and the row that inverts the bank
+compare of a lookup in ``kh_maint_array`` (row 37) by the TAGE checker. Row 21 (a wider tag array in
+P1) survives this test and is proved equivalent to the design (``dv/mutants/equivalence.rst``). Row
+22 (a bimodal direction with ``||`` for ``&&``) is run by ``predict_bimodal`` below, because in this
+test the tagged tables override the bimodal direction once they hold an entry for the context, and
+every measured branch has a context that table 1 or a longer table learns during the warm-up.
 
 Bimodal direction
 ~~~~~~~~~~~~~~~~~
