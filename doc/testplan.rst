@@ -560,7 +560,12 @@ from a start that differs per kernel (0 for the convolution, 3 for FIR, 6 for qu
 Kalman), so that the four kernels together reach all eleven arrays. Its healthy twin (``ecc_healthy``)
 runs the same passes with neither. Both replay the kernel for about 160,000 instructions at a commit
 latency of 6, with the knobs of ``throughput_*``, and print a ``measure: ecc`` line over the passes after
-the first.
+the first. Over the same passes they print the cycle accounting of the kernel runs, labelled
+``ecc mode=MODE kernel=NAME commit_latency=6``, and a ``window events:`` line. That line gives the uops
+delivered from decode and from the micro-op cache, the BTB writes of the FTQ's training with its
+dropped and forced writes, and the back end's mispredict redirects by transfer kind, with the
+mispredicted branches that were taken counted apart. No probe counts BTB lookups that miss, so the
+BTB writes and the decoder redirects stand in for them.
 
 Program generator
 -----------------
@@ -1034,7 +1039,10 @@ The report also runs ``ecc_healthy`` and ``ecc_degraded`` on each kernel and giv
 cycle, the ratio of degraded to healthy, the number of upsets and the arrays they hit. The
 requirements allow the degraded figure to be at most 15 % below the healthy one, and the report says
 whether each kernel met that. A degraded run whose log does not show ``RETIRE`` read back as 0101, or
-that made no upset, fails the report, because its figure would not be a degraded one.
+that made no upset, fails the report, because its figure would not be a degraded one. The cycle
+accounting of these runs is checked as that of the kernel runs is, so a missing line, classes that do
+not add up to the measured cycles, an unattributed cycle or a tracking error also fail the report.
+The report gives their accounting and window events side by side.
 
 Test list
 ~~~~~~~~~

@@ -58,6 +58,18 @@ ACCOUNTING_FIELDS = {
     "routes": ROUTES,
 }
 
+# The same accounting over the measured passes of a healthy or degraded run, and its other events
+ECC_LABEL = r"ecc mode=(?P<mode>healthy|degraded) kernel=(?P<kernel>\S+) commit_latency=(?P<latency>\d+) (?P<fields>.*)$"
+ECC_ACCOUNTING = {
+    "classes": re.compile(r"^cycle classes: " + ECC_LABEL),
+    "events": re.compile(r"^cycle events: " + ECC_LABEL),
+    "routes": re.compile(r"^routed blocks: " + ECC_LABEL),
+    "window": re.compile(r"^window events: " + ECC_LABEL),
+}
+MISPREDICT_KINDS = ("branch", "branch_taken", "jump", "call", "indirect", "indirect_call", "return", "none")
+WINDOW = ("decode", "cache", "btb_writes", "btb_drop", "btb_force") + tuple(f"mispredict_{kind}" for kind in MISPREDICT_KINDS)
+ECC_FIELDS = dict(ACCOUNTING_FIELDS, window=WINDOW)
+
 
 def parse_fields(text, names):
     """Fields NAME=VALUE of one line, or None when one is missing or not a number."""
@@ -67,9 +79,9 @@ def parse_fields(text, names):
     return {name: int(fields[name]) for name in names}
 
 
-def accounting_fault(run):
+def accounting_fault(run, parts=ACCOUNTING):
     """Why the cycle accounting of a run is unusable, or None."""
-    for part in ACCOUNTING:
+    for part in parts:
         if part not in run:
             return f"no complete '{part}' accounting line"
     classes = run["classes"]
@@ -141,6 +153,12 @@ def read_ecc_run(directory, kernel, mode, latency):
         match = UPSETS.match(line)
         if match:
             run["arrays"] = match["text"].strip()
+        for part, pattern in ECC_ACCOUNTING.items():
+            match = pattern.match(line)
+            if match and match["kernel"] == kernel and match["mode"] == mode and int(match["latency"]) == latency:
+                fields = parse_fields(match["fields"], ECC_FIELDS[part])
+                if fields is not None:
+                    run[part] = fields
     if verdict != "PASS":
         return run
     if "uops" not in run:
@@ -149,7 +167,30 @@ def read_ecc_run(directory, kernel, mode, latency):
         run["verdict"] = f"FAIL RETIRE read back {run['retired']}, not {DEGRADED_RETIRED}"
     elif mode == "degraded" and run["upsets"] == 0:
         run["verdict"] = "FAIL no upset was injected"
+    else:
+        fault = accounting_fault(run, ECC_ACCOUNTING)
+        if fault:
+            run["verdict"] = f"FAIL cycle accounting: {fault}"
     return run
+
+
+def degraded_accounting(kernels, runs):
+    """Cycle classes and events of the healthy and degraded run of each kernel, side by side."""
+    lines = ["Cycle accounting of the healthy and degraded runs over their measured passes (cycles, events)"]
+    heads = [f"{kernel[:9]} {mode[0]}" for kernel in kernels for mode in ("healthy", "degraded")]
+    lines.append(f"{'class or event':52} " + " ".join(f"{head:>11}" for head in heads))
+    rows = [(text, "classes", name) for name, text in CLASSES]
+    rows.append(("measured cycles", "classes", "cycles"))
+    rows += [(name, "events", name) for name in EVENTS]
+    rows += [(name, "window", name) for name in WINDOW]
+    for text, part, name in rows:
+        lines.append(f"{text:52} " + " ".join(f"{run[part][name]:11}" for run in runs))
+    lines.append("")
+    lines.append("Columns: h healthy, d degraded. decode and cache count uops delivered from each path,")
+    lines.append("btb_writes the BTB writes of the FTQ's training, btb_drop and btb_force its dropped and")
+    lines.append("forced writes, and mispredict_KIND the back end's mispredict redirects by transfer kind")
+    lines.append("(mispredict_branch_taken those of branches that were taken).")
+    return lines
 
 
 def degraded_section(directory, kernels, latency):
@@ -191,6 +232,8 @@ def degraded_section(directory, kernels, latency):
         verdict = "met" if worst >= 1 - DEGRADED_TARGET else "missed"
         lines.append(f"Requirement of at most {DEGRADED_TARGET:.0%} below healthy, each kernel: {verdict} "
                      f"(worst kernel at {1 - worst:.1%} below, all four at {1 - ratio:.1%} below)")
+        lines.append("")
+        lines.extend(degraded_accounting(kernels, runs))
     else:
         lines.append("The degraded figures are missing, because a run failed or gave no figures")
     return lines, complete, [run for run in runs if run["verdict"] != "PASS"]

@@ -128,6 +128,15 @@ module kh_ecc_tests
   longint unsigned measure_cycles[2];
   longint unsigned measure_uops[2];
 
+  // Events of the measured stretch
+  int unsigned window_mispredicts[8];
+  int unsigned window_taken_branches;
+  int unsigned window_btb_writes;
+  logic [PERF_COUNTER_WIDTH-1:0] window_decode[2];
+  logic [PERF_COUNTER_WIDTH-1:0] window_cache[2];
+  logic [PERF_COUNTER_WIDTH-1:0] window_btb_drop[2];
+  logic [PERF_COUNTER_WIDTH-1:0] window_btb_force[2];
+
   // Blocks written by P3, newest last
   sample_t samples[$];
 
@@ -169,6 +178,15 @@ module kh_ecc_tests
     return rst_n && !tb.backend.done && error_count == 0;
   endfunction
 
+  // Counters at one end of the measured stretch
+  function automatic void sample_window(int edge_index);
+    /*verilator no_inline_task*/
+    window_decode[edge_index] = tb.probe.decode_count;
+    window_cache[edge_index] = tb.probe.cache_count;
+    window_btb_drop[edge_index] = PERF_COUNTER_WIDTH'(tb.dut.u_ftq.u_train.u_btb.u_btb_queue.queue_drop_count);
+    window_btb_force[edge_index] = PERF_COUNTER_WIDTH'(tb.dut.u_ftq.u_train.u_btb.btb_force_count);
+  endfunction
+
   function automatic string array_name(int array);
     /*verilator no_inline_task*/
     array_id_e id;
@@ -208,11 +226,21 @@ module kh_ecc_tests
         measure_started = 1;
         measure_cycles[0] = run_cycles;
         measure_uops[0] = committed_uops;
+        sample_window(0);
+      end
+      if (measure_started && !measure_ended) begin
+        if (tb.be_ifu_redirect_valid === 1'b1 && tb.be_ifu_redirect.kind == REDIRECT_MISPREDICT) begin
+          window_mispredicts[tb.be_ifu_redirect.cfi]++;
+          if (tb.be_ifu_redirect.cfi == CFI_BRANCH && tb.be_ifu_redirect.taken) window_taken_branches++;
+        end
+        if (tb.dut.u_ftq.ftq_bpu_btb_update_valid === 1'b1 && tb.dut.u_ftq.bpu_ftq_btb_update_ready === 1'b1)
+          window_btb_writes++;
       end
       if (measure_started && !measure_ended && tb.backend.committed_position >= trace.size()) begin
         measure_ended = 1;
         measure_cycles[1] = run_cycles;
         measure_uops[1] = committed_uops;
+        sample_window(1);
       end
     end
   end
@@ -1140,6 +1168,23 @@ module kh_ecc_tests
     endcase
   endfunction
 
+  // Cycle accounting and events of the measured stretch
+  function automatic void print_window();
+    /*verilator no_inline_task*/
+    string label;
+    label = $sformatf("ecc mode=%s kernel=%s commit_latency=%0d", test_name == "ecc_degraded" ? "degraded" : "healthy",
+                      kernel_name, commit_latency);
+    tb.cycle_probe.print_classes(label, measure_cycles[0], measure_cycles[1]);
+    $display("window events: %s decode=%0d cache=%0d btb_writes=%0d btb_drop=%0d btb_force=%0d mispredict_branch=%0d mispredict_branch_taken=%0d mispredict_jump=%0d mispredict_call=%0d mispredict_indirect=%0d mispredict_indirect_call=%0d mispredict_return=%0d mispredict_none=%0d",
+             label, PERF_COUNTER_WIDTH'(window_decode[1] - window_decode[0]),
+             PERF_COUNTER_WIDTH'(window_cache[1] - window_cache[0]), window_btb_writes,
+             PERF_COUNTER_WIDTH'(window_btb_drop[1] - window_btb_drop[0]),
+             PERF_COUNTER_WIDTH'(window_btb_force[1] - window_btb_force[0]),
+             window_mispredicts[CFI_BRANCH], window_taken_branches, window_mispredicts[CFI_JUMP], window_mispredicts[CFI_CALL],
+             window_mispredicts[CFI_INDIRECT], window_mispredicts[CFI_CALL_INDIRECT], window_mispredicts[CFI_RETURN],
+             window_mispredicts[CFI_NONE]);
+  endfunction
+
   function automatic void report();
     /*verilator no_inline_task*/
     if (!active) return;
@@ -1165,6 +1210,7 @@ module kh_ecc_tests
                  test_name == "ecc_healthy" ? "none" : degraded_mask_valid ? $sformatf("%b", degraded_mask_read) : "unreadable",
                  degraded_upsets);
         if (degraded_upsets > 0) $display("upsets by array:%s", arrays);
+        print_window();
       end
     end
   endfunction
