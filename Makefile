@@ -217,6 +217,16 @@ $(THROUGHPUT_DIR)/%_degraded.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.bu
 	@$(RUN_TEST) $*_degraded $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
 	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
 
+# The degraded run split in two, outside make throughput: the ways retired without upsets
+# (KERNEL_retired) and the upsets without retired ways (KERNEL_upsets)
+$(THROUGHPUT_DIR)/%_retired.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@$(RUN_TEST) $*_retired $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +degraded_no_upsets +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
+$(THROUGHPUT_DIR)/%_upsets.result: $(TEST_DIR)/top.f FORCE | $(KERNEL_DIR)/.built
+	@$(RUN_TEST) $*_upsets $(THROUGHPUT_DIR) $(TEST_TIMEOUT) \
+	  $(call sim_run,$(TEST_DIR)/top.f,tb,1,+kernel_dir=$(KERNEL_DIR) +test=ecc_degraded +degraded_no_retire +kernel=$* +commit_latency=$(THROUGHPUT_LATENCY))
+
 throughput: $(THROUGHPUT_RUNS) $(THROUGHPUT_DEGRADED)
 	@status=0; \
 	python3 scripts/throughput_report.py --dir $(THROUGHPUT_DIR) --kernels '$(THROUGHPUT_KERNELS)' \

@@ -567,6 +567,10 @@ dropped and forced writes, and the back end's mispredict redirects by transfer k
 mispredicted branches that were taken counted apart. No probe counts BTB lookups that miss, so the
 BTB writes and the decoder redirects stand in for them.
 
+The plusargs ``+degraded_no_upsets`` and ``+degraded_no_retire`` run ``ecc_degraded`` with only the
+retired ways or only the upsets. ``make build/throughput/KERNEL_retired.result`` and
+``make build/throughput/KERNEL_upsets.result`` run them, and ``make throughput`` does not.
+
 Program generator
 -----------------
 

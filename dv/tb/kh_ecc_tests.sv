@@ -1068,25 +1068,36 @@ module kh_ecc_tests
     extend_passes = 0;
   endtask
 
-  // Two ways retired through RETIRE and one random upset every 10,000 cycles
+  // Two ways retired through RETIRE and one random upset every 10,000 cycles. +degraded_no_retire
+  // and +degraded_no_upsets leave out one of the two, to split the loss between them.
   task automatic degraded();
     /*verilator no_inline_task*/
     logic [31:0] value;
     logic write_error, read_error;
     int start;
+    bit no_retire, no_upsets;
     void'($value$plusargs("kernel=%s", kernel_name));
+    no_retire = $test$plusargs("degraded_no_retire");
+    no_upsets = $test$plusargs("degraded_no_upsets");
     case (kernel_name)
       "conv_int8": start = 0;
       "fir": start = 3;
       "quicksort": start = 6;
       default: start = 9;
     endcase
-    tb.apb.write_register(REG_RETIRE, 32'(DEGRADED_RETIRED), write_error);
+
+    // Retire the ways unless left out
+    write_error = 1'b0;
+    if (!no_retire) tb.apb.write_register(REG_RETIRE, 32'(DEGRADED_RETIRED), write_error);
     tb.apb.read_register(REG_RETIRE, value, read_error);
     degraded_mask_read = value[3:0];
     degraded_mask_valid = write_error === 1'b0 && read_error === 1'b0;
-    $display("degraded: RETIRE written %b, reads back %b%s", DEGRADED_RETIRED, degraded_mask_read,
-             degraded_mask_valid ? "" : " with PSLVERR");
+    $display("degraded: RETIRE %s, reads back %b%s", no_retire ? "not written" : $sformatf("written %b", DEGRADED_RETIRED),
+             degraded_mask_read, degraded_mask_valid ? "" : " with PSLVERR");
+    if (no_upsets) begin
+      $display("degraded: no upsets injected");
+      return;
+    end
     while (running()) begin
       upset_t upset;
       repeat (DEGRADED_SPACING) begin
