@@ -128,10 +128,12 @@ kernels: $(KERNEL_DIR)/.built
 # Test runs: a recipe records PASS or FAIL and never stops make, so every test runs and the
 # summary decides. A test named in the known-issue list is run and reported, and its failure does
 # not fail the summary if it ended at its own TEST FAILED with every error line matched by a pin.
+# Write the list under a name of this shell's own, so that two make calls never share a half-written
+# file, and replace it only when it changed
 $(TEST_DIR)/top.f: FORCE
 	@mkdir -p $(@D)
-	@printf -- '-f %s\n' $(MODEL_LIST) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST) > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+	@new=$@.new.$$$$; printf -- '-f %s\n' $(MODEL_LIST) $(RTL_LIST) $(CHECKER_LIST) $(TB_LIST) > $$new; \
+	cmp -s $$new $@ && rm $$new || mv $$new $@
 
 $(TEST_DIR)/unit_%.result: FORCE
 	@$(RUN_TEST) unit_$* $(TEST_DIR) $(TEST_TIMEOUT) \
