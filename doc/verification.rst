@@ -389,6 +389,136 @@ reset.
      - 1,613,788
      - 6,319,131
 
+A second soak ran on the tree of commit ``22dde8a``, after the changes to the micro-op cache's
+routing and fill and to BTB training. Every default line ran on seeds 2001 to 2006, and the first
+four lines also on 2007 to 2030, which gives them 30 seeds as in the first soak (``make -j2 soak``
+with ``SOAK_SEEDS`` set to 2001 to 2006, then with ``SOAK_TEMPLATES`` set to the four lines and
+``SOAK_SEEDS`` to 2007 to 2030). No test line and no earlier soak used these seeds. No run failed,
+so no seed was added to the test list. Every run of ``random_start`` again took exactly the cycles
+of the ``random`` run with the same seed, and the two logs differ only in the test name and the
+simulator's note on the random start state.
+
+Few of the ``ucache_random`` runs reach the micro-op cache's hit path. Of the 185,754 uops that
+entered the delivery queue in its 30 runs (``DECODE_UOPS`` plus ``CACHE_UOPS``, as each log prints
+them), 3,861 (2.1 %) came from the micro-op cache. 19 runs took none and 27 took less than 1 %. The
+same 30 seeds on the tree of ``2428f18`` gave 2,936 uops from the cache with the same 19 runs at
+none, and 24 of the 30 runs took the same number of cycles on both trees. Of the soak's lines,
+``btb_bogus_random`` (43.2 % of its uops) and ``loops`` (51 % to 76 % a run) take the most from the
+cache. ``dv/tests/known_issues.txt`` lists this as ``soak_ucache_random_reach``.
+
+.. list-table:: Seed soak at ``22dde8a`` (``make soak``)
+   :header-rows: 1
+   :widths: 30 12 12 12 17 17
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failed
+     - Uops committed
+     - Cycles
+   * - ``random``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,195,313
+   * - ``random_start``
+     - 30
+     - 30
+     - 0
+     - 240,000
+     - 1,195,313
+   * - ``ucache_random``
+     - 30
+     - 30
+     - 0
+     - 133,987
+     - 642,475
+   * - ``btb_bogus_random``
+     - 30
+     - 30
+     - 0
+     - 252,000
+     - 615,921
+   * - ``garbage``
+     - 6
+     - 6
+     - 0
+     - 12,000
+     - 89,729
+   * - ``loops``
+     - 6
+     - 6
+     - 0
+     - 120,000
+     - 181,826
+   * - ``isa``
+     - 6
+     - 6
+     - 0
+     - 36,000
+     - 91,482
+   * - ``illegal``
+     - 6
+     - 6
+     - 0
+     - 18,000
+     - 158,965
+   * - ``poison``
+     - 6
+     - 6
+     - 0
+     - 18,000
+     - 45,646
+   * - ``access_fault``
+     - 6
+     - 6
+     - 0
+     - 18,000
+     - 41,976
+   * - ``redirect_offsets``
+     - 6
+     - 6
+     - 0
+     - 48,000
+     - 86,597
+   * - ``rename_backpressure``
+     - 6
+     - 6
+     - 0
+     - 24,000
+     - 121,714
+   * - ``reset_mid``
+     - 6
+     - 6
+     - 0
+     - 52,842
+     - 153,372
+   * - ``reset_first_cycle``
+     - 6
+     - 6
+     - 0
+     - 42,035
+     - 123,042
+   * - ``target_fault``
+     - 6
+     - 6
+     - 0
+     - 24,000
+     - 90,067
+   * - ``apb_safety``
+     - 6
+     - 6
+     - 0
+     - 24,000
+     - 105,339
+   * - All
+     - 192
+     - 192
+     - 0
+     - 1,302,864
+     - 4,938,777
+
 Formal proofs
 -------------
 
