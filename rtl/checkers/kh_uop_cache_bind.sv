@@ -48,6 +48,11 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .data_read_u1              (data_read_u1),
     .fill_tag_read             (fill_tag_read),
     .lookup_read_busy          (lookup_read_busy),
+    .lookup_advance_u1         (u_lookup.u1_advance),
+    .lookup_read_u1            (u_lookup.u1_read_q),
+    .lookup_request_u1         (u_lookup.u1_request_q),
     .lookup_valid_u2           (u_lookup.u2_valid_q),
-    .lookup_request_u2         (u_lookup.u2_request_q)
+    .lookup_request_u2         (u_lookup.u2_request_q),
+    .fill_head_wanted          (u_fill.head.wanted),
+    .fill_head_want_bank       (u_fill.head.want_bank)
 );

@@ -62,9 +62,16 @@ module kh_uop_cache_checker
     input logic                  fill_tag_read,
     input logic                  lookup_read_busy,
 
-    // Lookup held in U2
+    // Lookup leaving U1, and the lookup held in U2
+    input logic            lookup_advance_u1,
+    input logic            lookup_read_u1,
+    input lookup_request_t lookup_request_u1,
     input logic            lookup_valid_u2,
-    input lookup_request_t lookup_request_u2
+    input lookup_request_t lookup_request_u2,
+
+    // Mark carried by the fill queue head
+    input logic fill_head_wanted,
+    input logic fill_head_want_bank
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -346,24 +353,282 @@ module kh_uop_cache_checker
   // with the same entry PC that ends no earlier. The property reads the flops of the skip cycle,
   // as the fill does. A notice, a U2 error clear or a flush in that cycle clears them only at the
   // next edge, so it may remove the held line without failing the property.
-  logic skip_found;
+  logic [               WAYS-1:0] skip_ways;
+  logic                           skip_found;
+  logic [UOP_CACHE_WAY_WIDTH-1:0] skip_way;
 
   always_comb begin
-    skip_found = 1'b0;
+    skip_ways = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
       tag_entry_t held;
       held = tag_entry_t'(tag_read_word[fill_write_set[0]][way][TAG_DATA_WIDTH-1:0]);
       if (line_valid_a[fill_write_set*WAYS+way] && line_valid_b[fill_write_set*WAYS+way] &&
           held.high == fill_entry.high && held.offset == fill_entry.offset &&
           held.end_halfword >= fill_entry.end_halfword) begin
-        skip_found = 1'b1;
+        skip_ways[way] = 1'b1;
       end
     end
   end
 
+  assign skip_found = skip_ways != '0;
+  assign skip_way   = way_index(first_way(skip_ways));
+
+  // Ways of the data banks in a mask, way bit 0 being the bank
+  function automatic logic [WAYS-1:0] bank_ways(input logic [DATA_BANKS-1:0] banks);
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      bank_ways[way] = banks[way%2];
+    end
+  endfunction
+
   a_fill_skip_present :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_skip |-> fill_compare && !fill_write && skip_found);
+
+  // Short lines
+  // The tag entries of both sets are kept as the lookup leaves U1. A lookup that read no tags, or
+  // meets an offline array in U1, sees every way as absent.
+  logic       [UOP_CACHE_SET_WIDTH-1:0] entry_set_u1;
+  logic       [UOP_CACHE_SET_WIDTH-1:0] next_set_u1;
+  tag_entry_t [               WAYS-1:0] entry_tags_q;
+  tag_entry_t [               WAYS-1:0] next_tags_q;
+  logic       [               WAYS-1:0] entry_present_q;
+  logic       [               WAYS-1:0] next_present_q;
+
+  assign entry_set_u1 = lookup_request_u1.pc[WINDOW_OFFSET_WIDTH+:UOP_CACHE_SET_WIDTH];
+  assign next_set_u1  = entry_set_u1 + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (lookup_advance_u1) begin
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        entry_tags_q[way] <= tag_entry_t'(tag_read_word[entry_set_u1[0]][way][TAG_DATA_WIDTH-1:0]);
+        next_tags_q[way] <= tag_entry_t'(tag_read_word[next_set_u1[0]][way][TAG_DATA_WIDTH-1:0]);
+        entry_present_q[way] <= lookup_read_u1 && !offline &&
+            (line_valid_a[entry_set_u1*WAYS+way] || line_valid_b[entry_set_u1*WAYS+way]);
+        next_present_q[way] <= lookup_read_u1 && !offline &&
+            (line_valid_a[next_set_u1*WAYS+way] || line_valid_b[next_set_u1*WAYS+way]);
+      end
+    end
+  end
+
+  // Lines of the lookup in U2, the line at its entry PC and the line that continues it
+  localparam int unsigned HALFWORD_SPAN_WIDTH = PC_WIDTH - 1;
+
+  logic       [  WINDOW_WIDTH_BITS-1:0] window_u2;
+  logic       [  WINDOW_WIDTH_BITS-1:0] next_window_u2;
+  logic       [           PC_WIDTH-1:0] base_u2;
+  logic       [HALFWORD_SPAN_WIDTH-1:0] block_end_u2;
+  logic       [HALFWORD_SPAN_WIDTH-1:0] result_end_u2;
+  logic       [               WAYS-1:0] first_line_ways;
+  logic       [               WAYS-1:0] second_line_ways;
+  tag_entry_t                           first_line;
+  tag_entry_t                           second_line;
+  logic       [UOP_CACHE_WAY_WIDTH-1:0] first_line_way;
+  logic       [UOP_CACHE_WAY_WIDTH-1:0] second_line_way;
+  logic                                 lines_known;
+  logic                                 second_next;
+  logic                                 second_apart;
+  logic                                 second_unread;
+  logic                                 second_read;
+  logic       [HALFWORD_SPAN_WIDTH-1:0] first_end;
+  logic       [HALFWORD_SPAN_WIDTH-1:0] second_end;
+  logic       [           PC_WIDTH-1:0] first_end_pc;
+  logic                                 short_miss;
+
+  function automatic logic short_line(input tag_entry_t entry);
+    return (entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
+        (entry.end_halfword < END_WIDTH'(WINDOW_HALFWORDS));
+  endfunction
+
+  assign window_u2 = lookup_request_u2.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign next_window_u2 = window_u2 + 1'b1;
+  assign base_u2 = {window_u2, {WINDOW_OFFSET_WIDTH{1'b0}}};
+  assign block_end_u2 = HALFWORD_SPAN_WIDTH'((lookup_request_u2.block.end_pc - base_u2) >> 1);
+  assign result_end_u2 = HALFWORD_SPAN_WIDTH'((ucache_fetch_result.end_pc - base_u2) >> 1);
+
+  always_comb begin
+    first_line_ways = '0;
+    second_line_ways = '0;
+    first_line = '0;
+    second_line = '0;
+    first_line_way = '0;
+    second_line_way = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      first_line_ways[way] = entry_present_q[way] &&
+          entry_tags_q[way].high == window_u2[WINDOW_WIDTH_BITS-1:UOP_CACHE_SET_WIDTH] &&
+          entry_tags_q[way].offset == ucache_fetch_result.lookup_pc[WINDOW_OFFSET_WIDTH-1:1];
+      if (first_line_ways[way]) begin
+        first_line = entry_tags_q[way];
+        first_line_way = UOP_CACHE_WAY_WIDTH'(way);
+      end
+    end
+
+    // Continue in the next window's set at offset 0, or 1 behind a straddler, else in this set
+    second_next = first_line.end_halfword >= END_WIDTH'(WINDOW_HALFWORDS);
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (second_next) begin
+        second_line_ways[way] = next_present_q[way] &&
+            next_tags_q[way].high == next_window_u2[WINDOW_WIDTH_BITS-1:UOP_CACHE_SET_WIDTH] &&
+            next_tags_q[way].offset ==
+            HALFWORD_INDEX_WIDTH'(first_line.end_halfword - END_WIDTH'(WINDOW_HALFWORDS));
+      end else begin
+        second_line_ways[way] = entry_present_q[way] &&
+            entry_tags_q[way].high == window_u2[WINDOW_WIDTH_BITS-1:UOP_CACHE_SET_WIDTH] &&
+            entry_tags_q[way].offset == first_line.end_halfword[HALFWORD_INDEX_WIDTH-1:0];
+      end
+      if (second_line_ways[way]) begin
+        second_line = second_next ? next_tags_q[way] : entry_tags_q[way];
+        second_line_way = UOP_CACHE_WAY_WIDTH'(way);
+      end
+    end
+  end
+
+  assign lines_known = lookup_valid_u2 && $onehot(first_line_ways) && $onehot0(second_line_ways);
+  assign first_end = HALFWORD_SPAN_WIDTH'(first_line.end_halfword);
+  assign second_end = HALFWORD_SPAN_WIDTH'(second_line.end_halfword) +
+      (second_next ? HALFWORD_SPAN_WIDTH'(WINDOW_HALFWORDS) : '0);
+  assign first_end_pc = base_u2 + PC_WIDTH'({first_line.end_halfword, 1'b0});
+
+  // Leave a short second line in the first line's window unread. Two lines in one data bank read
+  // only the first.
+  assign second_apart = (second_line_ways != '0) && (first_line_way[0] != second_line_way[0]);
+  assign second_unread = second_apart && !second_next && short_line(second_line) &&
+      (second_end < block_end_u2);
+  assign second_read = second_apart && !second_unread;
+
+  // Miss at a short first line whose lines stop before the block end, or at a short second line
+  // in the next window that stops before it
+  assign short_miss = (short_line(first_line) &&
+                       ((second_read ? second_end : first_end) < block_end_u2)) ||
+      (second_read && second_next && short_line(second_line) && (second_end < block_end_u2));
+
+  a_short_line_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid && lines_known && short_miss |-> !ucache_fetch_result.hit);
+
+  a_short_second_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid && ucache_fetch_result.hit && lines_known && second_unread |->
+      ucache_fetch_result.end_pc == first_end_pc);
+
+  c_short_line_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid && lines_known && short_miss);
+
+  c_short_second_unread :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid && ucache_fetch_result.hit && lines_known && second_unread);
+
+  // Predecessors of a fill line: the stop of the last hit taken on the result port that ended
+  // before its block end, with the bank of the last line it used, and the previous line written
+  logic                stop_taken;
+  logic                stop_second_used;
+  logic                stop_valid_q;
+  logic [PC_WIDTH-1:0] stop_end_pc_q;
+  logic                stop_bank_q;
+  logic                stop_bank_known_q;
+
+  assign stop_taken = ucache_fetch_result_valid && fetch_ucache_result_ready &&
+      ucache_fetch_result.hit && !ucache_fetch_result.block_done;
+  assign stop_second_used = result_end_u2 > first_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_valid_q <= 1'b0;
+    end else if (be_ucache_flush_valid) begin
+      stop_valid_q <= 1'b0;
+    end else if (stop_taken) begin
+      stop_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stop_taken) begin
+      stop_end_pc_q     <= ucache_fetch_result.end_pc;
+      stop_bank_q       <= stop_second_used ? second_line_way[0] : first_line_way[0];
+      stop_bank_known_q <= lines_known && (!stop_second_used || second_read);
+    end
+  end
+
+  // Line at the fill head, with its entry and end PCs
+  logic [WINDOW_WIDTH_BITS-1:0] fill_window;
+  logic [         PC_WIDTH-1:0] fill_pc;
+  logic [         PC_WIDTH-1:0] fill_end_pc;
+
+  assign fill_window = {fill_entry.high, fill_write_set};
+  assign fill_pc = {fill_window, fill_entry.offset, 1'b0};
+  assign fill_end_pc = {fill_window, {WINDOW_OFFSET_WIDTH{1'b0}}} +
+      PC_WIDTH'({fill_entry.end_halfword, 1'b0});
+
+  // Previous line written, or skipped with the bank of the way that holds it
+  logic                written_valid_q;
+  logic [PC_WIDTH-1:0] written_end_pc_q;
+  logic                written_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid_q <= 1'b0;
+    end else if (be_ucache_flush_valid) begin
+      written_valid_q <= 1'b0;
+    end else if (fill_write || fill_skip) begin
+      written_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_write || fill_skip) begin
+      written_end_pc_q <= fill_end_pc;
+      written_bank_q   <= fill_write ? fill_write_way[0] : skip_way[0];
+    end
+  end
+
+  // Banks that the head must avoid, judged in its compare cycle. A marked line avoids its own
+  // stop's bank, which a later stop cannot change. When the predecessors name both banks, or the
+  // bank of the stop is not known, no bank is judged.
+  logic [DATA_BANKS-1:0] avoid_banks;
+  logic                  avoid_judged;
+  logic [DATA_BANKS-1:0] avoid_banks_q;
+  logic                  avoid_judged_q;
+  logic [DATA_BANKS-1:0] compared_avoid_banks;
+  logic                  compared_avoid_judged;
+
+  always_comb begin
+    avoid_banks  = '0;
+    avoid_judged = 1'b1;
+    if (written_valid_q && written_end_pc_q == fill_pc) avoid_banks[written_bank_q] = 1'b1;
+    if (fill_head_wanted) begin
+      avoid_banks[fill_head_want_bank] = 1'b1;
+    end else if (stop_valid_q && stop_end_pc_q == fill_pc) begin
+      if (stop_bank_known_q) avoid_banks[stop_bank_q] = 1'b1;
+      else avoid_judged = 1'b0;
+    end
+    if (avoid_banks == '1) avoid_judged = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_compare) begin
+      avoid_banks_q  <= avoid_banks;
+      avoid_judged_q <= avoid_judged;
+    end
+  end
+
+  assign compared_avoid_banks  = fill_compare ? avoid_banks : avoid_banks_q;
+  assign compared_avoid_judged = fill_compare ? avoid_judged : avoid_judged_q;
+
+  // A line that must move out of a bank is never skipped there, and never written there
+  a_fill_skip_not_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_skip && skip_found && avoid_judged |-> (skip_ways & ~bank_ways(avoid_banks)) != '0);
+
+  a_fill_bank_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_write && compared_avoid_judged |-> !compared_avoid_banks[fill_write_way[0]]);
+
+  c_fill_skip_beside_predecessor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_skip && avoid_judged && (avoid_banks != '0));
+
+  c_fill_move :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_write && fill_write_move);
 
   // The hint of a line at the next window base is known with every result
   a_next_base_known :
