@@ -723,8 +723,12 @@ review read the RTL. The built design is described in ``doc/units/fetch.rst`` (R
      - The checker's skip property accepts a skipped line that must move, and no property covers the
        short-line miss.
      - Low
-     - Not changed.
-     - Known issue ``ucache_checker_gaps``
+     - The checker follows the predecessors of each fill line and asserts that a line is neither
+       skipped nor written in the bank it must avoid (``a_fill_skip_not_moved``,
+       ``a_fill_bank_allowed``), and it asserts the short-line miss (``a_short_line_miss``) and the
+       unread short second line (``a_short_second_unread``) from the tags that the lookup read.
+     - ``kh_uop_cache_checker`` in the top-level tests; known issue ``ucache_checker_gaps`` for the
+       cases it does not judge
    * - U13
      - The short-line miss added a gate to the hit, at the head of the result and accept path.
      - Low

@@ -459,14 +459,28 @@ squash's target, and never together with a result, that a squash empties the pip
 line used by a hit had both valid flops set, that a flush leaves every valid flop clear, that no
 fill is written into a blocked set, that a fill never leaves two valid lines with one tag in a set,
 that a skipped line is held with both valid flops set, the same entry PC and an end no earlier in
-the set that was compared, with no write in that cycle, that ``next_base_line`` is known with
-every result,
-that a move writes the other bank than its copy's while no lookup is in flight and clears the copy,
+the set that was compared, with no write in that cycle, that a line that continues another is
+neither skipped nor written in the data bank it must avoid, that ``next_base_line`` is known with
+every result, that a move writes the other bank than its copy's while no lookup is in flight and
+clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
 ``next_window``, the window after the window of its PC, because the result stage forms the windows
 after a lane's window and the end PC's window from that register. The rule of one line a tag leaves
 out a line whose tag word failed its code check when the fill compared the set (see Known limits).
+
+For the short-line rules the checker keeps the tag entries and valid flops of both sets as a lookup
+leaves U1 and finds its first line and the line that continues it. It asserts that a result misses
+when its first line is short and its lines stop before the block end, or when its second line lies
+in the next window, is short and stops before the block end, and that a hit whose short second line
+in the first line's window stops before the block end ends at its first line. A result with more
+than one line at its entry PC or more than one continuation is not judged.
+
+For the bank rule the checker follows the previous line written and the stop of the last hit taken
+on the result port, with the bank of the last line that hit used, and takes the mark and its bank
+from the queue head. A flush clears the previous line and the stop, because it clears the lines
+they name. The banks are judged in the head's compare cycle, and a head whose predecessors name
+both banks is not judged.
 
 For the maintenance ports it asserts that the error reports name exactly the lines found in error,
 split into tag and line errors with the entry set as ``index``, that a request is ready only for a
