@@ -233,7 +233,8 @@ throughput: $(THROUGHPUT_RUNS) $(THROUGHPUT_DEGRADED)
 	cat $(THROUGHPUT_DIR)/report.txt; exit $$status
 
 # Formal proofs: every formal/NAME/JOB.sby, a few at once. A failed, undecided or timed-out proof
-# fails the target unless the known-issue list names its property.
+# fails the target. Only a counterexample or an unreached cover can be a known issue, listed as
+# formal:PROPERTY with a pin on that result.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_JOBS    ?= 8
 FORMAL_TIMEOUT ?= 240

@@ -422,9 +422,13 @@ so on). A job ``NAME_cover`` runs them in cover mode, and each passes as "reache
 cover that is not reached fails, so an assumption that shuts one of these cases out fails the target.
 
 A failed, undecided or timed-out job, an elaboration error, an unreached cover, or a property whose
-label has no concurrent assertion in ``rtl/checkers`` fails the target. A property named in
-``dv/tests/known_issues.txt`` is still run and reported but does not fail it. CI runs ``make formal``
-before lint and test.
+label has no concurrent assertion in ``rtl/checkers`` fails the target. A property with a known
+counterexample or a cover known to be unreached is listed in ``dv/tests/known_issues.txt`` as
+``formal:NAME`` with a pin on its result, for example ``pin="FAIL (counterexample)"``. It is still run
+and reported, and it does not fail the target only while its result matches the pin. A time-out, an
+error and an undecided property fail the target whatever the list says, so a property with a known
+counterexample needs a job of its own. A listed name that no job holds fails the target. CI runs
+``make formal`` before lint and test.
 
 Jobs
 ~~~~

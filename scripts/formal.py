@@ -13,6 +13,8 @@ import threading
 import time
 from pathlib import Path
 
+from pinned_failures import split_pins
+
 PRINT_LOCK = threading.Lock()
 LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?assert\b", re.MULTILINE)
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?cover\b", re.MULTILINE)
@@ -20,15 +22,43 @@ REACHED = re.compile(r"summary:\s+reached cover statement \S*?\.?(\w+) at \S+ st
 CHECKER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*(?:\n\s*)?assert\s+property\b", re.MULTILINE)
 FAILED = re.compile(r"failed assertion \S*?\.?(\w+) at ")
 
+# A known issue of a proof is listed as formal:PROPERTY with a pin on its verdict. Only a
+# counterexample or an unreached cover can be known; a time-out, an error or an undecided property
+# fails whatever the list says.
+KNOWN_PREFIX = "formal:"
+PINNABLE = ("FAIL (counterexample)", "FAIL (unreached)")
+
 
 def read_known_issues(path):
+    """Pins of each property listed as formal:NAME, and the other names of the list."""
     issues = {}
-    for line in path.read_text().splitlines():
+    others = set()
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
-        if text and not text.startswith("#"):
-            fields = text.split(None, 1)
-            issues[fields[0]] = fields[1] if len(fields) > 1 else ""
-    return issues
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if not fields[0].startswith(KNOWN_PREFIX):
+            others.add(fields[0])
+            continue
+        pins, _reason = split_pins(fields[1] if len(fields) > 1 else "", f"{path}:{number}")
+        issues[fields[0][len(KNOWN_PREFIX):]] = pins
+    return issues, others
+
+
+def known_problem(name, verdict, known, others):
+    """None when a failed property is a known issue as listed, else why it is not."""
+    if name not in known:
+        if name in others:
+            return f"listed without {KNOWN_PREFIX} and a pin"
+        return "not listed"
+    if not known[name]:
+        return "listed without a pin"
+    if verdict not in PINNABLE:
+        return "a time-out, an error or an undecided result is never a known issue"
+    if not any(pin.matches(verdict) for pin in known[name]):
+        return "no pin matches the result"
+    return None
 
 
 def parse_sby(path):
@@ -137,7 +167,10 @@ def main():
 
     if shutil.which("sby") is None:
         sys.exit("formal: sby is not on PATH")
-    known = read_known_issues(args.known)
+    try:
+        known, others = read_known_issues(args.known)
+    except ValueError as error:
+        sys.exit(f"formal: {error}")
     sby_files = sorted(args.dir.glob("*/*.sby"))
     if args.only:
         sby_files = [path for path in sby_files if path.stem in args.only]
@@ -151,6 +184,13 @@ def main():
         if not job["properties"]:
             sys.exit(f"formal: {path} holds no labelled assertion")
         jobs[path] = job
+
+    # Refuse a listed property that no job holds
+    every_property = {name for job in jobs.values() for name in job["properties"]}
+    strays = sorted(name for name in known if name not in every_property)
+    if strays:
+        sys.exit(f"formal: {args.known} lists {', '.join(KNOWN_PREFIX + name for name in strays)}, "
+                 "which no job holds")
 
     twins = set()
     for checker in sorted(args.checkers.glob("*.sv")):
@@ -192,10 +232,13 @@ def main():
                 verdict = "FAIL (no concurrent assertion of this label in the checkers)"
                 good = False
             if not good:
-                if name in known:
+                problem = known_problem(name, verdict, known, others)
+                if problem is None:
                     verdict += ", known issue"
                     known_bad += 1
                 else:
+                    if problem != "not listed":
+                        verdict += f", {problem}"
                     bad += 1
             rows.append((name, path.stem, engine, verdict, f"{seconds:.0f}"))
 

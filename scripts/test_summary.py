@@ -44,7 +44,7 @@ def main():
         for name, (pins, _reason) in known.items():
             if name in tests and not pins:
                 list_errors.append(f"{args.known}: {name} names a test but has no pin")
-            if pins and name not in tests:
+            if pins and name not in tests and not name.startswith("formal:"):
                 list_errors.append(f"{args.known}: {name} has a pin but names no test")
 
     passed = failed = known_failed = 0
