@@ -113,6 +113,10 @@ def read_run(directory, kernel, latency):
                     run[part] = fields
     if "uops" not in run and verdict == "PASS":
         run["verdict"] = "FAIL no measure line in the log"
+    elif verdict == "PASS" and (run["cycles"] == 0 or run["uops"] == 0):
+        run["verdict"] = "FAIL the measure line counts no uops or no cycles"
+    elif "mispredicts" not in run and verdict == "PASS":
+        run["verdict"] = "FAIL no mispredict line in the log"
     elif ("training_measured" not in run or "training_run" not in run) and verdict == "PASS":
         run["verdict"] = "FAIL no training counter lines in the log"
     elif verdict == "PASS":
@@ -145,10 +149,14 @@ def read_ecc_run(directory, kernel, mode, latency):
         return run
     if "uops" not in run:
         run["verdict"] = "FAIL no measure line in the log"
+    elif run["cycles"] == 0 or run["uops"] == 0:
+        run["verdict"] = "FAIL the measure line counts no uops or no cycles"
     elif mode == "degraded" and run["retired"] != DEGRADED_RETIRED:
         run["verdict"] = f"FAIL RETIRE read back {run['retired']}, not {DEGRADED_RETIRED}"
     elif mode == "degraded" and run["upsets"] == 0:
         run["verdict"] = "FAIL no upset was injected"
+    elif mode == "degraded" and "arrays" not in run:
+        run["verdict"] = "FAIL no line of upsets by array in the log"
     return run
 
 
