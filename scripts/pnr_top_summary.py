@@ -162,9 +162,13 @@ def main():
             problems.append(f"{unit}: no timing run read it")
             rows.append([unit, "-", "-", "-", ""])
             continue
+        unread = [corner for corner in timings if corner not in laid]
+        if unread:
+            problems.append(f"{unit}: the timing at {', '.join(unread)} did not read it")
         cells = timings[laid[0]]["linked"].get(unit)
-        if cells is None:
-            problems.append(f"{unit}: not linked")
+        unlinked = [corner for corner in laid if unit not in timings[corner]["linked"]]
+        if unlinked:
+            problems.append(f"{unit}: not linked at {', '.join(unlinked)}")
         source_file = args.layouts / unit / "source.txt"
         if source_file.is_file():
             source = source_file.read_text().strip()
