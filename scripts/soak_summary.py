@@ -53,6 +53,9 @@ def main():
     unparsed = []
 
     # Collect each run
+    for template in args.templates.split():
+        if template not in listed:
+            unparsed.append(f"{template}: not a line of {args.list}")
     for path in args.results:
         match = re.fullmatch(r"(.+)_seed(\d+)", path.stem)
         if not match or match.group(1) not in listed:
@@ -88,6 +91,7 @@ def main():
     total = defaultdict(int)
     for template in args.templates.split():
         if template not in rows:
+            unparsed.append(f"{template}: no run of this template line was given")
             continue
         row = rows[template]
         print(f"{template:<24} {listed[template][0]:<34} {row['runs']:>5} {row['new']:>5} {row['passed']:>5} "
