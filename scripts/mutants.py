@@ -6,9 +6,10 @@ half the unit's share from control lines and half from data lines, pick one oper
 and append the rows to the table. Rows are only ever added.
 
 run: apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run the
-row's test there and report whether the test killed the mutant. A time-out or a build error is no
-kill. A row whose line is gone or that does not build is reported, and --prune takes it out of the
-table.
+row's test there and report whether the test killed the mutant. A time-out, a crash, a run without
+a verdict or a build error is no kill, and a time-out, a run without a verdict or a lost line fails
+the run. A row whose line is gone or that does not build is reported, and --prune takes it out of
+the table.
 
 A line counts as control when it holds a condition, a case, a ternary, a logic operator or a name
 that reads as handshake or state (valid, ready, enable, state, stall, flush and the like); every
@@ -34,6 +35,10 @@ COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "operator", "test
 HEADER = "# Deliberate test bugs, one line each. make mutants applies them to copies in build/mutants only."
 SHARED = ["dv", "tools", "scripts", "syn", "Makefile"]
 RUN_SECONDS = 3600
+
+# Only the testbench's own TEST FAILED or error lines at the simulator's failing status kill a
+# mutant. A crash, another exit status, a run without a verdict or a missing result is no kill.
+KILL = re.compile(r"FAIL (printed TEST FAILED|\d+ error lines and no TEST FAILED line)")
 
 CONTROL_WORDS = re.compile(
     r"\b\w*(valid|ready|enable|_en|state|stall|flush|redirect|squash|kill|full|empty|hit|miss|"
@@ -385,7 +390,9 @@ def run_row(row):
         return row, "survived", "test passed"
     if verdict.startswith("FAIL time limit"):
         return row, "timeout", verdict[5:]
-    return row, "killed", verdict[5:]
+    if KILL.fullmatch(verdict):
+        return row, "killed", verdict[5:]
+    return row, "no verdict", f"{verdict[5:]}, which is no kill"
 
 
 def read_waivers(path):
@@ -459,8 +466,10 @@ def run(args):
                  if outcome == "survived" and row_id not in waivers and row_id not in proved]
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived "
           f"({len(survivors)} neither proved equivalent nor waived), {counts.get('timeout', 0)} timed out, "
-          f"{counts.get('no build', 0)} do not build, {counts.get('gone', 0)} lines gone")
-    return 1 if survivors or counts.get("timeout", 0) else 0
+          f"{counts.get('no verdict', 0)} ended without a verdict, {counts.get('no build', 0)} do not build, "
+          f"{counts.get('gone', 0)} lines gone")
+    unjudged = counts.get("timeout", 0) + counts.get("no verdict", 0) + (0 if args.prune else counts.get("gone", 0))
+    return 1 if survivors or unjudged else 0
 
 
 def main():
