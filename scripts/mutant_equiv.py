@@ -11,6 +11,7 @@ that the miter output never rises; anything short of that is reported as not pro
 
 import argparse
 import csv
+import hashlib
 import shutil
 import subprocess
 import sys
@@ -46,6 +47,23 @@ write_aiger -zinit {aig}
 """
 
 
+# Files that a proof reads besides the row itself
+PROOF_INPUTS = ("rtl", "syn/fakeram_ports.sv")
+
+
+def input_digest(row, root=ROOT):
+    """SHA-256 of the row's fields and of every file a proof of it reads."""
+    digest = hashlib.sha256()
+    for field in ("file", "line", "old", "new"):
+        digest.update(f"{field}={row[field]}\n".encode())
+    for name in PROOF_INPUTS:
+        top = root / name
+        for path in sorted([top] if top.is_file() else (item for item in top.rglob("*") if item.is_file())):
+            digest.update(f"{path.relative_to(root)}\n".encode())
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
 def read_row(table, row_id):
     lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
     for row in csv.DictReader(lines):
@@ -76,6 +94,7 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
     args = parser.parse_args()
     row = read_row(args.table, args.row)
+    inputs = input_digest(row)
     out = (args.out / f"m{args.row}").resolve()
     if out.exists():
         shutil.rmtree(out)
@@ -116,6 +135,7 @@ def main():
     print(text.strip())
     if "Networks are equivalent" in text:
         print(f"equiv: row {args.row} proved equivalent in {seconds:.1f} s")
+        print(f"equiv: row {args.row} inputs {inputs}")
         return 0
     print(f"equiv: row {args.row} not proved ({seconds:.1f} s), see {log}")
     return 1

@@ -9,7 +9,8 @@ run: apply each row to its own copy of rtl/ under build/mutants, check that the 
 row's test there and report whether the test killed the mutant. A time-out, a crash, a run without
 a verdict or a build error is no kill, and a time-out, a run without a verdict or a lost line fails
 the run. A row whose line is gone or that does not build is reported, and --prune takes it out of
-the table.
+the table. A survivor listed in equivalent.txt counts as proved when the digest of its proof's
+inputs still matches the list, and otherwise only after scripts/mutant_equiv.py proves it again.
 
 A line counts as control when it holds a condition, a case, a ternary, a logic operator or a name
 that reads as handshake or state (valid, ready, enable, state, stall, flush and the like); every
@@ -28,6 +29,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+from mutant_equiv import input_digest
+
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "mutants"
 SEED = 7151
@@ -39,6 +42,7 @@ RUN_SECONDS = 3600
 # Only the testbench's own TEST FAILED or error lines at the simulator's failing status kill a
 # mutant. A crash, another exit status, a run without a verdict or a missing result is no kill.
 KILL = re.compile(r"FAIL (printed TEST FAILED|\d+ error lines and no TEST FAILED line)")
+PROOF_SECONDS = 3600
 
 CONTROL_WORDS = re.compile(
     r"\b\w*(valid|ready|enable|_en|state|stall|flush|redirect|squash|kill|full|empty|hit|miss|"
@@ -409,6 +413,28 @@ def read_waivers(path):
     return waivers
 
 
+def recorded_inputs(text):
+    """The inputs=DIGEST field that starts a line of equivalent.txt, or None."""
+    field = text.split(None, 1)[0] if text.strip() else ""
+    return field[len("inputs="):] if field.startswith("inputs=") else None
+
+
+def check_proof(row, record, table):
+    """Whether a survivor listed as proved is proved on the inputs of this run, and how."""
+    digest = input_digest(row)
+    if recorded_inputs(record) == digest:
+        return row, True, "inputs unchanged since the recorded proof"
+    command = [sys.executable, str(ROOT / "scripts" / "mutant_equiv.py"), row["id"], "--table", str(table)]
+    print(f"mutants: m{row['id']} changed since its recorded proof, proving it again", flush=True)
+    try:
+        status = subprocess.run(command, capture_output=True, text=True, timeout=PROOF_SECONDS).returncode
+    except subprocess.TimeoutExpired:
+        return row, False, "the proof ran out of time"
+    if status != 0:
+        return row, False, f"the proof ended with status {status}"
+    return row, True, f"proved again, record inputs={digest} in the list"
+
+
 def run(args):
     units = read_units(args.units)
     rows = read_table(args.table)
@@ -451,7 +477,7 @@ def run(args):
             outcomes[row["id"]] = outcome
             waiver = ""
             if outcome == "survived" and row["id"] in proved:
-                waiver = f" (proved equivalent: {proved[row['id']]})"
+                waiver = " (listed as proved equivalent, checked below)"
             elif outcome == "survived" and row["id"] in waivers:
                 waiver = f" (waived: {waivers[row['id']]})"
             print(f"m{row['id']:<4} {row['unit']:<8} {row['kind']:<7} {row['file']}:{row['line']} "
@@ -462,8 +488,17 @@ def run(args):
         write_table(args.table, keep)
         print(f"mutants: pruned rows that do not build or whose line is gone from {args.table.relative_to(ROOT)}")
 
+    # A survivor counts as proved only on a proof of the inputs of this run
+    listed = [row for row in rows if outcomes[row["id"]] == "survived" and row["id"] in proved]
+    still_proved = set()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, good, detail in pool.map(lambda row: check_proof(row, proved[row["id"]], args.table), listed):
+            print(f"m{row['id']:<4} proved equivalent: {'yes' if good else 'no'}, {detail}")
+            if good:
+                still_proved.add(row["id"])
+
     survivors = [row_id for row_id, outcome in outcomes.items()
-                 if outcome == "survived" and row_id not in waivers and row_id not in proved]
+                 if outcome == "survived" and row_id not in waivers and row_id not in still_proved]
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived "
           f"({len(survivors)} neither proved equivalent nor waived), {counts.get('timeout', 0)} timed out, "
           f"{counts.get('no verdict', 0)} ended without a verdict, {counts.get('no build', 0)} do not build, "
