@@ -185,8 +185,10 @@ def main():
             sys.exit(f"formal: {path} holds no labelled assertion")
         jobs[path] = job
 
-    # Refuse a listed property that no job holds
-    every_property = {name for job in jobs.values() for name in job["properties"]}
+    # Refuse a listed property that no job holds, whether or not --only runs that job
+    every_property = set()
+    for path in args.dir.glob("*/*.sby"):
+        every_property.update(job_properties(path, parse_sby(path)))
     strays = sorted(name for name in known if name not in every_property)
     if strays:
         sys.exit(f"formal: {args.known} lists {', '.join(KNOWN_PREFIX + name for name in strays)}, "
