@@ -898,6 +898,15 @@ Test plan
        saved by backdoor. For 6,000 cycles no row may change, at least 1,000 uops and 100 taken
        transfers must commit, and ``ERROR_STATUS`` must stay zero, so no scrub was due. ``RETIRE`` is
        then written with 0, and training must allocate a way within 4,000 cycles
+   * - Last active way retired under traffic
+     - ``retire_inflight_411``
+     - The code of ``retire_all_ways``. ``RETIRE`` is written with 0x7 after the init sweep, so way 3
+       takes every allocation, and then 40 times with 0xF for 60 cycles and back to 0x7 after 100 to
+       200 cycles. Every BTB write that the array takes is compared by backdoor with the row it
+       replaces, against the retire mask at the array in that cycle. No write may allocate a retired
+       way, and at least 100 allocations of way 3 while it is active are required. The test fails on
+       the known issue ``retire_inflight_411``: a write formed before way 3 was retired still reaches
+       the array after it
    * - Redirect latency
      - ``redirect_latency``
      - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random

@@ -22,6 +22,10 @@ module kh_retire_tests
   localparam int unsigned RETIRED_MIN_TAKEN = 100;
   localparam int unsigned RESTORE_LIMIT = 4000;
   localparam int unsigned REPORT_LIMIT = 8;
+  localparam logic [BTB_WAYS-1:0] THREE_WAYS = 4'b0111;
+  localparam int unsigned INFLIGHT_ROUNDS = 40;
+  localparam int unsigned INFLIGHT_RETIRED_CYCLES = 60;
+  localparam int unsigned INFLIGHT_MIN_ALLOCATIONS = 100;
 
   typedef enum int {
     PHASE_IDLE,
@@ -36,7 +40,7 @@ module kh_retire_tests
 
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
-    return name inside {"retire_all_ways"};
+    return name inside {"retire_all_ways", "retire_inflight"};
   endfunction
 
   // Port timing drawn from the seed, and no register traffic, pin toggles or faults, which could
@@ -59,7 +63,7 @@ module kh_retire_tests
     rename_burst_percent = $urandom_range(20, 0);
     commit_latency = $urandom_range(12, 1);
     mispredict_max_delay = $urandom_range(16, 1);
-    tb.trace_length = 16000;
+    tb.trace_length = name == "retire_inflight" ? 24000 : 16000;
     return 1;
   endfunction
 
@@ -152,6 +156,55 @@ module kh_retire_tests
 
   always @(posedge clk) if (active_test != "") cycle++;
 
+  // Allocations that the BTB takes while RETIRE switches the last active way on and off. A way
+  // counts as allocated when the write leaves a valid entry with another tag or offset in it.
+  bit inflight_armed;
+  logic [BTB_WAYS-1:0] array_mask;
+  longint unsigned retired_since[BTB_WAYS];
+  int unsigned inflight_rounds;
+  int unsigned busy_at_retire;
+  int unsigned active_allocations;
+  int unsigned retired_allocations;
+  int unsigned checked_writes;
+
+  always @(negedge clk) begin
+    if (rst_n && inflight_armed) begin
+      logic [BTB_WAYS-1:0] mask;
+      mask = tb.dut.safety_retired_ways;
+      for (int way = 0; way < BTB_WAYS; way++)
+        if (mask[way] && !array_mask[way]) retired_since[way] = cycle;
+      // A write formed before the retirement is in the push register or in a slot
+      if (mask[BTB_WAYS-1] && !array_mask[BTB_WAYS-1] &&
+          (tb.dut.u_ftq.u_train.u_btb.u_btb_queue.push_valid_q === 1'b1 ||
+           tb.dut.u_ftq.u_train.u_btb.u_btb_queue.occupied_count != 0))
+        busy_at_retire++;
+      array_mask = mask;
+
+      if (tb.dut.u_ftq.ftq_bpu_btb_update_valid === 1'b1 && tb.dut.u_ftq.bpu_ftq_btb_update_ready === 1'b1) begin
+        btb_update_t update;
+        logic [BTB_ROW_WIDTH-1:0] row;
+        update = tb.dut.u_ftq.ftq_bpu_btb_update;
+        row = btb_row(int'(update.set));
+        checked_writes++;
+        for (int way = 0; way < BTB_WAYS; way++) begin
+          btb_entry_t old_entry, new_entry;
+          old_entry = way_of(row, way);
+          new_entry = update.ways[way];
+          if (!new_entry.valid || (old_entry.valid && new_entry.tag == old_entry.tag && new_entry.offset == old_entry.offset))
+            continue;
+          if (!mask[way]) begin
+            active_allocations++;
+            continue;
+          end
+          retired_allocations++;
+          if (retired_allocations <= REPORT_LIMIT)
+            $display("progress: cycle %0d: BTB write to set %0d allocates way %0d (tag %h offset %0d), retired at the array since cycle %0d",
+                     cycle, update.set, way, new_entry.tag, new_entry.offset, retired_since[way]);
+        end
+      end
+    end
+  end
+
   // Taken transfers on the committed path between two trace positions, from the reference decoder
   function automatic int unsigned taken_between(int first, int last);
     /*verilator no_inline_task*/
@@ -186,12 +239,46 @@ module kh_retire_tests
   int unsigned retired_mispredicts;
   int unsigned mispredicts_at_snapshot;
 
+  // Ways 0 to 2 stay retired. Way 3 takes every allocation while it is active, and RETIRE retires it
+  // at random points in that traffic, so that writes formed before a retirement may still be queued.
+  task automatic run_inflight();
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    tb.apb.write_strobe(offset_of("BIST_CONTROL"), '0);
+    do read_field("STATUS", "INIT_DONE", value); while (value == 0);
+    $display("progress: init sweep done at trace position %0d", tb.backend.committed_position);
+
+    tb.apb.write_strobe(offset_of("RETIRE"), 32'(THREE_WAYS));
+    repeat (RETIRE_SETTLE) @(posedge clk);
+    array_mask = tb.dut.safety_retired_ways;
+    for (int way = 0; way < BTB_WAYS; way++) if (array_mask[way]) retired_since[way] = cycle;
+    inflight_armed = 1;
+
+    // Switch way 3 between active and retired
+    for (int round = 0; round < INFLIGHT_ROUNDS; round++) begin
+      repeat ($urandom_range(200, 100)) @(posedge clk);
+      tb.apb.write_strobe(offset_of("RETIRE"), 32'(ALL_WAYS));
+      repeat (INFLIGHT_RETIRED_CYCLES) @(posedge clk);
+      tb.apb.write_strobe(offset_of("RETIRE"), 32'(THREE_WAYS));
+      inflight_rounds++;
+      if (inflight_rounds % 10 == 0)
+        $display("progress: %0d rounds, %0d BTB writes checked, %0d allocations into active ways, %0d into retired ways",
+                 inflight_rounds, checked_writes, active_allocations, retired_allocations);
+    end
+    inflight_armed = 0;
+    phase = PHASE_DONE;
+  endtask
+
   // Periodic BIST is switched off before the init sweep ends, so no slice rewrites a row. No fault is
   // injected, so no scrub is due, and the error status is read to show that none was.
   task automatic run_events(string name);
     /*verilator no_inline_task*/
     logic [31:0] value;
     if (!is_test(name)) return;
+    if (name == "retire_inflight") begin
+      run_inflight();
+      return;
+    end
     phase = PHASE_IDLE;
     tb.apb.write_strobe(offset_of("BIST_CONTROL"), '0);
 
@@ -244,6 +331,17 @@ module kh_retire_tests
   function automatic void final_checks(string name);
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
+    if (name == "retire_inflight") begin
+      require(inflight_rounds == INFLIGHT_ROUNDS,
+              $sformatf("%0d rounds of RETIRE writes ran before the trace ended (%0d)", INFLIGHT_ROUNDS, inflight_rounds));
+      require(retired_allocations == 0,
+              $sformatf("no BTB write allocated a way that RETIRE retired at the array (%0d of %0d writes did, with a training write pending at %0d of %0d retirements of way 3)",
+                        retired_allocations, checked_writes, busy_at_retire, inflight_rounds));
+      require(active_allocations >= INFLIGHT_MIN_ALLOCATIONS,
+              $sformatf("at least %0d allocations into way 3 while it was active (%0d)", INFLIGHT_MIN_ALLOCATIONS,
+                        active_allocations));
+      return;
+    end
     require(phase == PHASE_DONE && restored, "both phases ran before the trace ended");
     require(retire_read == 32'(ALL_WAYS), $sformatf("RETIRE.MASK read %h after the write of %h", retire_read, ALL_WAYS));
     require(bist_running == 0, "no BIST slice was offline when the rows were saved");
@@ -267,6 +365,12 @@ module kh_retire_tests
   function automatic void report();
     /*verilator no_inline_task*/
     if (active_test == "") return;
+    if (active_test == "retire_inflight") begin
+      $display("retire: %0d rounds of RETIRE %b and %b: %0d BTB writes, %0d allocations into active ways, %0d into retired ways, a training write pending at %0d retirements of way 3",
+               inflight_rounds, THREE_WAYS, ALL_WAYS, checked_writes, active_allocations, retired_allocations,
+               busy_at_retire);
+      return;
+    end
     $display("retire: %0d cycles with RETIRE %b: %0d uops, %0d taken transfers, %0d mispredicts, %0d BTB rows changed; after clearing RETIRE %0d rows written and %0d ways allocated",
              RETIRED_CYCLES, ALL_WAYS, retired_uops, retired_taken, retired_mispredicts, retired_changes,
              restored_changes, restored_allocations);
