@@ -275,9 +275,9 @@ others), with the line's plusargs and, for a ``+random_start`` line, a random st
 that seed. The logs go to ``build/soak/LINE_seedN.log``. ``scripts/soak_summary.py`` then prints the
 runs, passes and failures of each line, the uops committed and cycles run by the passing runs, and the
 first error of every failing run. It fails on a failed run, a result it cannot read, and a line of
-``SOAK_TEMPLATES`` that is not in the test list or has no run. Every run
-checks each delivered uop against the reference model, and a hang ends it at the cycle watchdog or
-the cycle limit. A failing seed becomes a line of the test list.
+``SOAK_TEMPLATES`` that is not in the test list or has no run. Every run checks each delivered uop
+against the reference model, and a hang ends it at the cycle watchdog or the cycle limit. A failing
+seed becomes a line of the test list.
 
 The default lines are ``random``, ``random_start``, ``ucache_random`` and ``btb_bogus_random``, and the
 tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``loops``, ``isa``,
