@@ -274,9 +274,10 @@ for corrupted uops and hangs that the listed seeds miss. It is not part of CI. E
 others), with the line's plusargs and, for a ``+random_start`` line, a random start state drawn from
 that seed. The logs go to ``build/soak/LINE_seedN.log``. ``scripts/soak_summary.py`` then prints the
 runs, passes and failures of each line, the uops committed and cycles run by the passing runs, and the
-first error of every failing run, and it fails on a failed run or a result it cannot read. Every run
-checks each delivered uop against the reference model, and a hang ends it at the cycle watchdog or
-the cycle limit. A failing seed becomes a line of the test list.
+first error of every failing run. It fails on a failed run, a result it cannot read, and a line of
+``SOAK_TEMPLATES`` that is not in the test list or has no run. Every run checks each delivered uop
+against the reference model, and a hang ends it at the cycle watchdog or the cycle limit. A failing
+seed becomes a line of the test list.
 
 The default lines are ``random``, ``random_start``, ``ucache_random`` and ``btb_bogus_random``, and the
 tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``loops``, ``isa``,
@@ -552,9 +553,13 @@ so on). A job ``NAME_cover`` runs them in cover mode, and each passes as "reache
 cover that is not reached fails, so an assumption that shuts one of these cases out fails the target.
 
 A failed, undecided or timed-out job, an elaboration error, an unreached cover, or a property whose
-label has no concurrent assertion in ``rtl/checkers`` fails the target. A property named in
-``dv/tests/known_issues.txt`` is still run and reported but does not fail it. CI runs ``make formal``
-before lint and test.
+label has no concurrent assertion in ``rtl/checkers`` fails the target. A property with a known
+counterexample or a cover known to be unreached is listed in ``dv/tests/known_issues.txt`` as
+``formal:NAME`` with a pin on its result, for example ``pin="FAIL (counterexample)"``. It is still run
+and reported, and it does not fail the target only while its result matches the pin. A time-out, an
+error and an undecided property fail the target whatever the list says, so a property with a known
+counterexample needs a job of its own. A listed name that no job holds fails the target. CI runs
+``make formal`` before lint and test.
 
 Jobs
 ~~~~
