@@ -47,8 +47,22 @@ write_aiger -zinit {aig}
 """
 
 
-# Files that a proof reads besides the row itself
-PROOF_INPUTS = ("rtl", "syn/fakeram_ports.sv")
+# Files that a proof reads besides the row itself: the design's file list, every file it names and
+# the macro ports. The checkers and the testbench are not read, so a change there keeps the proofs.
+DESIGN_LIST = "rtl/kh_ifu.f"
+PROOF_INPUTS = (DESIGN_LIST, "syn/fakeram_ports.sv")
+
+
+def proof_files(root=ROOT):
+    files = [root / name for name in PROOF_INPUTS]
+    for line in (root / DESIGN_LIST).read_text().splitlines():
+        entry = line.split("//")[0].strip()
+        if not entry:
+            continue
+        if entry.startswith(("-", "+")):
+            sys.exit(f"equiv: {DESIGN_LIST} holds an option ({entry}) that the input digest cannot follow")
+        files.append(root / entry)
+    return files
 
 
 def input_digest(row, root=ROOT):
@@ -56,11 +70,11 @@ def input_digest(row, root=ROOT):
     digest = hashlib.sha256()
     for field in ("file", "line", "old", "new"):
         digest.update(f"{field}={row[field]}\n".encode())
-    for name in PROOF_INPUTS:
-        top = root / name
-        for path in sorted([top] if top.is_file() else (item for item in top.rglob("*") if item.is_file())):
-            digest.update(f"{path.relative_to(root)}\n".encode())
-            digest.update(path.read_bytes())
+    for path in proof_files(root):
+        if not path.is_file():
+            sys.exit(f"equiv: proof input {path.relative_to(root)} is missing")
+        digest.update(f"{path.relative_to(root)}\n".encode())
+        digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
