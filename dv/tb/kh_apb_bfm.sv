@@ -152,7 +152,14 @@ module kh_apb_bfm
       @(posedge clk);
       if (rst_n && !busy && $urandom_range(999, 0) < apb_permille) begin
         if ($urandom_range(1, 0)) read(APB_ADDR_WIDTH'($urandom) & 12'hffc);
-        else write(APB_ADDR_WIDTH'($urandom) & 12'hffc, $urandom);
+        else if (!apb_spare_controls) write(APB_ADDR_WIDTH'($urandom) & 12'hffc, $urandom);
+        else begin
+          logic [APB_ADDR_WIDTH-1:0] address;
+          address = APB_ADDR_WIDTH'($urandom) & 12'hffc;
+          if (address == kh_reg_map_pkg::offset_of("CONTROL") || address == kh_reg_map_pkg::offset_of("SAFE_CONTROL"))
+            read(address);
+          else write(address, $urandom);
+        end
       end
     end
   end

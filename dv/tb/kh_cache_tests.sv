@@ -21,12 +21,19 @@ module kh_cache_tests
 
   localparam logic [PC_WIDTH-1:0] CODE_BASE = 40'h00_8000_0000;
   localparam logic [PC_WIDTH-1:0] HIGH_OFFSET = 40'h80_0000_0000;
+  localparam logic [PC_WIDTH-1:0] PAGED_BASE = 40'h00_4000_0000;
   localparam int unsigned DETECT_WAIT = 3000;
   localparam int unsigned FILL_QUIET = 64;
 
   // Size the R7 run by instructions. The hot loop runs from the micro-op cache at about 3 uops a
   // cycle and an injection takes 30 to 100 cycles, so a run of a few hundred passes ends too early.
   localparam int unsigned R7_INSTRUCTIONS = 48000;
+
+  // Mixed cache traffic: trace length, the share of the trace run before the late phase, and the
+  // least micro-op cache share of the uops delivered up to then
+  localparam int unsigned RANDOM_INSTRUCTIONS = 5000;
+  localparam int unsigned LATE_PHASE_PERCENT = 90;
+  localparam int unsigned RANDOM_CACHE_PERCENT = 30;
 
   // Loop sites
   logic [PC_WIDTH-1:0] loop_start;
@@ -72,6 +79,11 @@ module kh_cache_tests
     logic [PERF_COUNTER_WIDTH-1:0] cache_count;
     logic [PERF_COUNTER_WIDTH-1:0] detected;
   } snapshot_t;
+
+  // Late phase of the mixed traffic
+  int unsigned late_pin_permille;
+  bit late_phase_started;
+  snapshot_t before_late;
 
   function automatic snapshot_t snap();
     /*verilator no_inline_task*/
@@ -149,10 +161,22 @@ module kh_cache_tests
       end
       "ucache_random": begin
         tb.randomize_knobs();
-        code_evict_permille = $urandom_range(4, 1);
+
+        // Space the events so that the loops refill and hit between two of them
+        flush_permille = $urandom_range(2, 0);
+        target_fault_permille = $urandom_range(1, 0);
+        evict_percent = $urandom_range(1, 0);
+        code_evict_permille = $urandom_range(2, 1);
         patch_percent = $urandom_range(100, 20);
-        fill_flush_permille = $urandom_range(20, 2);
+        fill_flush_permille = $urandom_range(6, 1);
         switch_flush_percent = $urandom_range(10, 0);
+
+        // Keep the safe-state pin and background writes of CONTROL and SAFE_CONTROL for the late
+        // phase. Safe state and a cleared UCACHE_ENABLE take the cache out of use until the end of
+        // the run, because nothing in this test writes REENABLE or sets the enable again.
+        late_pin_permille = safe_pin_permille;
+        safe_pin_permille = 0;
+        apb_spare_controls = 1;
       end
       default: return 0;
     endcase
@@ -211,6 +235,90 @@ module kh_cache_tests
       foreach (starts[i]) void'(append_loop(starts[i], pick(passes_low, passes_high), '0));
   endfunction
 
+  // Straight instruction that neither traps nor transfers, drawn from every class
+  function automatic logic [PC_WIDTH-1:0] emit_loop_plain(logic [PC_WIDTH-1:0] pc, bit compressed);
+    /*verilator no_inline_task*/
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      logic [31:0] bits;
+      uop_t decoded;
+      bits = compressed ? {16'h0, rand_inst16(pick(0, 2))} : rand_inst32(inst_class_e'(pick(0, CLASS_COUNT - 1)));
+      decoded = kh_ref_pkg::decode(pc, bits);
+      if (decoded.trap || decoded.cfi != CFI_NONE) continue;
+      add_slot(pc, bits, SLOT_PLAIN);
+      return pc + (compressed ? 2 : 4);
+    end
+    return emit_mutable(pc, compressed);
+  endfunction
+
+  // Loops of random code at any entry halfword, each closed by a BNE and left through a JAL to the
+  // next. Forward branches inside a body fall through on the committed path. An illegal
+  // instruction is placed only after a back edge, so it traps once a run of its loop.
+  function automatic void random_loop_program(bit paged, mix_t mix, int passes_low, int passes_high,
+                                              int least_instructions);
+    /*verilator no_inline_task*/
+    logic [PC_WIDTH-1:0] base = paged ? PAGED_BASE : CODE_BASE;
+    logic [PC_WIDTH-1:0] pc;
+    logic [PC_WIDTH-1:0] starts[$];
+    logic [PC_WIDTH-1:0] exits[$];
+    int branch_funct3[6] = '{0, 1, 4, 5, 6, 7};
+    int loops = pick(4, 8);
+    if (paged) begin
+      enable_paging();
+      map_range(base, 2, 28'h00200);
+    end
+    region_low = base;
+    pc = base + 2 * pick(0, 15);
+    for (int i = 0; i < loops; i++) begin
+      logic [PC_WIDTH-1:0] start, body_end;
+      int branches[$];
+
+      // Lay out the body
+      start = pc;
+      body_end = pc + pick(24, 120);
+      while (pc < body_end) begin
+        if (chance(mix.cfi_percent)) begin
+          branches.push_back(code.size());
+          if (chance(mix.compressed_percent)) begin
+            add_slot(pc, {16'h0, enc_cbranch(chance(50), pick(0, 7), 0)}, SLOT_CBRANCH);
+            pc += 2;
+          end else begin
+            add_slot(pc, enc_b(0, rand_reg(), rand_reg(), branch_funct3[pick(0, 5)]), SLOT_BRANCH);
+            pc += 4;
+          end
+        end else pc = emit_loop_plain(pc, chance(mix.compressed_percent));
+      end
+      add_slot(pc, enc_b(int'(start - pc), 0, 1, 1), SLOT_PLAIN);
+
+      // Point the forward branches at later instructions of the body, up to the back edge
+      foreach (branches[b]) begin
+        int slot, distance;
+        slot = branches[b];
+        distance = int'(code[pick(slot + 1, code.size() - 1)].pc - code[slot].pc);
+        if (code[slot].kind == SLOT_CBRANCH && distance > 254) distance = int'(code[slot + 1].pc - code[slot].pc);
+        code[slot].bits = code[slot].kind == SLOT_CBRANCH ?
+            {16'h0, enc_cbranch(code[slot].bits[13], code[slot].bits[9:7], distance)} :
+            enc_b(distance, code[slot].bits[24:20], code[slot].bits[19:15], code[slot].bits[14:12]);
+        code[slot].kind = SLOT_PLAIN;
+        put_inst(code[slot].pc, code[slot].bits);
+      end
+
+      // Leave the loop, through an illegal instruction now and then
+      pc += 4;
+      if (chance(10 * mix.illegal_percent)) pc = emit_illegal(pc);
+      add_slot(pc, enc_j(0, 0), SLOT_PLAIN);
+      starts.push_back(start);
+      exits.push_back(pc);
+      pc += 4 + 2 * pick(0, 40);
+    end
+    region_high = pc + 64;
+    foreach (exits[i]) patch_jump(exits[i], starts[(i + 1) % loops]);
+
+    // Run every loop in turn until the trace is long enough
+    trace.delete();
+    for (int i = 0; trace.size() < least_instructions; i = (i + 1) % loops)
+      void'(append_loop(starts[i], pick(passes_low, passes_high), '0));
+  endfunction
+
   // The same loop shape at a PC with bit 39 clear and at the PC with bit 39 set, run in turns
   function automatic void high_pc_program(int rounds);
     /*verilator no_inline_task*/
@@ -249,9 +357,9 @@ module kh_cache_tests
       "ucache_random": begin
         bit paged = $urandom_range(1, 0);
         if ($urandom_range(1, 0))
-          tb.random_program(tb.make_mix($urandom_range(60, 10), $urandom_range(20, 4), $urandom_range(3, 0),
-                                        $urandom_range(95, 60)), paged, 2048 * $urandom_range(3, 1));
-        else dense_program(12, 3, 2, 10);
+          random_loop_program(paged, tb.make_mix($urandom_range(60, 10), $urandom_range(20, 4), $urandom_range(3, 0), 0),
+                              6, 30, RANDOM_INSTRUCTIONS);
+        else dense_program(12, 2, 6, 14);
         tb.inject_faults($urandom_range(20, 0), 1, 1, 1, 1, 20, 1, 1);
       end
       "high_address": high_pc_program(12);
@@ -473,7 +581,7 @@ module kh_cache_tests
   endfunction
 
   // A flush with cache_flush, or a notice for the line, while the decode path delivers a new window
-  task automatic fill_race_events(bit notice, int permille);
+  task automatic fill_race_events(bit notice, int permille, int gap_low = 40, int gap_high = 200);
     /*verilator no_inline_task*/
     longint unsigned seen_answers = tb.l1i.answers;
     while (running()) begin
@@ -503,13 +611,13 @@ module kh_cache_tests
         flush_now(1'b1);
         fill_flushes++;
       end
-      wait_cycles($urandom_range(200, 40));
+      wait_cycles($urandom_range(gap_high, gap_low));
       seen_answers = tb.l1i.answers;
     end
   endtask
 
   // Flushes right at a switch between the two paths
-  task automatic switch_flush_events();
+  task automatic switch_flush_events(int gap_low = 0, int gap_high = 0);
     /*verilator no_inline_task*/
     while (running()) begin
       @(posedge clk);
@@ -517,11 +625,12 @@ module kh_cache_tests
       wait_cycles($urandom_range(4, 0));
       flush_now(1'($urandom));
       switch_flushes++;
+      if (gap_high > 0) wait_cycles($urandom_range(gap_high, gap_low));
     end
   endtask
 
   // Eviction notices for lines of the running code, with rewritten bytes, in random traffic
-  task automatic code_evict_events();
+  task automatic code_evict_events(int gap_low = 0, int gap_high = 0);
     /*verilator no_inline_task*/
     while (running()) begin
       logic [PC_WIDTH-1:0] line;
@@ -532,8 +641,31 @@ module kh_cache_tests
       void'(patch_range(line, line + 64, patch_percent, notice_patches));
       notice_now(pa_of(line), 1'($urandom));
       fill_notices++;
+      if (gap_high > 0) wait_cycles($urandom_range(gap_high, gap_low));
     end
   endtask
+
+  // Late phase of the mixed traffic: take the share, then let the safe-state pin toggle and the
+  // background APB traffic write every register
+  task automatic late_phase_events();
+    /*verilator no_inline_task*/
+    snapshot_t start_point = snap();
+    wait_position(trace.size() * LATE_PHASE_PERCENT / 100);
+    if (!running()) return;
+    before_late = snap();
+    late_phase_started = 1;
+    report_phase("before the late phase", start_point, before_late);
+    safe_pin_permille = late_pin_permille;
+    apb_spare_controls = 0;
+    $display("progress: late phase from trace position %0d, safe-state pin %0d/1000, APB writes to every register",
+             before_late.position, safe_pin_permille);
+  endtask
+
+  function automatic real late_share();
+    /*verilator no_inline_task*/
+    int unsigned total = before_late.decode_count + before_late.cache_count;
+    return total > 0 ? 100.0 * real'(before_late.cache_count) / real'(total) : 0.0;
+  endfunction
 
   // Mid-run events of each test
   task automatic run_events(string name);
@@ -550,12 +682,17 @@ module kh_cache_tests
         fill_race_events(1, 300);
       end
       "ucache_path_switch": switch_flush_events();
-      "ucache_random":
+      "ucache_random": begin
+        // A safe-state pin rate given as a plusarg also waits for the late phase
+        if (safe_pin_permille != 0) late_pin_permille = safe_pin_permille;
+        safe_pin_permille = 0;
         fork
-          switch_flush_events();
-          code_evict_events();
-          fill_race_events(0, fill_flush_permille);
+          switch_flush_events(200, 600);
+          code_evict_events(100, 300);
+          fill_race_events(0, fill_flush_permille, 200, 600);
+          late_phase_events();
         join
+      end
       default: ;
     endcase
   endtask
@@ -591,6 +728,13 @@ module kh_cache_tests
         require(path_switches[0] > 0 && path_switches[1] > 0, "path switches in both directions");
         require(redirects_near_switch[0] > 0 && redirects_near_switch[1] > 0,
                 "back-end redirects within 8 cycles of a switch in both directions");
+      end
+      "ucache_random": begin
+        require(late_phase_started, "the run reached its late phase");
+        require(path_switches[0] > 0 && path_switches[1] > 0, "path switches in both directions");
+        require(late_share() >= RANDOM_CACHE_PERCENT,
+                $sformatf("cache share %.1f%% up to trace position %0d, at least %0d%% required", late_share(),
+                          before_late.position, RANDOM_CACHE_PERCENT));
       end
       "high_address": begin
         require(itlb_high_requests > 0, "iTLB requests with address bit 39 set");

@@ -30,6 +30,9 @@ package kh_tb_pkg;
   int unsigned fill_flush_permille = 0;
   int unsigned switch_flush_percent = 0;
 
+  // Background APB writes to CONTROL and SAFE_CONTROL become reads of the same register
+  bit apb_spare_controls = 0;
+
   // Committed path
   logic [PC_WIDTH-1:0] trace[$];
 
