@@ -730,11 +730,22 @@ Test plan
        an address without bit 39 gives wrong uops; iTLB and L1I requests with bit 39 set are required
    * - Cache traffic mixed
      - ``ucache_random_*``
-     - The ``random`` knobs, plus eviction notices for lines of the running code with rewritten
-       bytes, flushes with ``cache_flush`` and rewritten code during fills, and flushes at path
-       switches. The code is either random (2 to 6 KiB, bare or paged, branches taken 60 to 95 % of
-       the time) or the dense loops of ``ucache_long_blocks``, with the ``random`` faults. The
-       ``random_*`` tests are unchanged and keep their earlier runs
+     - Hot loops run from the micro-op cache while random events clear, evict and rewrite their
+       lines. The seed picks one of two programs. The first has 4 to 8 loops of random code, 24 to
+       120 bytes each, entered at any halfword, bare or paged, with forward branches that fall
+       through and an illegal instruction after some back edges. Its loops run 6 to 30 passes in turn
+       until the trace holds 5,000 instructions. The second is the dense loops of
+       ``ucache_long_blocks``, run 6 to 14 passes in two rounds. The ``random`` knobs and faults
+       apply, except that random flushes (0 to 2 a thousand uops), target faults (0 or 1 a thousand
+       uops) and notices for random lines (0 or 1 % of cycles) are drawn rarer. Three kinds of event
+       are added: notices with rewritten bytes for the line at the next expected PC (1 or 2 a
+       thousand cycles, then a pause of 100 to 300 cycles), flushes with ``cache_flush`` that rewrite
+       a window just delivered by decode (1 to 6 a thousand L1I answers, 200 to 600 cycles apart),
+       and flushes at 0 to 10 % of the path switches (200 to 600 cycles apart). The safe-state pin
+       and background APB writes to ``CONTROL`` and ``SAFE_CONTROL`` are held back until 90 % of
+       the trace has committed. Up to that point, at least 30 % of the uops counted by
+       ``DECODE_UOPS`` and ``CACHE_UOPS`` must come from the micro-op cache, and path switches in
+       both directions are required. The ``random_*`` tests are unchanged and keep their earlier runs
    * - Loops that the micro-op cache holds
      - ``loop_shape_compressed_*``, ``loop_shape_nest_*``, ``loop_shape_errors_*``
      - Four rounds, each a loop placed at a new address after a flush with ``cache_flush``: 120
@@ -1022,6 +1033,23 @@ Test plan
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the
 watchdog.
+
+Cache share floor of the mixed cache traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ucache_random`` must reach the micro-op cache in every seed, or its flushes, notices and rewritten
+code meet only the decode path. The floor of 30 % is set from the stimulus. A loop that runs 6 or
+more passes needs decode for its first pass and for about one pass after each event that clears or
+blocks its lines, such as a flush with ``cache_flush``, a trap or a notice for its set pair. The
+drawn rates give some tens of such events in a run of about 5,000 instructions, and the fill's known
+limits keep some blocks on decode in every pass (see the micro-op cache's Known limits). A floor
+well below the share of an undisturbed loop therefore leaves room for a dense draw of events, and a
+run that falls under it has lost its hot loops or its events have become too frequent.
+
+The safe-state pin and the background writes to ``CONTROL`` and ``SAFE_CONTROL`` wait for the last
+tenth of the trace, because this test never writes ``REENABLE`` or sets ``UCACHE_ENABLE`` again, so
+safe state or a cleared enable would keep the cache out of use until the end of the run. The share
+is taken from the counters when the late phase starts.
 
 Throughput report
 ~~~~~~~~~~~~~~~~~
