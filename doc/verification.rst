@@ -533,6 +533,13 @@ cache. ``dv/tests/known_issues.txt`` lists this as ``soak_ucache_random_reach``.
      - 1,302,864
      - 4,938,777
 
+``ucache_random`` was then changed to run hot loops and to require 30 % of its uops from the
+micro-op cache (``doc/testplan.rst``, cache share floor of the mixed cache traffic), so these
+figures no longer describe its runs. On the tree of commit ``c72e26c``, ``make soak`` with
+``SOAK_TEMPLATES=ucache_random_201`` and ``SOAK_SEEDS`` set to 3001 to 3010 passed every run, with
+53,738 uops committed in 83,917 cycles. The share of the uops delivered before the late phase ranged
+from 38.8 % to 69.0 %, and no run took fewer than 2,141 uops from the cache.
+
 Formal proofs
 -------------
 
