@@ -131,12 +131,18 @@ def parse_group(directory, name):
     path = directory / "reports" / f"unit_{name}.rpt"
     text = read_report(path)
     if text.strip() == f"not instantiated: {name}":
-        return None
+        if name in ("top", "outputs"):
+            return None
+        raise ReportError(f"{path}: the unit {name} is not instantiated in the synthesized tree")
     if text.strip() == "no path is found":
         if name in ("top", "outputs"):
             return "none"
         raise ReportError(f"{path}: no timed path ends in {name}")
     return parse_path(path)
+
+
+# The path count that synth.tcl asks of the failing-endpoint report
+FAILING_PATH_LIMIT = 100000
 
 
 def parse_failing(path, groups):
@@ -213,6 +219,22 @@ def main():
             raise ReportError(f"{args.dir / 'wall_seconds.txt'}: '{wall}' is no number of seconds")
     except ReportError as error:
         print(f"synth_summary: FAIL: {error}", file=sys.stderr)
+        return 1
+
+    total_failing = sum(failing.values())
+    if float(results["worst_slack"]) < 0 and total_failing == 0:
+        print(
+            f"synth_summary: FAIL: results.rpt gives a worst slack of {results['worst_slack']} ps, "
+            "but the failing-endpoint report lists no endpoint",
+            file=sys.stderr,
+        )
+        return 1
+    if total_failing >= FAILING_PATH_LIMIT:
+        print(
+            f"synth_summary: FAIL: the failing-endpoint report stopped at its limit of "
+            f"{FAILING_PATH_LIMIT} paths, so the count is cut short",
+            file=sys.stderr,
+        )
         return 1
 
     present = [name for name in groups if isinstance(paths[name], dict)]
