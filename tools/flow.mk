@@ -111,3 +111,14 @@ pnr_top_synth = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_SDC='$(3)' SYNTH_R
 
 # $(call pnr_top_timing,SCRIPT): an OpenROAD Tcl script, with its settings in the environment
 pnr_top_timing = $(PNR) -no_init -no_splash -exit -threads $(PNR_TOP_THREADS) $(1)
+
+# Mutant equivalence: the mutated module is synthesized and its netlist proved against the design's
+# RTL and the mutant's own, both from reset
+EQUIV_MUTANT_SCRIPT  = $(CURDIR)/tools/equiv_mutant.sh
+EQUIV_MUTANT_BUDGET ?= 1800
+EQUIV_MUTANT_THREADS ?= 2
+
+# $(call equiv_mutant,TOP,DESIGN_TREE,MUTANT_TREE,FILE_LIST,SDC,RESET,WORK_DIR): writes
+# WORK_DIR/equivalence.result
+equiv_mutant = $(EQUIV_MUTANT_SCRIPT) '$(1)' '$(2)' '$(3)' '$(4)' '$(5)' '$(6)' '$(7)' \
+  $(EQUIV_MUTANT_BUDGET) $(EQUIV_MUTANT_THREADS) '$(SYNTH_DONT_USE)' $(EQUIV_LIBS)
