@@ -40,7 +40,8 @@ TEST_NAMES    := $(TOP_TESTS) $(UNIT_TESTS:%=unit_%) unit_ref_model
 TEST_SUMMARY  := scripts/test_summary.py --known $(KNOWN_ISSUES) --tests '$(TEST_NAMES)'
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
-        kernels check-lists check-test-list verdict-check mutants mutants-ci mutants-draw synth clean FORCE \
+        kernels check-lists check-test-list verdict-check mutants mutants-ci mutants-draw mutants-equiv \
+        mutant-proof synth clean FORCE \
         regs-header regs-check formal \
         $(UNIT_TESTS:%=test-%) test-ref-model
 
@@ -57,6 +58,8 @@ help:
 	@echo "make mutants        every row of the mutant table; make mutants-ci: joined units only"
 	@echo "                    (MUTANT_JOBS=N runs N rows at a time)"
 	@echo "make mutants-draw UNITS='...'   add rows for units to the mutant table"
+	@echo "make mutants-equiv  the equivalence proof of every row in $(MUTANT_EQUIVALENT) and of the"
+	@echo "                    control rows $(MUTANT_CONTROLS), which must differ (MUTANT_ROWS='...' for some)"
 	@echo "make throughput     the four kernels at a fixed commit latency and a sweep, report in build/throughput"
 	@echo "make synth          synthesis at the slow corner, summary in $(SYNTH_DIR)/timing_summary.txt"
 	@echo "                    (SYNTH_TREE=DIR synthesizes the rtl/ of another work tree)"
@@ -258,6 +261,24 @@ mutants-ci:
 mutants-draw:
 	@test -n "$(UNITS)" || { echo "name the units: make mutants-draw UNITS='fetch align'"; exit 1; }
 	python3 scripts/mutants.py draw --table $(MUTANT_TABLE) --units $(MUTANT_UNITS) $(UNITS)
+
+# Equivalence proofs of the surviving rows. The killed control rows must come out different, so
+# that a run shows that the proof still finds a difference.
+MUTANT_EQUIVALENT := dv/mutants/equivalent.txt
+MUTANT_CONTROLS   := 17 29
+MUTANT_PROOF_DIR  := $(BUILD)/equiv
+MUTANT_PROOF_SDC  := syn/kh_unit.sdc
+MUTANT_ROWS       ?=
+
+mutants-equiv:
+	python3 scripts/mutant_equiv.py --table $(MUTANT_TABLE) --out $(MUTANT_PROOF_DIR) \
+	  $(if $(MUTANT_ROWS),$(MUTANT_ROWS),--listed $(MUTANT_EQUIVALENT) --different $(MUTANT_CONTROLS))
+
+# One proof, which the script above calls: MODULE of the copy TREE against the same module of rtl/
+mutant-proof:
+	@test -n "$(MODULE)" && test -d "$(TREE)" && test -n "$(DIR)" || \
+	  { echo "mutant-proof: give MODULE, TREE (a copy of rtl/ with a row applied) and DIR"; exit 1; }
+	@$(call equiv_mutant,$(MODULE),$(CURDIR),$(TREE),$(RTL_LIST),$(abspath $(MUTANT_PROOF_SDC)),rst_n,$(DIR))
 
 # Synthesis of the whole design; the summary fails on a missing or unreadable report
 SYNTH_DIR     := $(BUILD)/synth

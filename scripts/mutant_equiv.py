@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Prove a mutant row equivalent to the design with Yosys and ABC.
-
-The row is applied to a copy of rtl/ as scripts/mutants.py applies it. Yosys reads the module of the
-row's file from both trees with kh_ram_1rw as a black box, turns every RAM instance into ports
-(expose -evert, so both sides see the same read data and their RAM inputs are compared), converts
-the asynchronous resets to synchronous logic with rst_n a free input, and writes a miter as AIGER
-with every flop starting at zero. ABC's dprove (sequential sweeping and induction) then proves
-that the miter output never rises; anything short of that is reported as not proved.
-"""
+"""Mutant equivalence proofs"""
 
 import argparse
 import csv
@@ -19,39 +11,21 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-SIDE = """read_slang syn/fakeram_ports.sv -f rtl/kh_ifu.f --top {top} --blackboxed-module kh_ram_1rw
-hierarchy -top {top}
-proc
-flatten
-expose -evert t:kh_ram_1rw*
-hierarchy -top {top}
-async2sync
-opt_clean
-rename {top} {side}
-write_rtlil {out}
-"""
 
-MITER = """read_rtlil {gold}
-read_rtlil {gate}
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-opt -fast
-techmap
-opt -fast
-dffunmap
-setundef -undriven -zero
-setundef -init -zero
-aigmap
-write_aiger -zinit {aig}
-"""
-
-
-def read_row(table, row_id):
+def read_table(table):
     lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
-    for row in csv.DictReader(lines):
-        if row["id"] == row_id:
-            return row
-    sys.exit(f"equiv: no row {row_id} in {table}")
+    return {row["id"]: row for row in csv.DictReader(lines)}
+
+
+def read_listed(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if text and not text.startswith("#"):
+            rows.append(text.split()[0])
+    if not rows:
+        sys.exit(f"equiv: {path} lists no row")
+    return rows
 
 
 def module_of(path):
@@ -61,64 +35,92 @@ def module_of(path):
     sys.exit(f"equiv: no module in {path}")
 
 
-def run(command, log, cwd=None):
-    print(f"equiv: {' '.join(command)}")
-    with log.open("w") as handle:
-        status = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
-    if status != 0:
-        sys.exit(f"equiv: exit status {status}, see {log}")
-
-
-def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("row")
-    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
-    args = parser.parse_args()
-    row = read_row(args.table, args.row)
-    out = (args.out / f"m{args.row}").resolve()
-    if out.exists():
-        shutil.rmtree(out)
-    out.mkdir(parents=True)
-
-    # Gate tree: a copy of rtl/ with the row applied
-    gate_tree = out / "gate"
-    shutil.copytree(ROOT / "rtl", gate_tree / "rtl")
-    (gate_tree / "syn").symlink_to(ROOT / "syn")
-    path = gate_tree / row["file"]
+def apply_row(row, tree):
+    """Copy rtl/ to tree and apply the row, following its text if the line moved."""
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    path = tree / row["file"]
     lines = path.read_text().split("\n")
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index] == row["old"]):
         matches = [number for number, line in enumerate(lines) if line == row["old"]]
         if len(matches) != 1:
-            sys.exit(f"equiv: the line of row {args.row} is gone")
+            return None
         index = matches[0]
     lines[index] = row["new"]
     path.write_text("\n".join(lines))
+    return index + 1
+
+
+def prove(row, out):
+    """Run one proof; returns the verdict line, the netlist size and the wall time."""
+    work = (out / f"m{row['id']}").resolve()
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    tree = work / "tree"
+    line = apply_row(row, tree)
+    if line is None:
+        return "UNDECIDED line gone", "", 0.0
     top = module_of(ROOT / row["file"])
-    print(f"equiv: row {args.row}, {row['file']}:{index + 1}, module {top}")
+    print(f"equiv: row {row['id']}, {row['file']}:{line}, module {top}", flush=True)
 
-    # Elaborate both sides, then build and write the miter
+    # The make target holds the proof's command lines; its own status is not the verdict
     start = time.monotonic()
-    for side, tree in (("gold", ROOT), ("gate", gate_tree)):
-        script = out / f"{side}.ys"
-        script.write_text(SIDE.format(top=top, side=side, out=out / f"{side}.il"))
-        run(["yosys", "-q", "-s", str(script)], out / f"{side}.log", cwd=tree)
-    script = out / "miter.ys"
-    script.write_text(MITER.format(gold=out / "gold.il", gate=out / "gate.il", aig=out / "miter.aig"))
-    run(["yosys", "-q", "-s", str(script)], out / "miter.log")
-
-    # Prove the miter with ABC
-    log = out / "dprove.log"
-    run(["yosys-abc", "-c", f"read_aiger {out / 'miter.aig'}; print_stats; dprove"], log)
+    proof = work / "proof"
+    with (work / "proof.log").open("w") as log:
+        subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-proof", f"MODULE={top}", f"TREE={tree}",
+                        f"DIR={proof}"], stdout=log, stderr=subprocess.STDOUT)
     seconds = time.monotonic() - start
-    text = log.read_text()
-    print(text.strip())
-    if "Networks are equivalent" in text:
-        print(f"equiv: row {args.row} proved equivalent in {seconds:.1f} s")
-        return 0
-    print(f"equiv: row {args.row} not proved ({seconds:.1f} s), see {log}")
-    return 1
+    result = proof / "equivalence.result"
+    verdict = result.read_text().strip() if result.exists() else "UNDECIDED no result"
+    size_file = proof / "netlist_size.txt"
+    size = size_file.read_text().strip() if size_file.exists() else ""
+    return verdict, size, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("rows", nargs="*", help="rows that must be proved equivalent")
+    parser.add_argument("--listed", type=Path, help="also every row of this list of proved rows")
+    parser.add_argument("--different", nargs="*", default=[], help="killed rows that must be found different")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv" / "mutants" / "table.csv")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
+    args = parser.parse_args()
+
+    table = read_table(args.table)
+    expected = {row: "EQUIVALENT" for row in args.rows}
+    if args.listed:
+        expected.update({row: "EQUIVALENT" for row in read_listed(args.listed)})
+    for row in args.different:
+        if row in expected:
+            sys.exit(f"equiv: row {row} cannot be both equivalent and different")
+        expected[row] = "DIFFERENT"
+    if not expected:
+        sys.exit("equiv: no rows given")
+    missing = [row for row in expected if row not in table]
+    if missing:
+        sys.exit(f"equiv: no row {', '.join(missing)} in {args.table}")
+
+    # Prove each row in turn
+    results = []
+    for row_id, wanted in expected.items():
+        verdict, size, seconds = prove(table[row_id], args.out)
+        good = verdict == wanted
+        print(f"equiv: row {row_id} {verdict}, expected {wanted}, {seconds:.0f} s"
+              f"{', ' + size if size else ''}{'' if good else ' MISMATCH'}", flush=True)
+        results.append((row_id, wanted, verdict, size, seconds, good))
+
+    # Summary
+    print()
+    print(f"{'row':>4}  {'expected':<11} {'result':<40} {'wall s':>6}  netlist")
+    for row_id, wanted, verdict, size, seconds, good in results:
+        print(f"{row_id:>4}  {wanted:<11} {verdict:<40} {seconds:6.0f}  {size or 'size not reported'}")
+    failures = [row_id for row_id, *_, good in results if not good]
+    if failures:
+        print(f"equiv: {len(failures)} of {len(results)} rows not as expected: {' '.join(failures)}")
+        return 1
+    print(f"equiv: all {len(results)} rows as expected")
+    return 0
 
 
 if __name__ == "__main__":
