@@ -131,7 +131,8 @@ Other unit testbenches
        enable, and safe-state entries in the middle of a run, while a run waits for
        ``slice_clear``, while it waits for ``offline_ready`` and while it drains its reads after an
        upset that the new pass must drop, each followed by a back-to-back pass (57,957, 57,980,
-       58,338 and 57,962 cycles at seed 1, ``make test-bist``). It then refuses a retirement of way 2
+       58,338 and 57,962 cycles at seed 1, ``make test-bist``, recorded with commit ``0e67175``
+       and not measured again since ``kh_bist`` changed). It then refuses a retirement of way 2
        at a retire limit of two with two ways retired, outside safe state and again in a safe-state
        pass, which must end with one rerun, and puts an upset in way 0 into the rerun that confirms a
        stuck bit in way 2, which must retire way 2 with one transient and no fatal fault. Over four
@@ -285,11 +286,15 @@ tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``
 ``reset_mid``, ``reset_first_cycle``, ``target_fault`` and ``apb_safety``. The other lines also
 draw latencies and stalls from the seed, but they are not in the soak.
 
-The soak below ran on the tree of commit ``2428f18``. The first four lines ran on seeds 1001 to 1030, ``garbage`` on 1001 to 1020 and the others on 1001 to
-1010 (``make -j2 soak`` with ``SOAK_TEMPLATES`` and ``SOAK_SEEDS`` set to each group). No run failed,
-so no seed was added to the test list. Every run of ``random_start`` took exactly the cycles of the
-``random`` run with the same seed, so the random start state changed no cycle of those runs after
-reset.
+The soak below ran on the tree of commit ``2428f18``. The first four lines ran on seeds 1001 to
+1030, ``garbage`` on 1001 to 1020 and the others on 1001 to 1010 (``make -j2 soak`` with
+``SOAK_TEMPLATES`` and ``SOAK_SEEDS`` set to each group). No run failed, so no seed was added to
+the test list. Every run of ``random_start`` took exactly the cycles of the ``random`` run with the
+same seed, so the random start state changed no cycle of those runs after reset.
+
+The RTL has changed in 32 files since ``2428f18``, and the whole soak has not been run on the
+current design. Only ``ucache_random``, with its present template, was soaked again, on seeds 3001
+to 3010 at ``c72e26c`` (``dv/tests/known_issues.txt``, ``soak_ucache_random_reach``).
 
 .. list-table:: Seed soak (``make soak``)
    :header-rows: 1
@@ -623,10 +628,10 @@ Jobs
 
 Each job except ``deliver_power_of_two`` has a cover job on the same wrapper, at a depth of 6 to 24
 cycles. No cover of a slice start is given, because the init sweep takes 1,024 cycles before the
-first run. A run of ``make formal FORMAL_JOBS=2`` proved all 54 properties unbounded and reached
-all 17 covers, in 222 s of wall time with 2 jobs at once on a shared 8-core machine. The longest
-jobs are ``ftq_cover`` at 157 s, most of it spent writing the trace of its step-18 cover, and
-``deliver`` at 56 s. Every other job takes 49 s at most.
+first run. A run of ``make formal FORMAL_JOBS=2`` on commit ``11054b6`` proved all 54 properties
+unbounded and reached all 17 covers, in 222 s of wall time with 2 jobs at once on a shared 8-core
+machine. The longest jobs are ``ftq_cover`` at 157 s, most of it spent writing the trace of its
+step-18 cover, and ``deliver`` at 56 s. Every other job takes 49 s at most.
 
 The second delivery job runs the delivery queue at a power-of-two depth (8). The read of a queue
 entry compares its index with the depth, and at such a depth a compare with the depth cut to the
@@ -901,15 +906,18 @@ reaches counts as missed. The report fails when no top-level run left data.
 Coverage in CI
 ~~~~~~~~~~~~~~
 
-CI ends with ``make -j8 coverage lint elab test``, so a line or branch figure below 90 %, a cover
-point that is never hit and not listed, a failing run that no pin matches, a missing data or time
-file and a line that the report cannot parse each fail CI. The requirements aim at half an hour for
-the whole of CI.
+CI ends with ``make -jN coverage lint elab test``, where N is the machine's core count, so a line or
+branch figure below 90 %, a cover point that is never hit and not listed, a failing run that no pin
+matches, a missing data or time file and a line that the report cannot parse each fail CI. The
+requirements aim at half an hour for the whole of CI.
 
 A whole run of ``.ci/run`` in a fresh clone of commit ``b81183f``, with an empty HOME and no other
 jobs on the 8-core machine, passed in 1,838 s, 38 s over that aim (``dv/tests/known_issues.txt``,
-``ci_duration``). The long top-level runs start first (``COV_LONG_RUNS`` in
-``dv/coverage/coverage.mk``), so that none of them is left running alone at the end.
+``ci_duration``). That tree had 151 top-level tests, so 164 Verilator runs. The current test list
+has 173 (186 Verilator runs), and ``.ci/run`` now also runs ``make verdict-check`` and the check of
+the layout port budgets, so the figure is not that of the current CI, which has not been timed. The
+long top-level runs start first (``COV_LONG_RUNS`` in ``dv/coverage/coverage.mk``), so that none of
+them is left running alone at the end.
 
 .. list-table:: The run of ``.ci/run`` on commit ``b81183f``
    :header-rows: 1
