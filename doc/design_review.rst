@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had no part in it and worked from
-the requirements and the plan alone. They worked concrete cases through the plan, recomputed its
-budgets and reported only faults they could show with a failing case. A second reading of the plan
+The plan was reviewed before any RTL was written, from the requirements and the plan alone.
+Concrete cases were worked through the plan, its budgets were recomputed, and only faults that a
+failing case could show were reported. A second reading of the plan
 and the requirements later added the cases D1 to D5. Every case below changed the plan or the
 specification. The last column names the project test, make target or unit that covers the case.
 
@@ -183,9 +183,9 @@ Review of the safety controller
 -------------------------------
 
 The specification of the safety controller (``doc/units/safety.rst``) and the register map were
-reviewed in the same way once the controller, BIST and the register block were built, by a reviewer
-who read the requirements, the interface specification and the safety, BTB and prediction documents
-but no RTL.
+reviewed in the same way once the controller, BIST and the register block were built, from the
+requirements, the interface specification and the safety, BTB and prediction documents, without the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -498,8 +498,8 @@ Review of the prediction change
 -------------------------------
 
 The change that added ``tagged_direction`` to the uBTB and the start half to the BTB set index was
-reviewed from its description and the specification, before its RTL was read. The reviewer worked
-the cases below with a model of the index and block rules. The change was built with the fixes in
+reviewed from its description and the specification, before its RTL was read. The cases below were
+worked with a model of the index and block rules. The change was built with the fixes in
 the table, and ``doc/units/prediction.rst`` describes the result.
 
 .. list-table::
