@@ -553,7 +553,8 @@ recent block start carries (a bit below the tag, so the entry still matches), th
 at ``pointer_q``, and a valid micro-op cache line of a recent block start (``kh_uop_cache_probe``).
 The episode then reads ``ERROR_COUNT`` every 32 cycles for up to 3,000 cycles. An upset that is
 counted is found. An upset that is not counted in that time is taken back if its unit still holds
-it. ``SETTLE_CYCLES`` later the total of ``ERROR_COUNT`` must have grown by at most one, a found
+it, and a uBTB entry is then left empty, because a valid entry that turned clean without a write
+would fail the uBTB checker. ``SETTLE_CYCLES`` later the total of ``ERROR_COUNT`` must have grown by at most one, a found
 upset must be counted as corrected for the BTB and as detected for every other array, and the sticky
 bit of its array and severity must be set.
 

@@ -964,6 +964,16 @@ module kh_ecc_tests
       value = flop_entry(upset.array, upset.row);
       if (value != upset.flop_corrupted) return 0;
       value[upset.bit_index] = ~value[upset.bit_index];
+
+      // Leave a uBTB entry empty and clean, because a valid clean entry that changes without a
+      // write fails the uBTB checker
+      if (upset.array == ARRAY_UBTB) begin
+        ubtb_entry_t entry;
+        entry = ubtb_entry_t'(value);
+        entry.data.valid = 1'b0;
+        entry.parity = ^entry.data;
+        value = 128'(entry);
+      end
       set_flop_entry(upset.array, upset.row, value);
     end else begin
       kh_ram_registry_pkg::ram_handle ram;
