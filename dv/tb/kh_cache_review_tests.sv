@@ -335,9 +335,10 @@ module kh_cache_review_tests
     return tb.probe.find_line(pc, set, way);
   endfunction
 
-  // Make a line missing by clearing both of its valid flops between two edges
+  // Make a line missing by clearing both of its valid flops between two edges. This task and
+  // run_test stay inlined, because Verilator refuses the write of the valid flops inside a called
+  // function beside the cache's own non-blocking update (BLKANDNBLK).
   task automatic clear_line(logic [PC_WIDTH-1:0] pc);
-    /*verilator no_inline_task*/
     int set, way;
     @(negedge clk);
     if (!tb.probe.find_line(pc, set, way)) begin
@@ -350,7 +351,6 @@ module kh_cache_review_tests
   endtask
 
   task automatic run_test();
-    /*verilator no_inline_task*/
     int settle_pass = warm_passes + (active_test == "cache_review_u1" ? STALE_SETTLE_PASSES : 0);
     int last_pass = warm_passes + measured_passes;
 
