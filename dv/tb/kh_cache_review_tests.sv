@@ -335,9 +335,7 @@ module kh_cache_review_tests
     return tb.probe.find_line(pc, set, way);
   endfunction
 
-  // Make a line missing by clearing both of its valid flops between two edges. This task and
-  // run_test stay inlined, because Verilator refuses the write of the valid flops inside a called
-  // function beside the cache's own non-blocking update (BLKANDNBLK).
+  // Make a line missing by clearing both of its valid flops between two edges
   task automatic clear_line(logic [PC_WIDTH-1:0] pc);
     int set, way;
     @(negedge clk);
