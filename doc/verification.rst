@@ -752,7 +752,9 @@ the whole of CI.
 
 A whole run of ``.ci/run`` in a fresh clone of commit ``b81183f``, with an empty HOME and no other
 jobs on the 8-core machine, passed in 1,838 s, 38 s over that aim (``dv/tests/known_issues.txt``,
-``ci_duration``). The long top-level runs start first (``COV_LONG_RUNS`` in
+``ci_duration``). A run made in the same way in a fresh clone of commit ``2764771``, while the
+machine was running other jobs, took 6,408 s and failed in ``make coverage``
+(``ecc_flop_upset_undo``). The long top-level runs start first (``COV_LONG_RUNS`` in
 ``dv/coverage/coverage.mk``), so that none of them is left running alone at the end.
 
 .. list-table:: The run of ``.ci/run`` on commit ``b81183f``
