@@ -84,8 +84,8 @@ module kh_cache_limit_tests
     apb_permille = 0;
     safe_pin_permille = 0;
 
-    // The trap loop runs in one privilege mode with translation off, so its trap entries keep the
-    // micro-op cache, as the interface specification allows
+    // Keep the micro-op cache across the trap loop's traps, which stay in one privilege mode with
+    // translation off
     if (name == "cache_limit_trap_line") trap_cache_flush = 0;
     return 1;
   endfunction
