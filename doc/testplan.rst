@@ -581,7 +581,9 @@ BTB writes and the decoder redirects stand in for them.
 
 The plusargs ``+degraded_no_upsets`` and ``+degraded_no_retire`` run ``ecc_degraded`` with only the
 retired ways or only the upsets. ``make build/throughput/KERNEL_retired.result`` and
-``make build/throughput/KERNEL_upsets.result`` run them, and ``make throughput`` does not.
+``make build/throughput/KERNEL_upsets.result`` run them, and ``make throughput`` does not. A run
+without the upsets fails when one is injected, and a run without the retired ways fails when
+``RETIRE`` reads back other than 0.
 
 Program generator
 -----------------
@@ -1038,7 +1040,8 @@ Test plan
    * - Degraded throughput
      - ``ecc_degraded_*``
      - Each kernel with two BTB ways retired and one upset every 10,000 cycles (see Array protection).
-       The test fails only on a wrong uop, the watchdog or the cycle limit, and its throughput is
+       The test fails on a wrong uop, the watchdog or the cycle limit, when ``RETIRE`` does not read
+       back the written ways without ``PSLVERR``, or when no upset was injected, and its throughput is
        compared in ``make throughput``
 
 Every test also runs the port monitor, the APB and safety-manager checks, the scoreboard and the

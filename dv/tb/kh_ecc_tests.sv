@@ -157,6 +157,8 @@ module kh_ecc_tests
   int unsigned degraded_by_array[ARRAYS];
   logic [3:0] degraded_mask_read;
   bit degraded_mask_valid;
+  bit degraded_no_retire;
+  bit degraded_no_upsets;
   int unsigned steps_done;
   int unsigned steps_planned;
 
@@ -1085,10 +1087,9 @@ module kh_ecc_tests
     logic [31:0] value;
     logic write_error, read_error;
     int start;
-    bit no_retire, no_upsets;
     void'($value$plusargs("kernel=%s", kernel_name));
-    no_retire = $test$plusargs("degraded_no_retire");
-    no_upsets = $test$plusargs("degraded_no_upsets");
+    degraded_no_retire = $test$plusargs("degraded_no_retire");
+    degraded_no_upsets = $test$plusargs("degraded_no_upsets");
     case (kernel_name)
       "conv_int8": start = 0;
       "fir": start = 3;
@@ -1098,13 +1099,13 @@ module kh_ecc_tests
 
     // Retire the ways unless left out
     write_error = 1'b0;
-    if (!no_retire) tb.apb.write_register(REG_RETIRE, 32'(DEGRADED_RETIRED), write_error);
+    if (!degraded_no_retire) tb.apb.write_register(REG_RETIRE, 32'(DEGRADED_RETIRED), write_error);
     tb.apb.read_register(REG_RETIRE, value, read_error);
     degraded_mask_read = value[3:0];
     degraded_mask_valid = write_error === 1'b0 && read_error === 1'b0;
-    $display("degraded: RETIRE %s, reads back %b%s", no_retire ? "not written" : $sformatf("written %b", DEGRADED_RETIRED),
+    $display("degraded: RETIRE %s, reads back %b%s", degraded_no_retire ? "not written" : $sformatf("written %b", DEGRADED_RETIRED),
              degraded_mask_read, degraded_mask_valid ? "" : " with PSLVERR");
-    if (no_upsets) begin
+    if (degraded_no_upsets) begin
       $display("degraded: no upsets injected");
       return;
     end
@@ -1173,8 +1174,17 @@ module kh_ecc_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
     case (name)
-      "ecc_degraded", "ecc_healthy":
+      "ecc_healthy": require(measure_ended, "the measured stretch reached the end of the trace");
+      "ecc_degraded": begin
+        logic [3:0] retired;
+        retired = degraded_no_retire ? 4'b0000 : 4'(DEGRADED_RETIRED);
         require(measure_ended, "the measured stretch reached the end of the trace");
+        require(degraded_mask_valid && degraded_mask_read == retired,
+                $sformatf("RETIRE read back %b without PSLVERR (%b%s)", retired, degraded_mask_read,
+                          degraded_mask_valid ? "" : ", PSLVERR"));
+        require(degraded_no_upsets ? degraded_upsets == 0 : degraded_upsets > 0,
+                $sformatf("%s upsets injected (%0d)", degraded_no_upsets ? "no" : "some", degraded_upsets));
+      end
       "ecc_upsets": begin
         require(steps_done == steps_planned, "every upset episode ran");
         require(episodes_done == UPSET_ROUNDS * ARRAYS,
