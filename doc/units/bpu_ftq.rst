@@ -611,7 +611,8 @@ Redirect refill
 A redirect whose target line is in the micro-op cache reaches rename 8 cycles after
 ``be_ifu_redirect_valid``, for a mispredict, a flush and a decoder redirect alike and at every target
 offset (``make run-test TEST=redirect_latency``). A target that misses in the cache takes 16 cycles
-with an iTLB and an L1I of latency 1. Four parts make up the refill:
+with an iTLB and an L1I of latency 1, and 20 when its first instruction straddles two windows. Four
+parts make up the refill:
 
 1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
    restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
