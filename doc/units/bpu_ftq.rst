@@ -322,8 +322,8 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
        youngest queued or recent write of that set or else from the stored ways, with the active way
        that holds the transfer's tag and offset corrected (kind, length, and the target when taken),
        or cleared when the transfer's kind is ``CFI_NONE``. A retired
-       way that holds it is ignored, because lookups never see it. A taken transfer without an
-       active way takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
+       way that holds it is ignored, because lookups never see it. A taken transfer that no active
+       way holds takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
        else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
        counter then moves to the way after the one taken. While every way is retired, the transfer
        is not allocated, the row is not written for it and the counter holds
@@ -418,7 +418,8 @@ Maintenance and retirement meet the forwarded BTB rows as follows.
   training of the set writes back the content that training last wrote, with a fresh code, which
   relearns rather than corrupts.
 - Retired ways are masked in stage 3 with the current ``safety_ftq_retired_ways``, whatever the
-  source of the row, so a way retired after a copy was made is never matched or allocated. Its old
+  source of the row, so a way retired after a copy was made is not matched or allocated by a later
+  training. Its old
   content in the copy is written back but never looked up.
 - A dropped write survives only through a training of its set in the next stage, as described
   above. A training two or more stages later starts from an older copy or the stored row, and the

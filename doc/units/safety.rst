@@ -357,12 +357,11 @@ Ways that retire in one cycle, by count, by record or by BIST, are taken in way 
 ``RETIRE_LIMIT`` are retired, and the rest are refused. A way already retired is not retired again.
 
 A retired way is masked from lookup, from allocation and from the BIST compare. The BTB forces its
-``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ never
-allocates it: a training allocation takes the first invalid active way, else the round-robin way,
-which skips retired ways, and allocates nothing while every way is retired. A training write that
-was formed before a way retired is still written whole, so it can reach the array with an
-allocation in that way one to three cycles after the retirement (known issue
-``retire_inflight_411``). Lookups and the compare mask the way by then. BIST still writes retired
+``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ forms
+no training allocation into it (``doc/units/bpu_ftq.rst``, Training). A training write that was
+formed before a way retired is still written whole, so it can reach the array with an allocation in
+that way after the retirement (known issue ``retire_inflight_411``). Lookups and the compare mask
+the way by then. BIST still writes retired
 ways, so their cells see the March patterns.
 
 Init sweep
