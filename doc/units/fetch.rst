@@ -189,7 +189,7 @@ given-up straddler is, loads the no-follow register with the following window. R
 back-end squashes leave it. A segment that ends at that window end is not marked again on later
 passes, so a stale line behind a straddler costs one refetch rather than one a pass. A decoder
 redirect to the last halfword for another reason, such as a branch target there, only keeps rule 2
-at that window end, which is how it was routed before the mark existed.
+at that window end.
 
 The hint comes from a register of the cache and is written into registers of the router, so it is
 not on the path from the result to ``fetch_ucache_result_accept``.

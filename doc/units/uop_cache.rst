@@ -127,8 +127,8 @@ read data a held stage still needs. The verdict of the U2 checks and the enable 
 first U2 cycle, so a held result never changes, also when the enable register is written.
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
-set. A line that holds fewer than 6 uops and ends inside its window is short: it was cut at a
-predicted-taken end of another path, and a longer line with the same entry PC can take its place
+set. A line that holds fewer than 6 uops and ends inside its window is short: it was cut before its
+window end, for example at a predicted-taken end of another path, and a longer line with the same entry PC can take its place
 (see Fill and replacement). A lookup is a miss when its first line is short and its lines stop
 before the block end, or when its second line lies in the next window, is short and stops before the
 block end. The block then goes to decode whole and the fill writes the longer line. A short second
@@ -288,7 +288,8 @@ continuation was missing, in error, short or in the first line's data bank. A hi
 lines stopped at the lookup's limit and marks nothing, because the line after it is not read by this
 block's lookup and can well be present. A line is wanted when its entry PC equals the marked PC.
 A line that finds the queue full is dropped, unless it is wanted and the line in the second entry
-is not. It then takes the second entry, and the line it replaces is dropped. The head keeps its
+is not. It then takes the second entry, and the line it replaces is dropped, also when the wanted
+line is then not pushed, for example into a blocked set or beside an eviction notice. The head keeps its
 entry in every case, because its tag read may be under way. The mark is cleared by a flush, and when
 a wanted line that starts at the marked PC enters the queue, so each stop gives precedence to one
 line. A line marked for an earlier stop leaves a newer mark in place, and a new mark wins over a
