@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, from the requirements and the plan alone.
-Concrete cases were worked through the plan, its budgets were recomputed, and only faults that a
-failing case could show were reported. A second reading of the plan
-and the requirements later added the cases D1 to D5. Every case below changed the plan or the
-specification. The last column names the project test, make target or unit that covers the case.
+The architecture was reviewed before any RTL was written, from the requirements and the
+architecture's description alone. Concrete cases were worked through the description, its budgets
+were recomputed, and only faults that a failing case could show were reported. A second reading of
+the description and the requirements later added the cases D1 to D5. Every case below changed the
+architecture or the specification. The last column names the project test, make target or unit that
+covers the case.
 
 First review
 ------------

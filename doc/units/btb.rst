@@ -3,8 +3,7 @@ Main BTB
 
 ``kh_btb`` holds the 4,096 branch entries that P1 uses to form a block. Its sets, entry format and
 place in the pipeline are given in the prediction document (section Main BTB), which this page does
-not repeat. Here you find how the module is built, when its ports act and where a testbench finds
-each entry.
+not repeat.
 
 Organisation
 ------------

@@ -9,8 +9,7 @@ output register is empty or is being emptied in the same cycle, and it is handed
 next cycle.
 
 The uop fields, the legal encodings, the RVC expansion and the trap causes are those of the
-interface specification (sections *Micro-op format* and *Trap uops*). This page describes how the
-unit applies them and what you see at its ports.
+interface specification (sections *Micro-op format* and *Trap uops*).
 
 Ports
 -----

@@ -4,8 +4,7 @@ Indirect target cache
 ``kh_itc`` predicts the target of an indirect jump or an indirect call from the block's start PC and
 the global history. Its index and tag functions, entry format and training rule are given in the
 prediction document (sections Indirect target cache and Training at commit), which this page does
-not repeat. Here you find how the module is built, when its ports act and where a testbench finds
-each entry.
+not repeat.
 
 Organisation
 ------------

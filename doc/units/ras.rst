@@ -2,8 +2,7 @@ Return stack
 ============
 
 ``kh_ras`` predicts return addresses. Its entry format, update rule and repair are given in the
-prediction document (sections Return stack and Restart), which this page does not repeat. Here you
-find how the module is built, when its ports act and where a testbench finds each entry.
+prediction document (sections Return stack and Restart), which this page does not repeat.
 
 Organisation
 ------------

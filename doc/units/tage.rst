@@ -6,7 +6,7 @@ table is split into two banks on bit 0 of its row, and each bank is a ``kh_ram_1
 reads one bank of every table, the bank that its row names, and leaves the other bank of each
 table free for a training write in the same cycle. The entry formats, the hash functions and the
 provider rules are given in the prediction document (sections Bimodal and tagged tables, and Global
-history). This page adds what you need to drive the unit, test it and find its bits.
+history).
 
 .. list-table::
    :header-rows: 1
@@ -300,8 +300,8 @@ has two parts.
   a scrub and a read compare through the port, a lookup that loses its bank, a training write and an
   invalidate during a hold, and an offline row.
 
-The test was checked to fail on five deliberate test bugs, each applied by hand to a copy of the
-file outside the repository. The four in ``kh_maint_bank.sv`` were run without the bound checkers,
+The test was checked to fail on five deliberate test bugs, each applied to a copy of the file that
+the repository does not keep, so these runs cannot be repeated from it. The four in ``kh_maint_bank.sv`` were run without the bound checkers,
 so that the cycle model alone had to find them:
 
 .. list-table:: Deliberate test bugs

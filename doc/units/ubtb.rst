@@ -1,10 +1,9 @@
 Micro BTB
 =========
 
-``kh_ubtb`` guesses the next fetch block in the cycle its start PC is known. Its entry format,
-hit rule and training source are given in the prediction document (section Micro BTB), which this
-page does not repeat. Here you find how the module is built, when its ports act and where a
-testbench finds each entry.
+``kh_ubtb`` guesses the next fetch block in the cycle its start PC is known. Its entry format, hit
+rule and training source are given in the prediction document (section Micro BTB), which this page
+does not repeat.
 
 Organisation
 ------------
