@@ -1370,7 +1370,7 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
      - 11 cycles (limit 64)
      - ``make run-test TEST=safe_pin``
    * - Safe-state entry, register request, 20 placements after a redirect
-     - 15 cycles at most (limit 64)
+     - 9 cycles at most (limit 64)
      - ``make run-test TEST=safe_r3_redirect``
    * - Safe-state entry, FTQ full, commit stalled, slow L1I
      - 9 cycles (limit 64)
