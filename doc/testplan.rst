@@ -940,10 +940,10 @@ Test plan
        cycle in which rename takes the target's uop, and notes whether that uop came from the
        micro-op cache or the decode path. The test prints each figure by kind, offset and path, needs
        a micro-op cache hit for a mispredict and a flush at each of the four halfwords, and fails
-       when a hit took longer than ``+latency_bound`` (8, the requirement). The decoder-redirect and
-       decode-path figures are checked only when ``+decoder_latency_bound`` or
-       ``+decode_latency_bound`` is given, because the requirements give no figure for them. Every
-       uop is checked by the reference model
+       when a hit took longer than ``+latency_bound`` (8, the figure of ``doc/units/bpu_ftq.rst``,
+       Redirect refill). The decoder-redirect and decode-path figures are checked only when
+       ``+decoder_latency_bound`` or ``+decode_latency_bound`` is given, because no target is set
+       for them. Every uop is checked by the reference model
    * - Restart with a nearly full FTQ
      - ``restart_ftq_full``
      - A chain of 8 stages, each falling through into the next landing and branching over it, whose
