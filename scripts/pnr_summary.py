@@ -44,7 +44,11 @@ def parse_unit_checks(path):
                 corner = match.group(1)
                 if corner not in CORNERS:
                     raise ReportError(f"{path}:{number}: unknown corner {corner}")
-                fields[f"{key}_{corner}"] = float(match.group(2))
+                slack = float(match.group(2))
+                # Refuse the timer's infinite slack, which it gives a corner without a timed path
+                if abs(slack) >= 1e20:
+                    raise ReportError(f"{path}:{number}: no timed path for {key} at {corner}")
+                fields[f"{key}_{corner}"] = slack
             elif key == "async":
                 fields["async_pins"] = int(match.group(1))
                 fields["async_timed"] = int(match.group(2)) + int(match.group(3))

@@ -74,6 +74,9 @@ def parse_timing(path, corner):
         elif kind == "linked":
             result["linked"][fields[0]] = int(fields[1])
         elif kind == "slack":
+            # Refuse the timer's infinite slack, which it gives a check without a timed path
+            if abs(float(fields[2])) >= 1e20:
+                raise ReportError(f"{path}:{number}: no timed path for {fields[1]} in {fields[0]}")
             result["slack"][(fields[0], fields[1])] = float(fields[2])
         elif kind == "cross":
             mode, check, start, end, slack, start_pin, end_pin = fields
