@@ -34,10 +34,12 @@ module kh_loop_shape_tests
   localparam int unsigned INNER_LOW = 3;
   localparam int unsigned INNER_HIGH = 8;
   localparam int unsigned WIDE_LOOP = 80;
+  localparam int unsigned CLEARED_WINDOWS = 7;
 
   string active_test;
   longint unsigned cycle;
   bit extending;
+  bit exits_held;
 
   // Layout of each round
   logic [PC_WIDTH-1:0] loop_start[ROUNDS];
@@ -146,18 +148,20 @@ module kh_loop_shape_tests
     loop_end[round] = pc + 4;
   endfunction
 
-  // Start of a round's loop: one of the first 24 windows of its region, any halfword
-  function automatic logic [PC_WIDTH-1:0] place(int round);
+  // Start of a round's loop: one of the first 24 windows of its region, at any halfword or at the
+  // window base
+  function automatic logic [PC_WIDTH-1:0] place(int round, bit window_base);
     /*verilator no_inline_task*/
-    return SHAPE_BASE + ROUND_STRIDE * round + 32 * pick(0, 23) + 2 * pick(0, 15);
+    logic [PC_WIDTH-1:0] window = SHAPE_BASE + ROUND_STRIDE * round + 32 * pick(0, 23);
+    return window_base ? window : window + 2 * pick(0, 15);
   endfunction
 
   // One loop of plain instructions closed by a BNE
-  function automatic void single_program(int round, int count, int short_count);
+  function automatic void single_program(int round, int count, int short_count, bit window_base);
     /*verilator no_inline_task*/
     bit sizes[$];
     logic [PC_WIDTH-1:0] pc;
-    loop_start[round] = place(round);
+    loop_start[round] = place(round, window_base);
     pc = loop_start[round];
     shuffle_sizes(count - 1, short_count, sizes);
     foreach (sizes[i]) begin
@@ -175,7 +179,7 @@ module kh_loop_shape_tests
     logic [PC_WIDTH-1:0] pc, inner_start;
     int head_count = pick(4, 10);
     int tail_count = NEST_OUTER - NEST_INNER - head_count;
-    loop_start[round] = place(round);
+    loop_start[round] = place(round, 0);
     pc = loop_start[round];
     for (int i = 0; i < head_count; i++) begin
       head_pcs[round].push_back(pc);
@@ -210,7 +214,7 @@ module kh_loop_shape_tests
       end
       for (int i = 0; i < tail_pcs[round].size(); i++) trace.push_back(tail_pcs[round][i]);
       if (passes_to_exit > 0) passes_to_exit--;
-      else begin
+      else if (!exits_held) begin
         trace.push_back(jump_pc[round]);
         passes_to_exit = pick(EXIT_LOW, EXIT_HIGH);
       end
@@ -221,16 +225,12 @@ module kh_loop_shape_tests
     /*verilator no_inline_task*/
     if (!is_test(name)) return 0;
     load();
-    upsets_planned = 0;
-    if (name == "loop_shape_errors") begin
-      upsets_planned = pick(4, 6);
-      void'($value$plusargs("upsets=%d", upsets_planned));
-    end
+    upsets_planned = name == "loop_shape_errors" ? CLEARED_WINDOWS + 1 : 0;
     for (int round = 0; round < ROUNDS; round++) begin
       case (name)
-        "loop_shape_compressed": single_program(round, COMPRESSED_LOOP, COMPRESSED_SHORT);
+        "loop_shape_compressed": single_program(round, COMPRESSED_LOOP, COMPRESSED_SHORT, 0);
         "loop_shape_nest": nest_program(round, pick(20, 60));
-        default: single_program(round, WIDE_LOOP, 0);
+        default: single_program(round, WIDE_LOOP, 0, 1);
       endcase
       $display("progress: round %0d loop at %h to %h, %0d instructions (%0d compressed)%s", round, loop_start[round],
                loop_end[round], instruction_count[round], compressed_count[round],
@@ -266,6 +266,7 @@ module kh_loop_shape_tests
     flush_after[trace.size() - 1] = 1;
     trace_round++;
     round_first_position[trace_round] = trace.size();
+    exits_held = 0;
     passes_to_exit = pick(EXIT_LOW, EXIT_HIGH);
     append_trace(TRACE_CHUNK);
   endfunction
@@ -311,65 +312,87 @@ module kh_loop_shape_tests
       fail($sformatf("round %0d: the loop did not run from the micro-op cache within %0d cycles", round, HOT_LIMIT));
   endtask
 
-  // Valid lines whose entry PC lies in the round's loop
-  function automatic void loop_lines(int round, ref int sets[$], ref int ways[$]);
+  // Keep the loop on its back edge to the end of the round, with the exits taken out of the trace
+  // ahead of delivery. The redirect of an exit leaves the fill idle long enough to write a line
+  // that it drops on every pass in between.
+  function automatic void hold_exits(int round);
+    /*verilator no_inline_task*/
+    int first = tb.backend.position + 2;
+    exits_held = 1;
+    for (int index = trace.size() - 1; index >= first; index--)
+      if (trace[index] == jump_pc[round]) trace.delete(index);
+  endfunction
+
+  // Lines to clear, counting the loop's windows from 0: the first line of window 1 and the line
+  // after the first line in windows 1 to CLEARED_WINDOWS
+  function automatic bit find_targets(int round, ref int sets[$], ref int ways[$], ref bit in_tag[$]);
     /*verilator no_inline_task*/
     sets.delete();
     ways.delete();
-    for (int set = 0; set < UOP_CACHE_SETS; set++) begin
-      for (int way = 0; way < UOP_CACHE_WAYS; way++) begin
-        logic [82:0] tag;
-        logic [PC_WIDTH-1:0] entry;
-        if (!tb.probe.valid_flop(set, way, 0) || !tb.probe.valid_flop(set, way, 1)) continue;
-        tag = tb.probe.peek_tag(set, way);
-        entry = {tag[33:4], UOP_CACHE_SET_WIDTH'(set), tag[3:0], 1'b0};
-        if (entry >= loop_start[round] && entry < loop_end[round]) begin
-          sets.push_back(set);
-          ways.push_back(way);
-        end
+    in_tag.delete();
+    for (int window = 1; window <= CLEARED_WINDOWS; window++) begin
+      logic [PC_WIDTH-1:0] base = loop_start[round] + WINDOW_BYTES * window;
+      logic [82:0] tag;
+      int set, way;
+      if (!tb.probe.find_line(base, set, way)) return 0;
+      if (window == 1) begin
+        sets.push_back(set);
+        ways.push_back(way);
+        in_tag.push_back(0);
       end
+      tag = tb.probe.peek_tag(set, way);
+      if (!tb.probe.find_line(base + 2 * tag[38:34], set, way)) return 0;
+      sets.push_back(set);
+      ways.push_back(way);
+      in_tag.push_back(window % 2 == 0);
     end
+    return 1;
   endfunction
 
-  // Upsets in the loop's lines and tags, of the weights that the R7 test uses, one at a time, each
-  // until it is counted as detected
+  // Upsets of the weights that the R7 test uses, all in one cycle, then a wait until each line is
+  // counted as detected
   task automatic plant_upsets(int round);
     /*verilator no_inline_task*/
-    int attempts = 0;
-    while (running() && upsets_detected[round] < upsets_planned && attempts < 3 * upsets_planned) begin
-      int sets[$], ways[$];
-      int choice, bits[$];
+    int sets[$], ways[$];
+    bit in_tag[$];
+    bit found = 0;
+    logic [PERF_COUNTER_WIDTH-1:0] count_before;
+
+    // Wait for every target line
+    for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running() && !found; wait_cycle++) begin
+      found = find_targets(round, sets, ways, in_tag);
+      if (!found) @(posedge clk);
+    end
+    if (!running()) return;
+    if (!found) begin
+      fail($sformatf("round %0d: the lines to clear were not all valid within %0d cycles", round, DETECT_WAIT));
+      return;
+    end
+
+    // Flip every line at once
+    hold_exits(round);
+    count_before = tb.probe.detected_errors;
+    foreach (sets[i]) begin
+      int bits[$];
       string kind;
-      bit in_tag, seen;
-      logic [PERF_COUNTER_WIDTH-1:0] count_before;
-      attempts++;
-      loop_lines(round, sets, ways);
-      if (sets.size() == 0) begin
-        $display("progress: no valid line of the loop at cycle %0d", cycle);
-        wait_cycles(POLL_CYCLES);
-        continue;
-      end
-      choice = pick(0, sets.size() - 1);
-      in_tag = chance(33);
-      tb.cache_tests.draw_pattern(in_tag ? tb.probe.tag_bits() : tb.probe.line_bits(), bits, kind);
-      count_before = tb.probe.detected_errors;
-      foreach (bits[i]) begin
-        if (in_tag) tb.probe.flip_tag_bit(sets[choice], ways[choice], bits[i]);
-        else tb.probe.flip_line_bit(sets[choice], ways[choice], bits[i]);
+      tb.cache_tests.draw_pattern(in_tag[i] ? tb.probe.tag_bits() : tb.probe.line_bits(), bits, kind);
+      foreach (bits[j]) begin
+        if (in_tag[i]) tb.probe.flip_tag_bit(sets[i], ways[i], bits[j]);
+        else tb.probe.flip_line_bit(sets[i], ways[i], bits[j]);
       end
       upsets_made[round]++;
-      if (in_tag) upsets_in_tags[round]++;
-      seen = 0;
-      for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running() && !seen; wait_cycle++) begin
-        @(posedge clk);
-        seen = tb.probe.detected_errors != count_before;
-      end
-      if (seen) upsets_detected[round]++;
-      $display("progress: upset %0d, %s in the %s of set %0d way %0d (one of %0d loop lines), %s at cycle %0d",
-               upsets_made[round], kind, in_tag ? "tag" : "line", sets[choice], ways[choice], sets.size(),
-               seen ? "detected" : "not detected", cycle);
-      wait_cycles(pick(50, 300));
+      if (in_tag[i]) upsets_in_tags[round]++;
+      $display("progress: upset %0d, %s in the %s of set %0d way %0d at cycle %0d", upsets_made[round], kind,
+               in_tag[i] ? "tag" : "line", sets[i], ways[i], cycle);
     end
+
+    // Wait for the detections
+    for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running(); wait_cycle++) begin
+      @(posedge clk);
+      upsets_detected[round] = tb.probe.detected_errors - count_before;
+      if (upsets_detected[round] >= upsets_made[round]) break;
+    end
+    $display("progress: %0d of %0d lines found in error by cycle %0d", upsets_detected[round], upsets_made[round], cycle);
   endtask
 
   // Counters over the measured window after the warm-up
