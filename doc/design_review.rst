@@ -634,9 +634,8 @@ and ``cache_follows``), skips lines that the cache already holds and gives the m
 of a stopped hit a place in the fill queue was reviewed twice from its description, first as
 proposed (U1 to U5) and then with the short-line rules and the first mends (U6 to U14). Neither
 review read the RTL. The built design is described in ``doc/units/fetch.rst`` (Routing) and
-``doc/units/uop_cache.rst`` (Fill). ``hot_loop_100_*`` and ``loop_shape_nest_*`` fail without the
-change and pass with it. ``loop_shape_errors_*`` passes on the design without the change as well, so
-it does not show the starvation after cleared lines (known issue ``loop_shape_errors_unreproduced``).
+``doc/units/uop_cache.rst`` (Fill). ``hot_loop_100_*``, ``loop_shape_nest_*`` and
+``loop_shape_errors_*`` fail without the change and pass with it.
 
 .. list-table::
    :header-rows: 1

@@ -750,15 +750,29 @@ Test plan
        ``DECODE_UOPS`` and ``CACHE_UOPS`` must come from the micro-op cache, and path switches in
        both directions are required. The ``random_*`` tests are unchanged and keep their earlier runs
    * - Loops that the micro-op cache holds
-     - ``loop_shape_compressed_*``, ``loop_shape_nest_*``, ``loop_shape_errors_*``
+     - ``loop_shape_compressed_*``, ``loop_shape_nest_*``
      - Four rounds, each a loop placed at a new address after a flush with ``cache_flush``: 120
-       instructions of which 72 are compressed, a 24-instruction loop inside a 40-instruction one,
-       or 80 full-size instructions with 4 to 6 detected upsets in its lines and tags once it runs
-       from the cache. Each loop ends in a BNE that falls through every 20 to 50 passes to a JAL
-       back (the inner loop's BNE after 3 to 8 passes), with iTLB latency 2, L1I latency 3, rename
-       always ready and commit 2 to 8 cycles after delivery. ``DECODE_UOPS`` and ``CACHE_UOPS``,
-       read over APB for 3,000 cycles after a 2,000-cycle warm-up, must give at least 85 % from the
-       cache in every round
+       instructions of which 72 are compressed, or a 24-instruction loop inside a 40-instruction
+       one. Each loop ends in a BNE that falls through every 20 to 50 passes to a JAL back (the
+       inner loop's BNE after 3 to 8 passes), with iTLB latency 2, L1I latency 3, rename always
+       ready and commit 2 to 8 cycles after delivery. ``DECODE_UOPS`` and ``CACHE_UOPS``, read over
+       APB for 3,000 cycles after a 2,000-cycle warm-up, must give at least 85 % from the cache in
+       every round
+   * - Hot loop after detected code errors
+     - ``loop_shape_errors_*``
+     - As the loops above, with 80 full-size instructions from a window base. Once the loop runs
+       from the cache, eight of its lines get a detected upset in the same cycle: the first line of
+       its second window and the line after the first line in its second to eighth windows, three
+       in the tag and five in the line. Every upset must be detected, and the warm-up starts after
+       the detections. The BNE is taken on every pass from the upsets to the end of the round,
+       because the redirect of an exit lets the fill write the line that it drops on every pass in
+       between. On the RTL of ``0130da0``, before the fill skipped present lines and the router used
+       ``next_base_line``, ``loop_shape_errors_1`` gives 27.4 % to 27.6 % in its four rounds and
+       ``loop_shape_errors_2`` gives 27.6 %, 100.0 %, 100.0 % and 27.4 %, while the design at
+       ``faa5cb2`` gives 100.0 % in every round (``make run-test`` at ``faa5cb2``, in a copy of the
+       tree with ``rtl/`` from ``0130da0`` for the older RTL). With exits, and for loops that start
+       inside a window, the older RTL recovered in most rounds of probe runs, so the test does not
+       cover those cases (known issue ``loop_shape_errors_scope``)
    * - Stale line at the window after a straddler
      - ``cache_review_u1_*``
      - A loop from 0x800C_0100 whose second window ends with a full-size straddler at W-2. Its upper
