@@ -851,6 +851,7 @@ module tb;
       repeat (20) @(posedge clk);
       if (error_count == 0) final_checks();
     end
+    else if (error_count == 0) fail("the trace holds no instruction, so nothing was run");
 
     report();
     if (error_count == 0) $display("TEST PASSED");
