@@ -9,6 +9,7 @@ from pathlib import Path
 
 MODES = ("propagated", "balanced")
 CHECKS = ("setup", "hold")
+GLUE_CHECKS = ("setup", "recovery", "hold", "removal")
 MODE_TITLES = {"propagated": "as laid out (sign-off)", "balanced": "balanced tree (model)"}
 CROSSING_ROWS = 10
 
@@ -36,7 +37,7 @@ LINE_PATTERNS = {
     "slack": re.compile(rf"^slack (\w+) (setup|hold) {NUMBER}$"),
     "cross": re.compile(rf"^cross (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
     "searched": re.compile(r"^searched (\w+) (setup|hold) (\d+)$"),
-    "glue": re.compile(rf"^glue (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
+    "glue": re.compile(rf"^glue (\w+) (setup|hold|recovery|removal) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
     "insertion": re.compile(rf"^insertion (\w+) {NUMBER} {NUMBER} {NUMBER} (\d+)$"),
     "latency": re.compile(rf"^latency (\w+) {NUMBER}$"),
     "end": re.compile(r"^end$"),
@@ -91,9 +92,9 @@ def parse_timing(path, corner):
             result["end"] = True
     if not result["end"]:
         raise ReportError(f"{path} ends early: the timing run stopped, see its log")
-    needed = [(mode, check) for mode in MODES for check in CHECKS]
     for table in ("slack", "glue", "searched"):
-        missing = [f"{mode} {check}" for mode, check in needed if (mode, check) not in result[table]]
+        checks = GLUE_CHECKS if table == "glue" else CHECKS
+        missing = [f"{mode} {check}" for mode in MODES for check in checks if (mode, check) not in result[table]]
         if missing:
             raise ReportError(f"{path}: no {table} line for {', '.join(missing)}")
     return result
@@ -229,11 +230,11 @@ def main():
     rows = []
     for corner, timing in timings.items():
         for mode in MODES:
-            for check in CHECKS:
+            for check in GLUE_CHECKS:
                 start, end, slack, start_pin, end_pin = timing["glue"][(mode, check)]
                 rows.append([corner, mode, check, start, end, f"{slack:.2f}", start_pin, end_pin])
     if rows:
-        lines.append("Worst path through a cell of the top level")
+        lines.append("Worst path through a cell of the top level, data and reset checks apart")
         lines += ["  " + line for line in table(["corner", "clock", "check", "start", "end", "slack", "startpoint",
                                                  "endpoint"], rows)]
         lines.append("")

@@ -114,19 +114,40 @@ proc report_crossings {mode check} {
   puts $data "searched $mode $check $found"
 }
 
-# Worst path through a cell of the top level itself
+# Worst data check and worst reset check through a cell of the top level. The recovery and removal
+# checks of the synchronizer's reset pins form a path group of their own, and the timer does not
+# sort the groups by slack, so take the least slack of each kind.
 proc report_glue {mode check glue_pins} {
-  global data
+  global data async_pins
   set delay [expr {$check eq "setup" ? "max" : "min"}]
-  set paths [find_timing_paths -through $glue_pins -path_delay $delay -group_path_count 1]
-  if {[llength $paths] == 0} {
-    error "top_timing.tcl: no $check path through the top-level cells"
+  set reset_check [expr {$check eq "setup" ? "recovery" : "removal"}]
+  set paths [find_timing_paths -through $glue_pins -path_delay $delay -group_path_count 10 \
+    -endpoint_path_count 1]
+  set worst [dict create]
+  foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    set kind [expr {[dict exists $async_pins $end] ? $reset_check : $check}]
+    set slack [get_property $path slack]
+    if {![dict exists $worst $kind] || $slack < [lindex [dict get $worst $kind] 0]} {
+      dict set worst $kind [list $slack $path]
+    }
   }
-  set path [lindex $paths 0]
-  set start [get_property $path startpoint]
-  set end [get_property $path endpoint]
-  puts $data "glue $mode $check [pin_unit $start] [pin_unit $end] [format %.2f [get_property $path slack]]\
+  foreach kind [list $check $reset_check] {
+    if {![dict exists $worst $kind]} {
+      error "top_timing.tcl: no $kind path through the top-level cells"
+    }
+    lassign [dict get $worst $kind] slack path
+    set start [get_property $path startpoint]
+    set end [get_property $path endpoint]
+    puts $data "glue $mode $kind [pin_unit $start] [pin_unit $end] [format %.2f $slack]\
  [get_full_name $start] [get_full_name $end]"
+  }
+}
+
+# Asynchronous pins of every register
+set async_pins [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set async_pins [get_full_name $pin] 1
 }
 
 # Leaf cells of the top level
