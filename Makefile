@@ -344,7 +344,7 @@ bist-pass: $(TEST_DIR)/top.f | $(KERNEL_DIR)/.built
 
 # Layout, unit by unit from one configuration and one SDC: synthesis of the unit, place and route
 # by the router under the stock OpenROAD flow, and equivalence of the routed netlist to the unit's
-# RTL. A step that fails leaves its report missing, and the summary then fails.
+# RTL. A unit whose step fails writes the step to failed.txt in its folder and stops with an error.
 PNR_DIR        := $(BUILD)/pnr
 PNR_CONFIG     := syn/pnr/config.mk
 PNR_SDC        := syn/pnr/kh_pnr.sdc
@@ -356,11 +356,21 @@ PNR_PLATFORM   := asap7
 PNR_WORK        = $(abspath $(PNR_DIR))/$*
 PNR_ROUTED      = $(PNR_WORK)/layout/results/$(PNR_PLATFORM)/kh_$*/base/6_final.v
 
+# $(call pnr_failed,STEP,LOG): record the failed step of a unit and stop its recipe
+pnr_failed      = echo "$(1)" > $(PNR_WORK)/failed.txt; echo "pnr: $* $(1) failed, see $(PNR_WORK)/$(2)"; exit 1
+
 .PHONY: pnr pnr-summary pnr-budgets pnr-top $(PNR_UNITS:%=pnr-%)
 
-# Large units first, so that a parallel make ends sooner
-pnr: $(addprefix pnr-,$(filter $(PNR_UNIT),$(PNR_BY_SIZE)) $(filter-out $(PNR_BY_SIZE),$(PNR_UNIT)))
-	@$(MAKE) --no-print-directory pnr-summary
+# Large units first, so that a parallel make ends sooner. The units run in a make of their own
+# that keeps going past a failed unit, so that the summary still reads the others, and the target
+# fails if a unit or the summary did.
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory --keep-going \
+	  $(addprefix pnr-,$(filter $(PNR_UNIT),$(PNR_BY_SIZE)) $(filter-out $(PNR_BY_SIZE),$(PNR_UNIT))) \
+	  || status=1; \
+	$(MAKE) --no-print-directory pnr-summary || status=1; \
+	exit $$status
 
 # The summary of the units' last runs, without running them again
 pnr-summary:
@@ -373,28 +383,28 @@ pnr-budgets:
 
 # A unit is laid out only under budgets that match the top level as it is now
 $(PNR_UNITS:%=pnr-%): pnr-%:
-	@python3 scripts/unit_budgets.py --check
 	@rm -rf $(PNR_WORK); mkdir -p $(PNR_WORK)
-	@source=$$(git rev-parse --short HEAD); \
-	if [ -n "$$(git status --porcelain -- rtl syn)" ]; then source="$$source with local changes"; fi; \
+	@python3 scripts/unit_budgets.py --check 2>&1 | tee $(PNR_WORK)/budgets.log || { \
+	  $(call pnr_failed,budget check,budgets.log); }
+	@git status --porcelain > $(PNR_WORK)/source_changes.txt; \
+	source=$$(git rev-parse --short HEAD); \
+	if [ -s $(PNR_WORK)/source_changes.txt ]; then source="$$source with local changes"; fi; \
 	echo "$$source" > $(PNR_WORK)/source.txt
 	@echo "pnr: $* synthesis"; start=$$(date +%s); \
-	if $(call pnr_synth,kh_$*,$(RTL_LIST),$(abspath $(PNR_SDC)),$(PNR_RESET),$(PNR_WORK)/synth) \
-	    > $(PNR_WORK)/synth.log 2>&1; then \
-	  echo "synthesis $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt; \
-	else echo "pnr: $* synthesis failed, see $(PNR_WORK)/synth.log"; fi
-	@test -f $(PNR_WORK)/synth/kh_$*.v || exit 0; \
-	echo "pnr: $* place and route"; start=$$(date +%s); \
-	if (cd $(PNR_WORK) && $(call pnr_flow,$(abspath $(PNR_CONFIG)),kh_$*,$(PNR_WORK)/synth/kh_$*.v,$(PNR_WORK)/layout)) \
-	    > $(PNR_WORK)/layout.log 2>&1; then \
-	  echo "layout $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt; \
-	else echo "pnr: $* place and route failed, see $(PNR_WORK)/layout.log"; fi
-	@test -f $(PNR_ROUTED) || exit 0; \
-	echo "pnr: $* equivalence"; start=$$(date +%s); \
+	$(call pnr_synth,kh_$*,$(RTL_LIST),$(abspath $(PNR_SDC)),$(PNR_RESET),$(PNR_WORK)/synth) \
+	  > $(PNR_WORK)/synth.log 2>&1 && test -f $(PNR_WORK)/synth/kh_$*.v || { $(call pnr_failed,synthesis,synth.log); }; \
+	echo "synthesis $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt
+	@echo "pnr: $* place and route"; start=$$(date +%s); \
+	(cd $(PNR_WORK) && $(call pnr_flow,$(abspath $(PNR_CONFIG)),kh_$*,$(PNR_WORK)/synth/kh_$*.v,$(PNR_WORK)/layout)) \
+	  > $(PNR_WORK)/layout.log 2>&1 && test -f $(PNR_ROUTED) || { $(call pnr_failed,place and route,layout.log); }; \
+	echo "layout $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt
+	@echo "pnr: $* equivalence"; start=$$(date +%s); \
 	$(call equiv_unit,kh_$*,$(RTL_LIST),$(PNR_ROUTED),$(PNR_WORK)/synth/stages,$(PNR_WORK)/equivalence) \
 	  > $(PNR_WORK)/equivalence.log 2>&1 || true; \
 	echo "equivalence $$(( $$(date +%s) - start ))" >> $(PNR_WORK)/wall_seconds.txt; \
-	echo "pnr: $* $$(cat $(PNR_WORK)/equivalence/equivalence.result)"
+	result=$$(cat $(PNR_WORK)/equivalence/equivalence.result 2>/dev/null || echo "FAIL no result"); \
+	echo "pnr: $* $$result"; \
+	[ "$$result" = PASS ] || { $(call pnr_failed,equivalence,equivalence.log); }
 
 # Timing of the assembled block from the routed units, at both corners under the block's own SDC.
 # PNR_TOP_BUILD names another folder of unit layouts.

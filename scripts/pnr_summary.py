@@ -114,6 +114,9 @@ def read_budgets(path, top):
 
 def summarize(unit_dir, unit):
     top = f"kh_{unit}"
+    failed = unit_dir / "failed.txt"
+    if failed.is_file():
+        raise ReportError(f"{failed.read_text().strip() or 'a step'} failed, see {unit_dir}")
     reports = unit_dir / "layout" / "reports" / PLATFORM / top / "base"
     results = unit_dir / "layout" / "results" / PLATFORM / top / "base"
     if not (results / "6_final.gds").is_file():
