@@ -13,14 +13,17 @@ module kh_latency_tests
   timeprecision 1ps;
 
   localparam logic [PC_WIDTH-1:0] LATENCY_BASE = 40'h00_8004_0000;
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned PLAIN_STAGES = 8;
+  localparam int unsigned STAGES = PLAIN_STAGES + 2;
   localparam int unsigned STAGE_BYTES = 128;
   localparam int unsigned OFFSETS[4] = '{0, 3, 8, 15};
+  localparam int unsigned STRADDLE_MINIMUM = 4;
 
   // Bounds in cycles; a bound of zero leaves that figure unchecked
   int unsigned hit_bound;
   int unsigned decoder_bound;
   int unsigned decode_bound;
+  int unsigned straddle_bound;
 
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
@@ -28,6 +31,18 @@ module kh_latency_tests
   endfunction
 
   bit landing[logic [PC_WIDTH-1:0]];
+  bit straddler[logic [PC_WIDTH-1:0]];
+
+  // Land the last two stages on a 32-bit instruction at halfword 15, which ends in the next window
+  function automatic bit stage_straddles(int stage);
+    /*verilator no_inline_task*/
+    return stage >= PLAIN_STAGES;
+  endfunction
+
+  function automatic int unsigned stage_offset(int stage);
+    /*verilator no_inline_task*/
+    return stage_straddles(stage) ? 15 : OFFSETS[stage % 4];
+  endfunction
 
   // Knobs: rename always ready, iTLB and L1I at latency 1 and always ready, flushes from run_events
   function automatic bit set_knobs(string name);
@@ -55,21 +70,37 @@ module kh_latency_tests
     if (!is_test(name)) return;
     region_low = LATENCY_BASE;
     for (int stage = 0; stage < STAGES; stage++) begin
-      landings[stage] = LATENCY_BASE + STAGE_BYTES * stage + 2 * OFFSETS[stage % 4];
+      landings[stage] = LATENCY_BASE + STAGE_BYTES * stage + 2 * stage_offset(stage);
       landing[landings[stage]] = 1;
     end
 
     for (int stage = 0; stage < STAGES; stage++) begin
-      logic [PC_WIDTH-1:0] branch, next_landing;
-      int fall_through;
-      fall_through = OFFSETS[(stage + 1) % 4];
-      next_landing = landings[(stage + 1) % STAGES];
-      branch = LATENCY_BASE + STAGE_BYTES * stage + 64 + 2 * fall_through - 2;
-      for (logic [PC_WIDTH-1:0] pc = landings[stage]; pc < branch; pc += 2) add_slot(pc, 32'h0001, SLOT_PLAIN);
+      logic [PC_WIDTH-1:0] pc, branch, next_landing;
+      int next_stage;
+      next_stage = (stage + 1) % STAGES;
+      next_landing = landings[next_stage];
+      branch = LATENCY_BASE + STAGE_BYTES * stage + 64 + 2 * stage_offset(next_stage) - 2;
+
+      // Fill the landing up to the branch
+      pc = landings[stage];
+      if (stage_straddles(stage)) begin
+        add_slot(pc, 32'h0000_0013, SLOT_PLAIN);
+        straddler[pc] = 1;
+        pc += 4;
+      end
+      for (; pc < branch; pc += 2) add_slot(pc, 32'h0001, SLOT_PLAIN);
       if (stage + 1 < STAGES)
         add_slot(branch, {16'h0, enc_cbranch(1'b0, 0, int'(next_landing - branch))}, SLOT_PLAIN);
       else add_slot(branch, 32'h0001, SLOT_PLAIN);
-      for (logic [PC_WIDTH-1:0] pc = branch + 2; pc < branch + 8; pc += 2) add_slot(pc, 32'h0001, SLOT_PLAIN);
+
+      // Fill the fall-through up to the jump
+      pc = branch + 2;
+      if (stage_straddles(next_stage)) begin
+        add_slot(pc, 32'h0000_0013, SLOT_PLAIN);
+        straddler[pc] = 1;
+        pc += 4;
+      end
+      for (; pc < branch + 8; pc += 2) add_slot(pc, 32'h0001, SLOT_PLAIN);
       jumps[stage] = branch + 8;
     end
     for (int stage = 0; stage < STAGES; stage++)
@@ -80,11 +111,15 @@ module kh_latency_tests
     hit_bound = 8;
     decoder_bound = 0;
     decode_bound = 0;
+    straddle_bound = 0;
     void'($value$plusargs("latency_bound=%d", hit_bound));
     void'($value$plusargs("decoder_latency_bound=%d", decoder_bound));
     void'($value$plusargs("decode_latency_bound=%d", decode_bound));
-    $display("program: %0d stages landing at halfwords 0, 3, 8 and 15, bounds: micro-op cache hit %0d, decoder redirect %0d, decode path %0d (0 is unchecked)",
-             STAGES, hit_bound, decoder_bound, decode_bound);
+    void'($value$plusargs("straddle_latency_bound=%d", straddle_bound));
+    $display("program: %0d stages landing at halfwords 0, 3, 8 and 15 and %0d on a straddler at halfword 15, %0d straddlers in all",
+             PLAIN_STAGES, STAGES - PLAIN_STAGES, straddler.num());
+    $display("program: bounds: micro-op cache hit %0d, decoder redirect %0d, decode path %0d, straddler on the decode path %0d (0 is unchecked)",
+             hit_bound, decoder_bound, decode_bound, straddle_bound);
   endfunction
 
   // Flushes to a landing that waits to commit, so that the target starts a line in the micro-op
@@ -114,7 +149,7 @@ module kh_latency_tests
     int          high;
   } spread_t;
 
-  function automatic spread_t spread(int kind, int offset, int path);
+  function automatic spread_t spread(int kind, int offset, int path, bit straddles = 1'b0);
     /*verilator no_inline_task*/
     spread_t result;
     result.count = 0;
@@ -122,6 +157,7 @@ module kh_latency_tests
     result.high = 0;
     foreach (tb.cycle_probe.latencies[i]) begin
       if (int'(tb.cycle_probe.latencies[i].kind) != kind || int'(tb.cycle_probe.latencies[i].path) != path) continue;
+      if (straddler.exists(tb.cycle_probe.latencies[i].target) != straddles) continue;
       if (offset >= 0 && int'(tb.cycle_probe.latencies[i].target[4:1]) != offset) continue;
       if (result.count == 0 || tb.cycle_probe.latencies[i].cycles < result.low) result.low = tb.cycle_probe.latencies[i].cycles;
       if (result.count == 0 || tb.cycle_probe.latencies[i].cycles > result.high) result.high = tb.cycle_probe.latencies[i].cycles;
@@ -141,7 +177,10 @@ module kh_latency_tests
   function automatic void final_checks(string name);
     /*verilator no_inline_task*/
     string kinds[2] = '{"mispredict", "flush"};
+    int unsigned straddled_decodes;
     if (!is_test(name)) return;
+
+    // Report targets within their window
     foreach (kinds[kind]) begin
       foreach (OFFSETS[i]) begin
         spread_t figure;
@@ -149,14 +188,30 @@ module kh_latency_tests
         require(figure.count > 0, $sformatf("a %s to halfword %0d whose target came from the micro-op cache", kinds[kind], OFFSETS[i]));
         check_bound($sformatf("%s to halfword %0d, micro-op cache hit", kinds[kind], OFFSETS[i]), figure, hit_bound);
       end
-      check_bound($sformatf("%s to any halfword, micro-op cache hit", kinds[kind]), spread(kind, -1, PATH_UOP_CACHE), hit_bound);
-      check_bound($sformatf("%s to any halfword, decode path", kinds[kind]), spread(kind, -1, PATH_DECODE), decode_bound);
+      check_bound($sformatf("%s to any halfword except straddlers, micro-op cache hit", kinds[kind]), spread(kind, -1, PATH_UOP_CACHE), hit_bound);
+      check_bound($sformatf("%s to any halfword except straddlers, decode path", kinds[kind]), spread(kind, -1, PATH_DECODE), decode_bound);
     end
-    check_bound("decoder redirect, micro-op cache hit", spread(2, -1, PATH_UOP_CACHE), decoder_bound);
-    check_bound("decoder redirect, decode path", spread(2, -1, PATH_DECODE), decoder_bound);
+    check_bound("decoder redirect except to straddlers, micro-op cache hit", spread(2, -1, PATH_UOP_CACHE), decoder_bound);
+    check_bound("decoder redirect except to straddlers, decode path", spread(2, -1, PATH_DECODE), decoder_bound);
+
+    // Report targets that straddle into the next window
+    foreach (kinds[kind]) begin
+      spread_t figure;
+      figure = spread(kind, 15, PATH_UOP_CACHE, 1'b1);
+      require(figure.count > 0, $sformatf("a %s to a straddler whose target came from the micro-op cache", kinds[kind]));
+      check_bound($sformatf("%s to a straddler at halfword 15, micro-op cache hit", kinds[kind]), figure, hit_bound);
+      check_bound($sformatf("%s to a straddler at halfword 15, decode path", kinds[kind]), spread(kind, 15, PATH_DECODE, 1'b1), straddle_bound);
+    end
+    check_bound("decoder redirect to a straddler at halfword 15, micro-op cache hit", spread(2, 15, PATH_UOP_CACHE, 1'b1), decoder_bound);
+    check_bound("decoder redirect to a straddler at halfword 15, decode path", spread(2, 15, PATH_DECODE, 1'b1), decoder_bound);
+
+    // Require the redirects behind each figure
     require(spread(0, -1, PATH_DECODE).count + spread(1, -1, PATH_DECODE).count > 0,
             "a back-end redirect whose target came from the decode path");
     require(spread(2, -1, PATH_UOP_CACHE).count + spread(2, -1, PATH_DECODE).count > 0, "a decoder redirect");
+    straddled_decodes = spread(0, 15, PATH_DECODE, 1'b1).count + spread(1, 15, PATH_DECODE, 1'b1).count;
+    require(straddled_decodes >= STRADDLE_MINIMUM,
+            $sformatf("%0d back-end redirects to a straddler through the decode path, at least %0d", straddled_decodes, STRADDLE_MINIMUM));
     $display("latency: %0d redirects measured, %0d cut short by a newer redirect or a stray first uop",
              tb.cycle_probe.latencies.size(), tb.cycle_probe.latencies_cut);
   endfunction
