@@ -932,18 +932,24 @@ Test plan
        the array after it
    * - Redirect latency
      - ``redirect_latency``
-     - A ring of 8 stages in 1 KB whose landings lie at halfwords 0, 3, 8 and 15 and whose random
-       branches fall through to those halfwords, with rename always ready and the iTLB and L1I at
-       latency 1. The test asks for a flush whenever the oldest uncommitted instruction is a landing,
-       at most every 150 cycles, and one flush in four also empties the micro-op cache. For every
-       back-end and decoder redirect the cycle probe counts the cycles from the redirect cycle to the
-       cycle in which rename takes the target's uop, and notes whether that uop came from the
-       micro-op cache or the decode path. The test prints each figure by kind, offset and path, needs
-       a micro-op cache hit for a mispredict and a flush at each of the four halfwords, and fails
-       when a hit took longer than ``+latency_bound`` (8, the figure of ``doc/units/bpu_ftq.rst``,
-       Redirect refill). The decoder-redirect and decode-path figures are checked only when
-       ``+decoder_latency_bound`` or ``+decode_latency_bound`` is given, because no target is set
-       for them. Every uop is checked by the reference model
+     - A ring of 10 stages in 1,280 bytes, with the iTLB and L1I at latency 1 and rename always
+       ready. Eight stages land on compressed instructions at halfwords 0, 3, 8 and 15. The last two
+       land on a 32-bit instruction at halfword 15, which straddles into the next window. The random
+       branch of every stage but the last falls through to an instruction of the same size and
+       halfword as the next stage's landing, so four straddlers are targets. The test asks for a
+       flush whenever the oldest uncommitted instruction is a landing, at most every 150 cycles, and
+       one flush in four also empties the micro-op cache. For every back-end and decoder redirect
+       the cycle probe counts the cycles from the redirect cycle to the cycle in which rename takes
+       the target's uop, and notes whether that uop came from the micro-op cache or the decode path.
+       The test prints each figure by kind, offset and path, with the straddlers apart. It needs a
+       micro-op cache hit for a mispredict and a flush at each of the four halfwords and at a
+       straddler, and at least 4 mispredicts or flushes to a straddler through the decode path. It
+       fails when a hit took longer than ``+latency_bound`` (8, the figure of
+       ``doc/units/bpu_ftq.rst``, Redirect refill). No target is set for the other figures, so they
+       are checked only when a bound is given: ``+decoder_latency_bound`` for decoder redirects,
+       ``+decode_latency_bound`` for mispredicts and flushes through the decode path, and
+       ``+straddle_latency_bound`` for those to a straddler. Every uop is checked by the reference
+       model
    * - Restart with a nearly full FTQ
      - ``restart_ftq_full``
      - A chain of 8 stages, each falling through into the next landing and branching over it, whose

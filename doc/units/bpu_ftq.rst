@@ -611,9 +611,13 @@ Redirect refill
 
 A redirect whose target line is in the micro-op cache reaches rename 8 cycles after
 ``be_ifu_redirect_valid``, for a mispredict, a flush and a decoder redirect alike and at every target
-offset (``make run-test TEST=redirect_latency``). A target that misses in the cache takes 16 cycles
-with an iTLB and an L1I of latency 1, and 20 when its first instruction straddles two windows. Four
-parts make up the refill:
+offset, a 32-bit instruction at halfword 15 included. A target that misses in the cache takes 16
+cycles with an iTLB and an L1I of latency 1. When its first instruction straddles two windows, it
+takes 20 cycles if the first block after the redirect ends at the window end, because the second
+half of the instruction comes with the window of the next block. A block that runs into the next
+window requests both windows, and a mispredict to such a straddler took 17 cycles. These figures
+were measured with ``make run-test TEST=redirect_latency`` at ``25d3d2a``. Four parts make up the
+refill:
 
 1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
    restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
