@@ -958,9 +958,9 @@ Test plan
        refill waits for the full FTQ and P2 overrides a block of the refill
    * - Restart with target faults
      - ``restart_target_fault``
-     - The latency test's ring with 60 in 1000 redirects carrying a target fault. Fails unless a
-       back-end redirect with a target fault was seen. The FTQ checker requires that none of them
-       asks for an early lookup
+     - The first 8 stages of the latency test's ring with 60 in 1000 redirects carrying a target
+       fault. Fails unless a back-end redirect with a target fault was seen. The FTQ checker
+       requires that none of them asks for an early lookup
    * - Restart into a cached loop
      - ``restart_cached_loop``
      - A one-block loop of 9 compressed instructions and a backward branch at halfword 12, taken in
@@ -968,22 +968,24 @@ Test plan
        the loop's window, and a block predicted taken must have been routed against the early lookup
    * - Restart while rename stalls
      - ``restart_rename_stall``
-     - The latency test's ring, with a rename stall starting in 20 % of the cycles in which rename is
-       ready and 60 % of the stalls lasting 5 to 40 cycles more. Fails unless rename stalled 20 cycles or more while blocks streamed to the router and
-       a first block was routed early during a stall
+     - The first 8 stages of the latency test's ring, with a rename stall starting in 20 % of the
+       cycles in which rename is ready and 60 % of the stalls lasting 5 to 40 cycles more. Fails
+       unless rename stalled 20 cycles or more while blocks streamed to the router and a first block
+       was routed early during a stall
    * - Cancel of the first block after a restart (L6)
      - ``restart_cancel``
-     - The latency test's ring with directed flushes to its landings, each with one bit flipped in a
-       way of the landing's BTB set that holds no entry for the landing's window. Fails unless three
-       or more first blocks after a back-end restart are cancelled in P2 and their replays are routed
-       against the early lookup, or when a decoder redirect names the replay's windows within 100
-       cycles of the cancel
+     - The first 8 stages of the latency test's ring with directed flushes to its landings, each
+       with one bit flipped in a way of the landing's BTB set that holds no entry for the landing's
+       window. Fails unless three or more first blocks after a back-end restart are cancelled in P2
+       and their replays are routed against the early lookup, or when a decoder redirect names the
+       replay's windows within 100 cycles of the cancel
    * - Cancel of a first block with a target fault (S6)
      - ``restart_cancel_fault``
-     - The latency test's ring with 60 in 1000 redirects carrying a target fault, and in the cycle of
-       each such redirect one bit flipped in a way of the target's BTB set that holds no entry for
-       its window. Fails unless three or more faulting first blocks are cancelled in P2, and the back
-       end's model fails the run when the trap uop at a target does not come
+     - The first 8 stages of the latency test's ring with 60 in 1000 redirects carrying a target
+       fault, and in the cycle of each such redirect one bit flipped in a way of the target's BTB
+       set that holds no entry for its window. Fails unless three or more faulting first blocks are
+       cancelled in P2, and the back end's model fails the run when the trap uop at a target does
+       not come
    * - Restart that keeps 14 FTQ entries (L1, L7)
      - ``restart_keep14``
      - A chain of 8 one-window stages, each ending in a branch over the next, whose branches all take

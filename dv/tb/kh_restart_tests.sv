@@ -58,8 +58,8 @@ module kh_restart_tests
   logic [PC_WIDTH-1:0] landings[RING_STAGES];
   logic [PC_WIDTH-1:0] branches[RING_STAGES];
 
-  // Ring of stages as in the latency test: each lands at one offset and ends in a branch to the
-  // next landing, whose fall-through jumps there as well
+  // Ring of stages as in the first 8 of the latency test: each lands at one offset and ends in a
+  // branch to the next landing, whose fall-through jumps there as well
   function automatic void build_ring(string name);
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] jumps[RING_STAGES];
