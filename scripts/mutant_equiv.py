@@ -18,6 +18,9 @@ ROOT = Path(__file__).resolve().parent.parent
 DESIGN_LIST = "rtl/kh_ifu.f"
 PROOF_INPUTS = (DESIGN_LIST, "syn/fakeram_ports.sv", "syn/kh_unit.sdc", "tools/equiv_mutant.sh")
 
+# Columns of the mutant table
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "operator", "test"]
+
 
 def proof_files(root=ROOT):
     files = [root / name for name in PROOF_INPUTS]
@@ -44,9 +47,16 @@ def input_digest(row, root=ROOT):
     return digest.hexdigest()
 
 
-def read_table(table):
-    lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
-    return {row["id"]: row for row in csv.DictReader(lines)}
+def read_table(path):
+    """Rows of the mutant table in order, or none when there is no table."""
+    if not path.exists():
+        return []
+    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    rows = list(csv.DictReader(lines))
+    for row in rows:
+        if list(row.keys()) != COLUMNS or None in row.values():
+            sys.exit(f"{path}: a row does not have the columns {','.join(COLUMNS)}")
+    return rows
 
 
 def read_listed(path):
@@ -68,19 +78,23 @@ def module_of(path):
 
 
 def apply_row(row, tree):
-    """Copy rtl/ to tree and apply the row, following its text if the line moved."""
-    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    """Apply the row to the copy of rtl/ in tree, following its text if the line moved.
+
+    Returns the changed line's number, or None and the reason the row cannot be applied.
+    """
     path = tree / row["file"]
+    if not path.exists():
+        return None, "line gone (file missing)"
     lines = path.read_text().split("\n")
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index] == row["old"]):
         matches = [number for number, line in enumerate(lines) if line == row["old"]]
         if len(matches) != 1:
-            return None
+            return None, "line gone"
         index = matches[0]
     lines[index] = row["new"]
     path.write_text("\n".join(lines))
-    return index + 1
+    return index + 1, None
 
 
 def prove(row, out):
@@ -90,9 +104,10 @@ def prove(row, out):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     tree = work / "tree"
-    line = apply_row(row, tree)
-    if line is None:
-        return "UNDECIDED line gone", "", 0.0
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    line, problem = apply_row(row, tree)
+    if problem:
+        return f"UNDECIDED {problem}", "", 0.0
     top = module_of(ROOT / row["file"])
     print(f"equiv: row {row['id']}, {row['file']}:{line}, module {top}", flush=True)
 
@@ -119,7 +134,7 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "equiv")
     args = parser.parse_args()
 
-    table = read_table(args.table)
+    table = {row["id"]: row for row in read_table(args.table)}
     expected = {row: "EQUIVALENT" for row in args.rows}
     if args.listed:
         expected.update({row: "EQUIVALENT" for row in read_listed(args.listed)})

@@ -29,12 +29,11 @@ import sys
 import tempfile
 from pathlib import Path
 
-from mutant_equiv import input_digest
+from mutant_equiv import COLUMNS, apply_row, input_digest, read_table
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "mutants"
 SEED = 7151
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "operator", "test"]
 HEADER = "# Deliberate test bugs, one line each. make mutants applies them to copies in build/mutants only."
 SHARED = ["dv", "tools", "scripts", "syn", "Makefile"]
 RUN_SECONDS = 3600
@@ -236,17 +235,6 @@ def read_units(path):
     return units
 
 
-def read_table(path):
-    if not path.exists():
-        return []
-    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
-    rows = list(csv.DictReader(lines))
-    for row in rows:
-        if list(row.keys()) != COLUMNS or None in row.values():
-            sys.exit(f"{path}: a row does not have the columns {','.join(COLUMNS)}")
-    return rows
-
-
 def write_table(path, rows):
     path.parent.mkdir(parents=True, exist_ok=True)
     with path.open("w", newline="") as handle:
@@ -357,20 +345,8 @@ def prepare_copy(row):
     if not row.get("file"):
         return copy, None
 
-    # Apply the row, following its text if the line moved
-    path = copy / row["file"]
-    if not path.exists():
-        return None, "line gone (file missing)"
-    lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index] == row["old"]):
-        matches = [number for number, line in enumerate(lines) if line == row["old"]]
-        if len(matches) != 1:
-            return None, "line gone"
-        index = matches[0]
-    lines[index] = row["new"]
-    path.write_text("\n".join(lines))
-    return copy, None
+    _, problem = apply_row(row, copy)
+    return (None, problem) if problem else (copy, None)
 
 
 def run_row(row):
