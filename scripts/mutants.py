@@ -30,6 +30,7 @@ import tempfile
 from pathlib import Path
 
 from mutant_equiv import COLUMNS, apply_row, input_digest, read_table
+from source_text import matching_close
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "mutants"
@@ -56,18 +57,6 @@ SKIP = re.compile(
 
 
 # Operators: each takes the code part of a line and gives the mutated text, or None
-def matching_close(text, start):
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
-    return None
-
-
 def negate_condition(code):
     match = re.search(r"\b(if)\s*\(", code)
     if not match:

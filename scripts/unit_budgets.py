@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+from source_text import matching_close
+
 UNITS = ("bpu", "ftq", "fetch", "align", "decode", "uop_cache", "deliver", "safety")
 CLOCK = "clk"
 RESET = "rst_n"
@@ -42,16 +44,10 @@ def split_top_level(text, separator=","):
 
 
 def closing(text, start):
-    """Index of the parenthesis that closes the one at start."""
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
-    raise BudgetError("unbalanced parentheses")
+    index = matching_close(text, start)
+    if index is None:
+        raise BudgetError("unbalanced parentheses")
+    return index
 
 
 def module_header(text, module):
