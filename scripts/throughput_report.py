@@ -96,17 +96,30 @@ def accounting_fault(run, parts=ACCOUNTING):
     return None
 
 
-def read_run(directory, kernel, latency):
-    """Figures of one run, or the reason they are missing."""
-    name = f"{kernel}_commit{latency}"
+def open_run(directory, name):
+    """A run's name and verdict, and the lines of its log."""
     result = directory / f"{name}.result"
     log = directory / f"{name}.log"
-    verdict = result.read_text().strip() if result.exists() else "FAIL no result"
-    run = {"name": name, "verdict": verdict}
+    run = {"name": name, "verdict": result.read_text().strip() if result.exists() else "FAIL no result"}
     if not log.exists():
         run["verdict"] = "FAIL no log"
-        return run
-    for line in log.read_text(errors="replace").splitlines():
+        return run, []
+    return run, log.read_text(errors="replace").splitlines()
+
+
+def measure_fault(run):
+    """Why the measure line of a run is unusable, or None."""
+    if "uops" not in run:
+        return "no measure line in the log"
+    if run["cycles"] == 0 or run["uops"] == 0:
+        return "the measure line counts no uops or no cycles"
+    return None
+
+
+def read_run(directory, kernel, latency):
+    """Figures of one run, or the reason they are missing."""
+    run, lines = open_run(directory, f"{kernel}_commit{latency}")
+    for line in lines:
         match = MEASURE.match(line)
         if match and match["kernel"] == kernel and int(match["latency"]) == latency:
             for key in ("uops", "cycles", "decode", "cache"):
@@ -123,32 +136,24 @@ def read_run(directory, kernel, latency):
                 fields = parse_fields(match["fields"], ACCOUNTING_FIELDS[part])
                 if fields is not None:
                     run[part] = fields
-    if "uops" not in run and verdict == "PASS":
-        run["verdict"] = "FAIL no measure line in the log"
-    elif verdict == "PASS" and (run["cycles"] == 0 or run["uops"] == 0):
-        run["verdict"] = "FAIL the measure line counts no uops or no cycles"
-    elif "mispredicts" not in run and verdict == "PASS":
+
+    if run["verdict"] != "PASS":
+        return run
+    if fault := measure_fault(run):
+        run["verdict"] = f"FAIL {fault}"
+    elif "mispredicts" not in run:
         run["verdict"] = "FAIL no mispredict line in the log"
-    elif ("training_measured" not in run or "training_run" not in run) and verdict == "PASS":
+    elif "training_measured" not in run or "training_run" not in run:
         run["verdict"] = "FAIL no training counter lines in the log"
-    elif verdict == "PASS":
-        fault = accounting_fault(run)
-        if fault:
-            run["verdict"] = f"FAIL cycle accounting: {fault}"
+    elif fault := accounting_fault(run):
+        run["verdict"] = f"FAIL cycle accounting: {fault}"
     return run
 
 
 def read_ecc_run(directory, kernel, mode, latency):
     """Figures of one healthy or degraded run, or the reason they are missing."""
-    name = f"{kernel}_{mode}"
-    result = directory / f"{name}.result"
-    log = directory / f"{name}.log"
-    verdict = result.read_text().strip() if result.exists() else "FAIL no result"
-    run = {"name": name, "verdict": verdict}
-    if not log.exists():
-        run["verdict"] = "FAIL no log"
-        return run
-    for line in log.read_text(errors="replace").splitlines():
+    run, lines = open_run(directory, f"{kernel}_{mode}")
+    for line in lines:
         match = ECC_MEASURE.match(line)
         if match and match["kernel"] == kernel and match["mode"] == mode and int(match["latency"]) == latency:
             for key in ("passes", "uops", "cycles", "upsets"):
@@ -163,22 +168,19 @@ def read_ecc_run(directory, kernel, mode, latency):
                 fields = parse_fields(match["fields"], ECC_FIELDS[part])
                 if fields is not None:
                     run[part] = fields
-    if verdict != "PASS":
+
+    if run["verdict"] != "PASS":
         return run
-    if "uops" not in run:
-        run["verdict"] = "FAIL no measure line in the log"
-    elif run["cycles"] == 0 or run["uops"] == 0:
-        run["verdict"] = "FAIL the measure line counts no uops or no cycles"
+    if fault := measure_fault(run):
+        run["verdict"] = f"FAIL {fault}"
     elif mode == "degraded" and run["retired"] != DEGRADED_RETIRED:
         run["verdict"] = f"FAIL RETIRE read back {run['retired']}, not {DEGRADED_RETIRED}"
     elif mode == "degraded" and run["upsets"] == 0:
         run["verdict"] = "FAIL no upset was injected"
     elif mode == "degraded" and "arrays" not in run:
         run["verdict"] = "FAIL no line of upsets by array in the log"
-    else:
-        fault = accounting_fault(run, ECC_ACCOUNTING)
-        if fault:
-            run["verdict"] = f"FAIL cycle accounting: {fault}"
+    elif fault := accounting_fault(run, ECC_ACCOUNTING):
+        run["verdict"] = f"FAIL cycle accounting: {fault}"
     return run
 
 
