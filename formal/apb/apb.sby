@@ -1,3 +1,4 @@
+# Register block proof
 [options]
 mode prove
 depth 4

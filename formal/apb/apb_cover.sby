@@ -1,3 +1,4 @@
+# Register block covers
 [options]
 mode cover
 depth 6

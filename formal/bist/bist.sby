@@ -1,3 +1,4 @@
+# BIST march proof
 [options]
 mode prove
 depth 3

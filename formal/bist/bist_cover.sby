@@ -1,3 +1,4 @@
+# BIST march covers
 [options]
 mode cover
 depth 24

@@ -1,3 +1,4 @@
+# Delivery proof
 [options]
 mode prove
 depth 3

@@ -1,3 +1,4 @@
+# Delivery covers
 [options]
 mode cover
 depth 10

@@ -1,3 +1,4 @@
+# Delivery proof at a queue depth of 8
 [options]
 mode prove
 depth 3

@@ -1,3 +1,4 @@
+# Fetch target queue proof
 [options]
 mode prove
 depth 4

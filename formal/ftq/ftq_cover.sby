@@ -1,3 +1,4 @@
+# Fetch target queue covers
 [options]
 mode cover
 depth 24

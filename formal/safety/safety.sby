@@ -1,3 +1,4 @@
+# Safety controller proof
 [options]
 mode prove
 depth 2

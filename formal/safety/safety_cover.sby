@@ -1,3 +1,4 @@
+# Safety controller covers
 [options]
 mode cover
 depth 8

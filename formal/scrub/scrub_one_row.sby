@@ -1,3 +1,4 @@
+# Scrub queue proof with TWO_SETS 0
 [options]
 mode prove
 depth 6

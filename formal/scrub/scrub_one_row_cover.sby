@@ -1,3 +1,4 @@
+# Scrub queue covers with TWO_SETS 0
 [options]
 mode cover
 depth 10

@@ -1,3 +1,4 @@
+# Scrub queue covers with TWO_SETS 1
 [options]
 mode cover
 depth 10
