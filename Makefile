@@ -1,16 +1,15 @@
 # Khulna-IFU build and test
-#
-# Every tool runs from the repository root. File lists (*.f) name files relative to the root and are
-# read with -f, and a list may include another with a "-f LIST" line. The command lines of the
-# simulator and of synthesis are in tools/flow.mk.
 
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := help
 MAKEFLAGS += --no-builtin-rules
 
+# Simulator and synthesis command lines
 include tools/flow.mk
 
+# Every tool runs from the repository root. File lists (*.f) name files from the root, are read
+# with -f and may include another list with a "-f LIST" line.
 BUILD         := build
 TOP           := kh_ifu
 RTL_LIST      := rtl/kh_ifu.f
