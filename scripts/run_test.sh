@@ -1,16 +1,10 @@
 #!/usr/bin/env bash
 # Run one simulation and record its verdict
-#
-# Usage: run_test.sh [--errors ERE] [--fail-status N] NAME RESULT_DIR TIMEOUT_SECONDS COMMAND...
-# --errors is the simulator's error line (an extended regular expression, one per error), and
-# --fail-status the exit status with which the simulator ends a run that printed one (0 if it does
-# not change the status). A run passes only if it exits 0 within the time limit, prints a line
-# "TEST PASSED", no line "TEST FAILED" and no error line. A run that printed "TEST FAILED" and exited
-# with 0 or the failing status ended at the testbench's own verdict. The verdict goes to
-# RESULT_DIR/NAME.result, the error lines to RESULT_DIR/NAME.failures and the output to
-# RESULT_DIR/NAME.log.
 set -uo pipefail
 
+# Read the options
+# --errors takes the simulator's error line as an extended regular expression (one line per error),
+# and --fail-status the exit status the simulator gives a run that printed one (0 if unchanged).
 error_line=""
 fail_status=0
 while [ $# -gt 0 ]; do
@@ -21,6 +15,7 @@ while [ $# -gt 0 ]; do
   esac
 done
 
+# Take NAME RESULT_DIR TIMEOUT_SECONDS COMMAND...
 name=$1
 result_dir=$2
 time_limit=$3
@@ -46,6 +41,9 @@ if [ -n "$error_line" ]; then
   errors=$(wc -l <"$failures")
 fi
 
+# Decide the verdict
+# TEST FAILED with status 0 or the failing status is the testbench's own verdict. A pass needs exit
+# status 0 in time, a TEST PASSED line and neither TEST FAILED nor an error line.
 if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
   verdict="FAIL time limit of ${time_limit} s"
 elif [ "$status" -ne 0 ] && [ "$status" -ne "$fail_status" ]; then
