@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the C register header from the register table.
-
-Usage:
-  gen_regs_header.py [--csv CSV] [--header HEADER]            write the header
-  gen_regs_header.py [--csv CSV] [--header HEADER] --check [--package PKG] [--doc DOC]
-      compare the committed header with a fresh generation, the package's REG_* offsets and
-      REG_ID_VALUE, and the field table of the register document with the table; exit 1 on any
-      difference
-"""
+"""C register header generator"""
 
 import argparse
 import csv
@@ -254,13 +246,16 @@ def check(args, order, registers, text):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--csv", default="rtl/regs/kh_regs.csv")
-    parser.add_argument("--header", default="include/kh_ifu_regs.h")
-    parser.add_argument("--package", default="rtl/pkg/kh_safety_pkg.sv")
-    parser.add_argument("--doc", default="doc/registers.rst")
-    parser.add_argument("--check", action="store_true")
+    parser = argparse.ArgumentParser(description="Write the C register header from the register table.")
+    parser.add_argument("--csv", default="rtl/regs/kh_regs.csv", help="register table")
+    parser.add_argument("--header", default="include/kh_ifu_regs.h", help="header to write or check")
+    parser.add_argument("--package", default="rtl/pkg/kh_safety_pkg.sv",
+                        help="package whose REG_* offsets and REG_ID_VALUE --check compares")
+    parser.add_argument("--doc", default="doc/registers.rst",
+                        help="register document whose field table --check compares")
+    parser.add_argument("--check", action="store_true",
+                        help="write nothing, compare the header with a fresh generation and the package and "
+                             "document with the table, and exit 1 on any difference")
     args = parser.parse_args()
 
     try:
