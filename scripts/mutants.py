@@ -1,21 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the table and run them against their tests.
-
-draw: for each named unit, shuffle its candidate lines with shuf and a fixed random source, take
-half the unit's share from control lines and half from data lines, pick one operator for each line,
-and append the rows to the table. Rows are only ever added.
-
-run: apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run the
-row's test there and report whether the test killed the mutant. A time-out, a crash, a run without
-a verdict or a build error is no kill, and a time-out, a run without a verdict or a lost line fails
-the run. A row whose line is gone or that does not build is reported, and --prune takes it out of
-the table. A survivor listed in equivalent.txt counts as proved when the digest of its proof's
-inputs still matches the list, and otherwise only after scripts/mutant_equiv.py proves it again.
-
-A line counts as control when it holds a condition, a case, a ternary, a logic operator or a name
-that reads as handshake or state (valid, ready, enable, state, stall, flush and the like); every
-other assignment counts as data.
-"""
+"""One-line RTL mutants"""
 
 import argparse
 import concurrent.futures
@@ -473,10 +457,26 @@ def run(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
+    descriptions = {
+        "draw": "Draw rows for the named units and append them to the table. A draw never changes or removes "
+                "a row. Each unit's candidate lines are shuffled with shuf and a fixed random source, half of "
+                "its share is taken from control lines and half from data lines, and one operator is picked "
+                "for each line. A line counts as control when it holds a condition, a case, a ternary, a logic "
+                "operator or a name that reads as handshake or state (valid, ready, enable, state, stall, "
+                "flush and the like), and every other assignment counts as data.",
+        "run": "Apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run "
+               "the row's test there and report whether the test killed the mutant. A time-out, a crash, a "
+               "run without a verdict or a build error is no kill, and a time-out, a run without a verdict "
+               "or, without --prune, a lost line fails the run. A row whose line is gone or that does not "
+               "build is reported, and --prune takes it out of the table. A survivor listed in "
+               "equivalent.txt counts as proved when the digest of its proof's inputs still matches the "
+               "list, and otherwise only after scripts/mutant_equiv.py proves it again.",
+    }
+    summaries = {"draw": "add rows for units to the table", "run": "run rows against their tests"}
     for name in ("draw", "run"):
-        command = commands.add_parser(name)
+        command = commands.add_parser(name, help=summaries[name], description=descriptions[name])
         command.add_argument("--table", type=Path, required=True)
         command.add_argument("--units", type=Path, required=True)
     commands.choices["draw"].add_argument("names", nargs="+", help="units to draw for")
