@@ -1,21 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL mutants into the table and run them against their tests.
-
-draw: for each named unit, shuffle its candidate lines with shuf and a fixed random source, take
-half the unit's share from control lines and half from data lines, pick one operator for each line,
-and append the rows to the table. Rows are only ever added.
-
-run: apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run the
-row's test there and report whether the test killed the mutant. A time-out, a crash, a run without
-a verdict or a build error is no kill, and a time-out, a run without a verdict or a lost line fails
-the run. A row whose line is gone or that does not build is reported, and --prune takes it out of
-the table. A survivor listed in equivalent.txt counts as proved when the digest of its proof's
-inputs still matches the list, and otherwise only after scripts/mutant_equiv.py proves it again.
-
-A line counts as control when it holds a condition, a case, a ternary, a logic operator or a name
-that reads as handshake or state (valid, ready, enable, state, stall, flush and the like); every
-other assignment counts as data.
-"""
+"""One-line RTL mutants"""
 
 import argparse
 import concurrent.futures
@@ -29,12 +13,12 @@ import sys
 import tempfile
 from pathlib import Path
 
-from mutant_equiv import input_digest
+from mutant_equiv import COLUMNS, apply_row, input_digest, read_table
+from source_text import matching_close
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "mutants"
 SEED = 7151
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "operator", "test"]
 HEADER = "# Deliberate test bugs, one line each. make mutants applies them to copies in build/mutants only."
 SHARED = ["dv", "tools", "scripts", "syn", "Makefile"]
 RUN_SECONDS = 3600
@@ -57,18 +41,6 @@ SKIP = re.compile(
 
 
 # Operators: each takes the code part of a line and gives the mutated text, or None
-def matching_close(text, start):
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
-    return None
-
-
 def negate_condition(code):
     match = re.search(r"\b(if)\s*\(", code)
     if not match:
@@ -236,17 +208,6 @@ def read_units(path):
     return units
 
 
-def read_table(path):
-    if not path.exists():
-        return []
-    lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
-    rows = list(csv.DictReader(lines))
-    for row in rows:
-        if list(row.keys()) != COLUMNS or None in row.values():
-            sys.exit(f"{path}: a row does not have the columns {','.join(COLUMNS)}")
-    return rows
-
-
 def write_table(path, rows):
     path.parent.mkdir(parents=True, exist_ok=True)
     with path.open("w", newline="") as handle:
@@ -357,20 +318,8 @@ def prepare_copy(row):
     if not row.get("file"):
         return copy, None
 
-    # Apply the row, following its text if the line moved
-    path = copy / row["file"]
-    if not path.exists():
-        return None, "line gone (file missing)"
-    lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index] == row["old"]):
-        matches = [number for number, line in enumerate(lines) if line == row["old"]]
-        if len(matches) != 1:
-            return None, "line gone"
-        index = matches[0]
-    lines[index] = row["new"]
-    path.write_text("\n".join(lines))
-    return copy, None
+    _, problem = apply_row(row, copy)
+    return (None, problem) if problem else (copy, None)
 
 
 def run_row(row):
@@ -508,10 +457,26 @@ def run(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
+    descriptions = {
+        "draw": "Draw rows for the named units and append them to the table. A draw never changes or removes "
+                "a row. Each unit's candidate lines are shuffled with shuf and a fixed random source, half of "
+                "its share is taken from control lines and half from data lines, and one operator is picked "
+                "for each line. A line counts as control when it holds a condition, a case, a ternary, a logic "
+                "operator or a name that reads as handshake or state (valid, ready, enable, state, stall, "
+                "flush and the like), and every other assignment counts as data.",
+        "run": "Apply each row to its own copy of rtl/ under build/mutants, check that the copy builds, run "
+               "the row's test there and report whether the test killed the mutant. A time-out, a crash, a "
+               "run without a verdict or a build error is no kill, and a time-out, a run without a verdict "
+               "or, without --prune, a lost line fails the run. A row whose line is gone or that does not "
+               "build is reported, and --prune takes it out of the table. A survivor listed in "
+               "equivalent.txt counts as proved when the digest of its proof's inputs still matches the "
+               "list, and otherwise only after scripts/mutant_equiv.py proves it again.",
+    }
+    summaries = {"draw": "add rows for units to the table", "run": "run rows against their tests"}
     for name in ("draw", "run"):
-        command = commands.add_parser(name)
+        command = commands.add_parser(name, help=summaries[name], description=descriptions[name])
         command.add_argument("--table", type=Path, required=True)
         command.add_argument("--units", type=Path, required=True)
     commands.choices["draw"].add_argument("names", nargs="+", help="units to draw for")
