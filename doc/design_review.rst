@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written, from the requirements and the
 architecture's description alone. Concrete cases were worked through the description, its budgets
 were recomputed, and only faults that a failing case could show were reported. A second reading of
-the description and the requirements later added the cases D1 to D5. Every case below changed the
-architecture or the specification. The last column names the project test, make target or unit that
-covers the case.
+the description and the requirements later added the cases D1 to D5. Each case below either changed
+the architecture or the specification, or its Fix column says why nothing was changed. The last
+column names the project test, make target or unit that covers the case.
 
 First review
 ------------
@@ -67,7 +67,7 @@ First review
      - High
      - Eight bit-interleaved groups per line, each with its own detection code. Every error of up to 3
        bits and every burst of up to 24 bits is detected.
-     - ``unit_ecc``; ``ucache_r7_line_errors``
+     - ``unit_ecc``; ``ucache_r7_line_errors`` and ``ucache_r7_line_errors_2``
    * - R8
      - A way retires for a stuck bit, and BIST then fails on the retired way and holds the unit in safe
        state.
@@ -94,7 +94,10 @@ First review
      - High
      - Blocks of up to 32 bytes across two windows, two BTB sets read in P1, two micro-op cache lines
        read a cycle.
-     - ``loop7_offsets`` (every start offset, uops a cycle reported) and ``make throughput``
+     - Measured, and not met at every offset. ``loop7_offsets`` reports 6.000 uops a cycle at start
+       halfwords 0 to 6 and 3.500 at 7 to 15, where the backward branch starts in the next window,
+       and does not check the figure (``make run-test TEST=loop7_offsets`` at ``999e491``, known
+       issue ``loop7_rate``). ``make throughput`` measures the kernels
    * - R12
      - At one block a cycle with commit 1 to 20 cycles after delivery, the FTQ would need 17 to 26
        entries.
@@ -262,7 +265,9 @@ RTL.
      - None in the design: no fetch is useful before that redirect. The interface specification
        states that the 64 cycles leave out this wait, and ``ifu_sm_safe_state`` rises within the
        budget.
-     - Listed in the known issues as a point to agree with the customer
+     - ``meet_entry_halted`` (``ifu_sm_safe_state`` high 20 cycles after a request while delivery
+       waits, and fetch at the trap's target after its flush). The wait is the known issue
+       ``entry_budget_halted``
    * - S9
      - A BIST retirement refused at the retire limit leaves BIST rerunning the same slice forever.
      - Low
@@ -392,7 +397,8 @@ the reference model and every bound checker.
        and builds the lanes with the same logic as for any lookup.
      - ``restart_cached_loop`` (no decoder redirect inside the loop's window). With a deliberate test
        bug that keeps the early lookup's empty block in U2, applied to a copy of the RTL, the test
-       fails with 20 such redirects
+       failed with 20 such redirects. That figure was recorded with commit ``43cd2e2``, and the run's
+       command was not recorded
    * - L4
      - A lookup shown in the acceptance cycle is lost when ``ucache_fetch_lookup_ready`` is low.
      - High
@@ -478,20 +484,22 @@ depend on the start of the reading block. The built design is described in
      - The push register is not offered to a look-up in the cycle its write is dropped, and a
        training that followed a dropped write writes its row even when unchanged. This holds for
        all five queues.
-     - ``review_train_queue_full`` tries to hold the BTB queue full, but no run has filled it yet
-       (known issue ``review_train_queue_full``)
+     - Not checked. ``train_queue_burst_short`` fills the BTB queue in every burst (19 of 19
+       bursts, 20 writes dropped, ``make run-test TEST=train_queue_burst_short`` at ``999e491``),
+       but it accepts as many missing jumps as writes dropped, so it cannot see a lost rewrite
+       (known issue ``btb_dropped_write_rewrite``). ``review_train_queue_full`` never fills the
+       queue (known issue ``review_train_queue_full``)
    * - T4
      - A cold loop of three compressed jumps and a branch in the first half of the window at
        0x80060000, with the head at the window base, was reported to end with its set holding only
        the branch after four BTB writes, of which the test's write follower saw one.
      - None
-     - No change. The failure does not reproduce on the built RTL (seeds 1 to 13) or on the tree
-       that first listed it (seed 1). A trace of the training stages shows the four writes to set 0
-       at the reported cycles, and the follower counts all four. Each training after the first was
-       formed on the previous write, taken from the BTB queue's look-up, while the row read at
-       prediction was still empty or held one way, and the set ends with all four transfers. The
-       same trace shows that neither cold test trains through set B or meets the write ahead in
-       stage 3, so ``train_btb_set_b`` was added for set B.
+     - No change, because the failure does not reproduce. ``train_btb_cold_loop`` passes, and its
+       set ends with all four transfers (``make run-test TEST=train_btb_cold_loop`` at
+       ``999e491``). A trace of the training stages, recorded with commit ``bed16ca``, showed each
+       training after the first formed on the previous write from the BTB queue's look-up, and
+       neither cold test training through set B or meeting the write ahead in stage 3, so
+       ``train_btb_set_b`` covers set B.
      - ``train_btb_cold_loop``, which fails against a copy of the RTL without BTB forwarding, and
        ``train_btb_set_b`` (``doc/testplan.rst``). Known issue ``btb_follow_unexercised``
 
@@ -523,9 +531,10 @@ the table, and ``doc/units/prediction.rst`` describes the result.
        takes set B from ``btb_next_set`` for its scrub and the retirement record.
      - ``unit_safety`` checks the scrub rows and the record with a random start half in the
        report.
-       ``loop7_offsets`` gives 6.0 uops a cycle at start offsets 0 to 6 and 3.5 at 7 to 15, as the
-       design without the start half does. ``review_loop7_blocks`` and ``review_loop7_second_half``
-       count blocks per pass and still see two blocks a pass at some start offsets (known issues)
+       ``loop7_offsets`` gives the figures of R11. The same figures for the design without the
+       start half were recorded with commit ``97de78f``, and the run's command was not recorded.
+       ``review_loop7_blocks`` and ``review_loop7_second_half`` count blocks per pass and still see
+       two blocks a pass at some start offsets (known issues)
    * - B2
      - Under a P1 defer, the P2 target compare of a return or indirect jump and the BTB fallback
        judged against P1's bimodal block, not the block P0 followed.
@@ -542,7 +551,10 @@ the table, and ``doc/units/prediction.rst`` describes the result.
        boundary share a set and a tag.
      - Low
      - The bit is folded into tag bit 11, so an alias needs a change in ``pc[26]`` or ``pc[38]``.
-     - ``review_btb_alias``, which fails against the design with the bit in tag bit 0
+     - ``review_btb_alias``. No block of the second half of window 0x00_8001_81c0 follows the
+       planted way (0 of 400). With the bit in tag bit 0, a deliberate test bug in ``btb_tag`` of
+       a copy of the RTL, 375 of 775 follow it and the test fails
+       (``make run-test TEST=review_btb_alias`` at ``999e491``, and in a copy of that tree)
    * - B4
      - The probe's ``p2_after_p1_guess_hit`` also counts pairs caused by a return-stack or ITC
        target, which the defer cannot remove.
@@ -558,8 +570,8 @@ the table, and ``doc/units/prediction.rst`` describes the result.
    * - B6
      - ``predict_quality`` had periodic BIST turned off after it failed under the first index.
      - Medium
-     - ``predict_quality`` runs with periodic BIST again and passes with the fixed index.
-       ``predict_quality_bist_off`` is a new run of the same program without periodic BIST.
+     - ``predict_quality`` runs with periodic BIST and passes with the fixed index.
+       ``predict_quality_bist_off`` runs the same program without periodic BIST.
      - ``predict_quality``, ``predict_quality_bist_off``
 
 Review of the layout port budgets
@@ -634,9 +646,10 @@ and ``cache_follows``), skips lines that the cache already holds and gives the m
 of a stopped hit a place in the fill queue was reviewed twice from its description, first as
 proposed (U1 to U5) and then with the short-line rules and the first mends (U6 to U14). Neither
 review read the RTL. The built design is described in ``doc/units/fetch.rst`` (Routing) and
-``doc/units/uop_cache.rst`` (Fill). ``hot_loop_100_*`` and ``loop_shape_nest_*`` fail without the
-change and pass with it. ``loop_shape_errors_*`` passes on the design without the change as well, so
-it does not show the starvation after cleared lines (known issue ``loop_shape_errors_unreproduced``).
+``doc/units/uop_cache.rst`` (Fill and replacement). ``hot_loop_100_*`` and ``loop_shape_nest_*``
+fail without the change and pass with it. ``loop_shape_errors_*`` passes on the design without the
+change as well, so it does not show the starvation after cleared lines (known issue
+``loop_shape_errors_unreproduced``).
 
 .. list-table::
    :header-rows: 1
