@@ -381,8 +381,11 @@ and not compared.
 The plusarg ``+quality_disable=btb``, ``tage`` or ``itc`` sticks the valid bit of every entry of that
 array at zero through the RAM hooks (``stick_bit``), with the BTB and ITC bits that their backdoor
 maps give and bits 14 and 30 of every tagged-table row. It is not used by the test list and serves to
-show that each requirement can fail. Figures from ``make run-test TEST=predict_quality`` and from the
-same run with each plusarg, seed 1:
+show that each requirement can fail. You can pass it through the Makefile's ``SIM_FLAGS``, for
+example ``make run-test TEST=predict_quality SIM_FLAGS=+quality_disable=tage``, and such a run
+replaces the log and result of ``predict_quality`` in ``build/test``. The figures below are from
+``make run-test TEST=predict_quality`` and from that command with ``btb``, ``tage`` and ``itc``, at
+``999e491`` with seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -431,8 +434,8 @@ same run with each plusarg, seed 1:
    * - Uops per cycle
      - 1.327
      - 0.125
-     - 0.930
-     - 1.218
+     - 0.962
+     - 1.219
    * - Verdict
      - Pass
      - Fail
@@ -468,8 +471,10 @@ if each training write lands before the next lookup of the same branch, because 
 counter read at prediction plus or minus one. The chain of 40 jumps makes a round last about 90
 cycles, far longer than the commit latency and the training path.
 
-Row 22 of the mutant table (the bimodal direction with ``||`` for ``&&``) runs this test: seed 1
-gives 261 of 300 mispredicts at the branch taken 1 time in 8, against 38 for the design.
+Row 22 of the mutant table (the bimodal direction with ``||`` for ``&&``) runs this test. Seed 1
+gave 261 of 300 mispredicts at the branch taken 1 time in 8, against 38 for the design, in a run
+recorded with commit ``a748725`` whose command was not recorded. In ``make mutants`` on commit
+``68d9006`` the test killed the row on its mispredict bound (``dv/mutants/README.rst``).
 
 Override pairs
 ~~~~~~~~~~~~~~
@@ -497,10 +502,10 @@ bit is learned. The test requires, after the warm-up:
   write,
 
 and at least one P1-then-P2 pair of the block during the warm-up, which shows that the stimulus
-reached the disagreement. The log prints ``override:`` lines with these counts. The test was run
-once against the design without ``tagged_direction`` (the previous revision of the prediction RTL
-with this testbench), where it failed with 300 pairs, 300 overrides in each stage and 600 bubbles
-behind 300 writes of the block after the warm-up.
+reached the disagreement. The log prints ``override:`` lines with these counts. Against the
+prediction RTL from before commit ``f8b5c65``, which added ``tagged_direction``, the test failed
+with 300 pairs, 300 overrides in each stage and 600 bubbles behind 300 writes of the block after
+the warm-up. That run was recorded with commit ``7387e41``, and its command was not recorded.
 
 Array protection
 ~~~~~~~~~~~~~~~~
@@ -693,7 +698,7 @@ Test plan
        the first, where the cache's checker asserts that every valid flop is clear). No old uop may
        be delivered, and the detected-error count must rise by exactly one
    * - Errors in lines and tags
-     - ``ucache_r7_line_errors``
+     - ``ucache_r7_line_errors``, ``ucache_r7_line_errors_2``
      - 48 backdoor injections into the two lines of a hot straddle loop, laid out as in
        ``ucache_r1_straddle_loop``, and, every third one, into their tags: 1, 2 or 3 random bits or
        a burst of 2 to 24 adjacent bits. Every injection must raise the detected-error count within
@@ -748,7 +753,7 @@ Test plan
        and background APB writes to ``CONTROL`` and ``SAFE_CONTROL`` are held back until 90 % of
        the trace has committed. Up to that point, at least 30 % of the uops counted by
        ``DECODE_UOPS`` and ``CACHE_UOPS`` must come from the micro-op cache, and path switches in
-       both directions are required. The ``random_*`` tests are unchanged and keep their earlier runs
+       both directions are required
    * - Loops that the micro-op cache holds
      - ``loop_shape_compressed_*``, ``loop_shape_nest_*``, ``loop_shape_errors_*``
      - Four rounds, each a loop placed at a new address after a flush with ``cache_flush``: 120
@@ -859,9 +864,10 @@ Test plan
      - ``loop7_offsets``
      - A loop of 7 uops in 22 bytes (three 16-bit and three 32-bit instructions and a backward branch)
        at each of the 16 start offsets of a window, 300 passes each, with rename always ready. The
-       log gives uops per cycle over passes 100 to 290 of each offset. Only correctness is checked;
-       the budget is 6 uops a cycle for a loop of up to 32 bytes and 6 or more uops with perfect
-       prediction
+       log gives uops per cycle over passes 100 to 290 of each offset. Only correctness is checked.
+       The specification gives 6 uops a cycle to a loop of up to 32 bytes and 6 or more uops with
+       perfect prediction, which the loop misses at start halfwords 7 to 15 (known issue
+       ``loop7_rate``)
    * - One block a pass for loops ending in the next window
      - ``review_loop7_blocks``, ``review_loop7_second_half``
      - The loop of ``loop7_offsets`` at start halfwords 0 to 15 (4-byte branch), and at halfwords 8
@@ -1071,13 +1077,14 @@ Throughput report
 and at 2, 4, 7, 10, 14 and 20 cycles, and ``scripts/throughput_report.py`` writes
 ``build/throughput/report.txt``: uops per cycle and the cache share of each kernel and of the four
 together (the sums of committed uops and of cycles), a table of the sweep, the mispredicts by
-kind, and for every run the rise of the FTQ's training counters (``btb_drop_count``,
-``bimodal_drop_count``, ``tage_drop_count[0]`` to ``[3]``, ``itc_drop_count`` and
-``btb_force_count`` in ``u_ftq``) after the warm-up and since reset. A run whose log lacks the
-counter lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from the micro-op cache,
-and the report says for each whether it was met or missed. The figures are not compared in CI. The
-target fails only when a run fails, a figure is missing from a log, or a run's cycle classes are
-missing or do not add up to its measured cycles.
+kind, and for every run the rise of the FTQ's training counters after the warm-up and since reset.
+These are ``queue_drop_count`` of each training queue under ``u_ftq.u_train`` (``u_btb.u_btb_queue``,
+``u_bimodal_queue``, ``g_tage_queue[0].u_tage_queue`` to ``g_tage_queue[3].u_tage_queue`` and
+``u_itc_queue``) and ``u_ftq.u_train.u_btb.btb_force_count``. A run whose log lacks the counter
+lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from
+the micro-op cache, and the report says for each whether it was met or missed. The figures are not
+compared in CI. The target fails only when a run fails, a figure is missing from a log, or a run's
+cycle classes are missing or do not add up to its measured cycles.
 
 The cycle accounting comes from ``kh_cycle_probe``, which the testbench instantiates beside the
 scoreboard. The back end hands it, every cycle, the number of correct-path uops that rename took,
@@ -1137,8 +1144,8 @@ Training tests against designs without forwarding
 
 The two training tests were each run once against a design that lacks the forwarding they check, to
 show that they fail there. These are deliberate test bugs. Each was applied to a copy of ``rtl/``
-outside the work tree and run with the testbench of this tree, the test's plusargs and its seed. The
-changes are not in the product and not in the mutant table.
+outside the work tree and run with the testbench of the commit named in the table, the test's
+plusargs and its seed. The changes are not in the product and not in the mutant table.
 
 .. list-table::
    :header-rows: 1
@@ -1148,9 +1155,9 @@ changes are not in the product and not in the mutant table.
      - Design run
      - What the test printed
    * - ``train_btb_cold_loop``
-     - The RTL of this tree with BTB forwarding removed in ``kh_ftq_train_btb``: each training is formed on
-       the row read at prediction, with neither the BTB queue's look-up nor the write ahead in
-       stage 3
+     - The RTL of commit ``dea7a72`` with BTB forwarding removed in ``kh_ftq_train``: each training
+       is formed on the row read at prediction, with neither the BTB queue's look-up nor the write
+       ahead in stage 3
      - ``BTB write 2 to set 0 at cycle 1831 drops the CFI_JUMP at 0080060000``. Writes 3 and 4 each
        dropped the jump written before, and write 5 dropped the first jump and the branch. At the
        end set 0 held the second and third jumps (``5 BTB writes to the loop's set, 5 of them
@@ -1159,21 +1166,24 @@ changes are not in the product and not in the mutant table.
        4)``. ``TEST FAILED``. ``train_btb_cold_windows`` printed four drops for set 1, ended holding
        the first two jumps and failed the same two requirements
    * - ``train_short_loop``
-     - The RTL of this tree with forwarding removed in ``kh_ftq_queue``: the push register is never
-       offered for a follow and every look-up reports a miss, in all five training queues
+     - The RTL of commit ``5941ea4`` with forwarding removed in ``kh_ftq_queue``: the push register
+       is never offered for a follow and every look-up reports a miss, in all five training queues
      - ``train: mismatch: bimodal row 10 slot 0 holds 110, expected counter 3`` and ``4 bimodal, 532
        tagged (18 allocated) and 12 ITC entries compared, 1 mismatches``, so the requirement ``every
        array entry equals the model`` failed. No write was dropped and no recent write evicted.
        ``TEST FAILED``
 
-Against the RTL of this tree both tests pass. ``train_short_loop`` found one wrong counter in that run,
-so its margin against a design without forwarding is small.
+Both tests pass on the design (``make run-test TEST=train_btb_cold_loop`` and
+``make run-test TEST=train_short_loop`` at ``999e491``). ``train_short_loop`` found one wrong
+counter in the run above, so its margin against a design without forwarding is small (known issue
+``train_short_loop_margin``).
 
-``train_btb_set_b`` was run once in the same way against a copy of ``rtl/`` whose BTB training
-always writes set A, also for a transfer in the second window of its block. This is a deliberate
-test bug. It printed ``2 BTB writes to the loop's set`` and failed ``a training through the second
-window of its block wrote the loop's set`` and ``every taken transfer of the loop is held by exactly
-one way (2 of 3)``, because the first branch was in no way of set 1. ``TEST FAILED``.
+``train_btb_set_b`` was run once in the same way against a copy of ``rtl/`` of commit ``e60742d``
+whose BTB training always writes set A, also for a transfer in the second window of its block. This
+is a deliberate test bug. It printed ``2 BTB writes to the loop's set`` and failed ``a training
+through the second window of its block wrote the loop's set`` and ``every taken transfer of the
+loop is held by exactly one way (2 of 3)``, because the first branch was in no way of set 1.
+``TEST FAILED``.
 
 Safety controller and register tests
 ------------------------------------
@@ -1368,23 +1378,25 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
      - Measured by
    * - Safe-state entry, pin to first iTLB request
      - 11 cycles (limit 64)
-     - ``make run-test TEST=safe_pin``
+     - ``make run-test TEST=safe_pin`` at ``999e491``
    * - Safe-state entry, register request, 20 placements after a redirect
      - 9 cycles at most (limit 64)
-     - ``make run-test TEST=safe_r3_redirect``
+     - ``make run-test TEST=safe_r3_redirect`` at ``999e491``
    * - Safe-state entry, FTQ full, commit stalled, slow L1I
      - 9 cycles (limit 64)
-     - ``make run-test TEST=safe_r10_full``
+     - ``make run-test TEST=safe_r10_full`` at ``999e491``
    * - Safe-state entry with 15 delivered entries held, register request to the resume window's
        iTLB request
      - 9 cycles (limit 64)
-     - ``make run-test TEST=safe_ftq_all_entries``
+     - ``make run-test TEST=safe_ftq_all_entries`` at ``999e491``
    * - Full BIST pass at a SLICE_INTERVAL of 1,024
      - 94,058 cycles, 92 slices
-     - ``make run-test TEST=bist_full_pass``
+     - ``make run-test TEST=bist_full_pass`` at ``999e491``
    * - BIST loss bound at the reset interval (conv_int8, FIR, quicksort, Kalman)
-     - 0.926, 0.244, 0.321, -0.011 % (limit 2 %)
-     - ``make run-test TEST=bist_loss_*``
+     - 1.885, 0.288, 0.340, -0.010 % (limit 2 %)
+     - ``make run-test TEST=bist_loss_conv_int8``, ``make run-test TEST=bist_loss_fir``,
+       ``make run-test TEST=bist_loss_quicksort`` and ``make run-test TEST=bist_loss_kalman`` at
+       ``999e491``
    * - Full BIST pass at the reset interval under the FIR kernel
      - 3,729,544 cycles (limit 4,194,304)
      - ``make bist-pass`` at ``1aa1d14``
@@ -1398,8 +1410,7 @@ ports, so their latency is taken from the rise of ``ifu_sm_safe_state``.
      - ``make decay-run`` at ``1aa1d14``
 
 The two runs of ``make bist-pass`` differ in their random L1I latencies and mispredict delays, so a
-loss this small lies within their noise, and an earlier design gave -1.35 %. The bounds from
-``bist_loss_*`` were measured on an earlier design and not repeated as a table on the release.
+loss this small lies within their noise.
 
 Interface tests
 ---------------
@@ -1522,7 +1533,8 @@ the redirect's cycle is not at its target.
        come
    * - ``control_enables``
      - No conditional branch or JALR uop may carry ``pred_taken`` in the first 1,025 cycles after
-       reset, ``INIT_DONE`` must read 0 at cycle 1,000 and 1 at cycle 1,030. With
+       reset, a window that covers the 1,024 cycles without prediction of the interface
+       specification. ``INIT_DONE`` must read 0 at cycle 1,000 and 1 at cycle 1,030. With
        ``PREDICT_ENABLE`` and ``UCACHE_ENABLE`` clear, from the first back-end redirect after the
        write and for 4,000 cycles, no branch or JALR may carry ``pred_taken`` and the cache counter
        must not rise. Set again, the cache must deliver. With ``EVENT_ENABLE`` 0111 a request sets
@@ -1605,8 +1617,14 @@ top-level test checks.
      - ``access_fault``
      - Trap with cause 1
    * - Eviction notices: ready high after the first cycle, one a cycle
-     - ``meet_*``, ``l1i_corrected``, ``control_enables``, ``target_fault_stop``, every test
-     - Ready high in every cycle from the second after reset (interface tests only); every other test
+     - The tests of ``dv/tb/kh_interface_tests.sv`` (``meet_first_cycle``, ``meet_two_causes``,
+       ``meet_request_reenable``, ``meet_event_clear``, ``meet_redirect_entry``,
+       ``meet_evict_lookup``, ``meet_redirect_exit``, ``meet_limit_pin``,
+       ``meet_decoder_redirect``, ``meet_commit_younger``, ``meet_entry_halted``,
+       ``meet_bist_request``, ``meet_retire_request``, ``l1i_corrected``, ``control_enables``,
+       ``target_fault_stop``, ``itlb_fault_no_l1i``, ``ports_independent``, ``bist_controls``),
+       every test
+     - Ready high in every cycle from the second after reset (the tests named). Every other test
        fails a notice not taken within 200 cycles
    * - Eviction notices keep the cache inclusive
      - ``ucache_r1_straddle_loop``, ``ucache_evict_during_fill``, ``ucache_random_*``,
@@ -1644,8 +1662,10 @@ top-level test checks.
      - ``sm_order``, ``ecc_*``, every test
      - Held until ready, allowed pairs (safety-manager model); drain order in ``sm_order``
    * - Event presented at the earliest when ``ifu_sm_fault_pending`` can first show its bit
-     - ``meet_event_clear``
-     - A pin pulse in cycle 0 sets its bit in cycle 2 and presents its event from cycle 4
+     - ``meet_event_clear``; none for ``SAFE_CONTROL.REQUEST``
+     - A pin pulse in cycle 0 sets its bit in cycle 2 and presents its event from cycle 4. The
+       earliest cycle of a ``REQUEST`` write's event is not checked (known issue
+       ``request_event_timing``)
    * - ``ifu_sm_fault_pending`` follows ``PENDING_ENABLE``
      - ``sm_order``, ``ecc_btb_single``, ``control_enables``
      - High with a fatal bit, low with the field clear, low with corrected bits only, low once cleared
@@ -1681,7 +1701,8 @@ top-level test checks.
      - Every test
      - Scoreboard
    * - Array errors never change the stream
-     - ``ecc_upsets_*``, ``btb_ecc_replay``, ``ucache_r7_line_errors``
+     - ``ecc_upsets_*``, ``btb_ecc_replay``, ``ucache_r7_line_errors``,
+       ``ucache_r7_line_errors_2``
      - Every uop matches the reference while arrays are upset
    * - ``CONTROL.PREDICT_ENABLE``, ``UCACHE_ENABLE``
      - ``control_enables``
