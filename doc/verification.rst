@@ -131,15 +131,14 @@ Other unit testbenches
        enable, and safe-state entries in the middle of a run, while a run waits for
        ``slice_clear``, while it waits for ``offline_ready`` and while it drains its reads after an
        upset that the new pass must drop, each followed by a back-to-back pass (57,957, 57,980,
-       58,338 and 57,962 cycles at seed 1, ``make test-bist``, recorded with commit ``0e67175``
-       and not measured again since ``kh_bist`` changed). It then refuses a retirement of way 2
-       at a retire limit of two with two ways retired, outside safe state and again in a safe-state
-       pass, which must end with one rerun, and puts an upset in way 0 into the rerun that confirms a
-       stuck bit in way 2, which must retire way 2 with one transient and no fatal fault. Over four
-       runs it returns scrub responses with a miscompare on the array under test, which must change
-       no outcome. Last, after a second reset, it refuses three in ten sweep requests: every array
-       must still take every row once, and ``bist_safety_init_done`` must rise in the cycle after
-       the last row is taken
+       58,338 and 57,962 cycles at seed 1, ``make test-bist`` at ``999e491``). It then refuses a
+       retirement of way 2 at a retire limit of two with two ways retired, outside safe state and
+       again in a safe-state pass, which must end with one rerun, and puts an upset in way 0 into the
+       rerun that confirms a stuck bit in way 2, which must retire way 2 with one transient and no
+       fatal fault. Over four runs it returns scrub responses with a miscompare on the array under
+       test, which must change no outcome. Last, after a second reset, it refuses three in ten sweep
+       requests: every array must still take every row once, and ``bist_safety_init_done`` must
+       rise in the cycle after the last row is taken
    * - ``regs``
      - The register block against a model built at run time from ``rtl/regs/kh_regs.csv`` and the
        rules of ``doc/registers.rst``: every field's reset value and access type, every error
@@ -280,151 +279,21 @@ first error of every failing run. It fails on a failed run, a result it cannot r
 against the reference model, and a hang ends it at the cycle watchdog or the cycle limit. A failing
 seed becomes a line of the test list.
 
-The default lines are ``random``, ``random_start``, ``ucache_random`` and ``btb_bogus_random``, and the
-tests whose program, faults or stimulus are drawn from the seed: ``garbage``, ``loops``, ``isa``,
-``illegal``, ``poison``, ``access_fault``, ``redirect_offsets``, ``rename_backpressure``,
-``reset_mid``, ``reset_first_cycle``, ``target_fault`` and ``apb_safety``. The other lines also
-draw latencies and stalls from the seed, but they are not in the soak.
+The default lines of ``SOAK_TEMPLATES`` are ``random_101``, ``random_start_11``,
+``ucache_random_201`` and ``btb_bogus_random_301``, and the lines of the tests whose program, faults
+or stimulus are drawn from the seed: ``garbage_1``, ``loops``, ``isa``, ``illegal``, ``poison``,
+``access_fault``, ``redirect_offsets``, ``rename_backpressure``, ``reset_mid``,
+``reset_first_cycle``, ``target_fault`` and ``apb_safety``. The other lines also draw latencies and
+stalls from the seed, but they are not in the soak.
 
-The soak below ran on the tree of commit ``2428f18``. The first four lines ran on seeds 1001 to
-1030, ``garbage`` on 1001 to 1020 and the others on 1001 to 1010 (``make -j2 soak`` with
-``SOAK_TEMPLATES`` and ``SOAK_SEEDS`` set to each group). No run failed, so no seed was added to
-the test list. Every run of ``random_start`` took exactly the cycles of the ``random`` run with the
-same seed, so the random start state changed no cycle of those runs after reset.
-
-The RTL has changed in 32 files since ``2428f18``, and the whole soak has not been run on the
-current design. Only ``ucache_random``, with its present template, was soaked again, on seeds 3001
-to 3010 at ``c72e26c`` (``dv/tests/known_issues.txt``, ``soak_ucache_random_reach``).
-
-.. list-table:: Seed soak (``make soak``)
-   :header-rows: 1
-   :widths: 30 12 12 12 17 17
-
-   * - Test
-     - Seeds
-     - Passed
-     - Failed
-     - Uops committed
-     - Cycles
-   * - ``random``
-     - 30
-     - 30
-     - 0
-     - 240,000
-     - 1,365,825
-   * - ``random_start``
-     - 30
-     - 30
-     - 0
-     - 240,000
-     - 1,365,825
-   * - ``ucache_random``
-     - 30
-     - 30
-     - 0
-     - 137,649
-     - 551,164
-   * - ``btb_bogus_random``
-     - 30
-     - 30
-     - 0
-     - 248,000
-     - 632,819
-   * - ``garbage``
-     - 20
-     - 20
-     - 0
-     - 40,000
-     - 310,242
-   * - ``loops``
-     - 10
-     - 10
-     - 0
-     - 200,000
-     - 359,594
-   * - ``isa``
-     - 10
-     - 10
-     - 0
-     - 60,000
-     - 148,278
-   * - ``illegal``
-     - 10
-     - 10
-     - 0
-     - 30,000
-     - 246,990
-   * - ``poison``
-     - 10
-     - 10
-     - 0
-     - 30,000
-     - 73,176
-   * - ``access_fault``
-     - 10
-     - 10
-     - 0
-     - 30,000
-     - 74,162
-   * - ``redirect_offsets``
-     - 10
-     - 10
-     - 0
-     - 80,000
-     - 150,903
-   * - ``rename_backpressure``
-     - 10
-     - 10
-     - 0
-     - 40,000
-     - 213,501
-   * - ``reset_mid``
-     - 10
-     - 10
-     - 0
-     - 88,075
-     - 270,149
-   * - ``reset_first_cycle``
-     - 10
-     - 10
-     - 0
-     - 70,064
-     - 215,723
-   * - ``target_fault``
-     - 10
-     - 10
-     - 0
-     - 40,000
-     - 156,980
-   * - ``apb_safety``
-     - 10
-     - 10
-     - 0
-     - 40,000
-     - 183,800
-   * - All
-     - 250
-     - 250
-     - 0
-     - 1,613,788
-     - 6,319,131
-
-A second soak ran on the tree of commit ``22dde8a``, after the changes to the micro-op cache's
-routing and fill and to BTB training. Every default line ran on seeds 2001 to 2006, and the first
-four lines also on 2007 to 2030, which gives them 30 seeds as in the first soak (``make -j2 soak``
-with ``SOAK_SEEDS`` set to 2001 to 2006, then with ``SOAK_TEMPLATES`` set to the four lines and
-``SOAK_SEEDS`` to 2007 to 2030). No test line and no earlier soak used these seeds. No run failed,
-so no seed was added to the test list. Every run of ``random_start`` again took exactly the cycles
-of the ``random`` run with the same seed, and the two logs differ only in the test name and the
-simulator's note on the random start state.
-
-Few of the ``ucache_random`` runs reach the micro-op cache's hit path. Of the 185,754 uops that
-entered the delivery queue in its 30 runs (``DECODE_UOPS`` plus ``CACHE_UOPS``, as each log prints
-them), 3,861 (2.1 %) came from the micro-op cache. 19 runs took none and 27 took less than 1 %. The
-same 30 seeds on the tree of ``2428f18`` gave 2,936 uops from the cache with the same 19 runs at
-none, and 24 of the 30 runs took the same number of cycles on both trees. Of the soak's lines,
-``btb_bogus_random`` (43.2 % of its uops) and ``loops`` (51 % to 76 % a run) take the most from the
-cache. ``dv/tests/known_issues.txt`` lists this as ``soak_ucache_random_reach``.
+The last whole soak ran on the tree of commit ``22dde8a``. Its design RTL is the present one (only
+the micro-op cache checker and its bind in ``rtl/checkers`` have changed since), and its testbench
+is older. Every default line ran on seeds 2001 to 2006, and the first four lines also on
+2007 to 2030 (``make -j2 soak`` with ``SOAK_SEEDS`` set to 2001 to 2006, then with
+``SOAK_TEMPLATES`` set to the four lines and ``SOAK_SEEDS`` to 2007 to 2030). No test line used
+these seeds. No run failed, so no seed was added to the test list. Every run of ``random_start_11``
+took exactly the cycles of the ``random_101`` run with the same seed, and the two logs differ only
+in the test name and the simulator's note on the random start state.
 
 .. list-table:: Seed soak at ``22dde8a`` (``make soak``)
    :header-rows: 1
@@ -436,31 +305,31 @@ cache. ``dv/tests/known_issues.txt`` lists this as ``soak_ucache_random_reach``.
      - Failed
      - Uops committed
      - Cycles
-   * - ``random``
+   * - ``random_101``
      - 30
      - 30
      - 0
      - 240,000
      - 1,195,313
-   * - ``random_start``
+   * - ``random_start_11``
      - 30
      - 30
      - 0
      - 240,000
      - 1,195,313
-   * - ``ucache_random``
+   * - ``ucache_random_201``
      - 30
      - 30
      - 0
      - 133,987
      - 642,475
-   * - ``btb_bogus_random``
+   * - ``btb_bogus_random_301``
      - 30
      - 30
      - 0
      - 252,000
      - 615,921
-   * - ``garbage``
+   * - ``garbage_1``
      - 6
      - 6
      - 0
@@ -539,12 +408,12 @@ cache. ``dv/tests/known_issues.txt`` lists this as ``soak_ucache_random_reach``.
      - 1,302,864
      - 4,938,777
 
-``ucache_random`` was then changed to run hot loops and to require 30 % of its uops from the
-micro-op cache (``doc/testplan.rst``, cache share floor of the mixed cache traffic), so these
-figures no longer describe its runs. On the tree of commit ``c72e26c``, ``make soak`` with
-``SOAK_TEMPLATES=ucache_random_201`` and ``SOAK_SEEDS`` set to 3001 to 3010 passed every run, with
-53,738 uops committed in 83,917 cycles. The share of the uops delivered before the late phase ranged
-from 38.8 % to 69.0 %, and no run took fewer than 2,141 uops from the cache.
+``ucache_random`` has changed since ``22dde8a``, so its row does not describe the present test. The
+present test was soaked on seeds 3001 to 3010 on the tree of commit ``c72e26c``, whose design RTL
+and ``ucache_random`` are the present ones, and every run passed (known issue
+``soak_ucache_random_reach``). An earlier
+soak of every default line, on the tree of commit ``2428f18``, ran 250 runs without a failure on a
+design whose RTL differs from the present one in 32 files.
 
 Formal proofs
 -------------
@@ -721,7 +590,10 @@ Properties
 Assumptions
 ~~~~~~~~~~~
 
-Every wrapper starts in reset and then stays out of it. The other assumptions are:
+Every wrapper starts in reset and, except that of ``apb``, then stays out of it. The ``apb`` wrapper
+(``formal/apb/kh_regs_formal.sv``) leaves ``rst_n`` free after the first cycle, so that reset can
+be asserted again in any cycle, as its properties of an access in reset need. The other assumptions
+are:
 
 - ``deliver``: input lanes are contiguous from lane 0, cache lanes carry no refetch or end-only
   lane and close the segment on their last lane, and every valid input carries the current epoch.
@@ -741,10 +613,12 @@ Bound checkers
 
 Each property is also a concurrent assertion of the same label in a bound checker, which every test
 that builds its unit runs in the simulator: ``kh_deliver_order_checker``, ``kh_ftq_owner_checker``,
-``kh_scrub_queue_checker``, ``kh_bist_slot_checker``, ``kh_bist_start_checker``,
-``kh_safety_progress_checker`` and ``kh_regs_apb_checker``. In simulation the delivery checker follows every uop with a model queue
-instead of one chosen uop, and it checks the old-path rules as "nothing is left in the queues or the
-check register after a squash", because a testbench cannot mark its uops with an epoch. The FTQ
+``kh_ftq_checker`` (``unrouted_count_matches``, ``occupancy_flags_match`` and
+``btb_no_retired_allocation``), ``kh_scrub_queue_checker``, ``kh_bist_slot_checker``,
+``kh_bist_start_checker``, ``kh_safety_progress_checker`` and ``kh_regs_apb_checker``. In
+simulation the delivery checker follows every uop with a model queue instead of one chosen uop, and
+it checks the old-path rules as "nothing is left in the queues or the check register after a
+squash", because a testbench cannot mark its uops with an epoch. The FTQ
 checker keeps the checkpoints of every entry. The scrub checker judges the slice rules only for a
 slice that started after its rows showed no scrub, and the BIST checker judges only runs that meet
 the job's assumptions, because the unit testbenches also drive late runs and offline slices directly.
