@@ -1845,6 +1845,11 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
    * - ``c_fence_during_fill``
      - A redirect with ``cache_flush`` (FENCE.I) comes while the fill assembles or queues a micro-op
        cache line
+   * - ``c_fill_tail_replace``
+     - A wanted line finds the fill queue full and is pushed into its second entry, in place of a
+       line that is not wanted (``tail_replace`` of the fill)
+   * - ``c_cache_follows_marked``
+     - The router pushes a decode segment marked ``cache_follows``
    * - ``c_btb_hit_double_error``
      - A BTB way hits in P1 while its SECDED check finds a double-bit error
    * - ``c_safe_entry_ras_repair``

@@ -38,6 +38,15 @@ module kh_cover_points
     // Micro-op cache fill in progress
     input logic ucache_fill_busy,
 
+    // Fill queue push and wanted-line replacement
+    input logic       ucache_fill_push,
+    input logic       ucache_fill_tail_replace,
+    input logic [1:0] ucache_fill_queue_keep,
+
+    // Decode segment routed
+    input logic fetch_segment_push,
+    input logic fetch_segment_cache_follows,
+
     // BTB ways read in P1
     input btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
     input logic     [BTB_READ_WAYS-1:0] btb_parity_error_p1,
@@ -126,6 +135,12 @@ module kh_cover_points
 
   `KH_COVER_POINT(c_fence_during_fill,
       be_ifu_redirect_valid && be_ifu_redirect_cache_flush && ucache_fill_busy)
+
+  `KH_COVER_POINT(c_fill_tail_replace,
+      ucache_fill_push && ucache_fill_tail_replace && &ucache_fill_queue_keep)
+
+  `KH_COVER_POINT(c_cache_follows_marked,
+      fetch_segment_push && fetch_segment_cache_follows)
 
   `KH_COVER_POINT(c_btb_hit_double_error,
       btb_double_hit_p1)
