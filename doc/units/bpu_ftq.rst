@@ -423,26 +423,21 @@ Maintenance and retirement meet the forwarded BTB rows as follows.
   content in the copy is written back but never looked up.
 - A dropped write survives only through a training of its set in the next stage, as described
   above. A training two or more stages later starts from an older copy or the stored row, and the
-  dropped allocation is lost until the next redirect at that transfer, as ``btb_drop_count`` shows.
+  dropped allocation is lost until the next redirect at that transfer, as the BTB queue's
+  ``queue_drop_count`` shows.
 
 .. list-table:: Training counters (32 bits, reset to zero, wrapping)
    :header-rows: 1
    :widths: 30 70
 
-   * - Net in ``u_ftq``
+   * - Net
      - Counts
-   * - ``btb_drop_count``
-     - BTB writes dropped on a full queue
-   * - ``bimodal_drop_count``
-     - Bimodal writes dropped on a full queue
-   * - ``tage_drop_count[0]`` to ``[3]``
-     - Writes to tagged tables 1 to 4 dropped on a full queue
-   * - ``itc_drop_count``
-     - ITC writes dropped on a full queue
-   * - ``btb_force_count``
+   * - ``queue_drop_count`` of each training queue under ``u_ftq.u_train`` (``u_btb.u_btb_queue``,
+       ``u_bimodal_queue``, ``g_tage_queue[0].u_tage_queue`` to ``[3]``, ``u_itc_queue``)
+     - Writes dropped on a full queue
+   * - ``u_ftq.u_train.u_btb.btb_force_count``
      - BTB writes taken with ``force_write`` set
-   * - ``btb_evict_count``, ``bimodal_evict_count``, ``tage_evict_count[0]`` to ``[3]``,
-       ``itc_evict_count``
+   * - ``queue_evict_count`` of each training queue (zero in a queue without merging)
      - Live recent writes replaced in a full file
 
 Timing
