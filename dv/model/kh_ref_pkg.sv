@@ -1101,6 +1101,54 @@ package kh_ref_pkg;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Predictor sets, tags and parity
+
+  // BTB set of the window of pc, as a block that starts at start_pc reads it
+  function automatic logic [9:0] reference_btb_set(input logic [PC_WIDTH-1:0] start_pc,
+                                                   input logic [PC_WIDTH-1:0] pc);
+    /*verilator no_inline_task*/
+    logic [9:0] set;
+    set = pc[14:5];
+    if (pc[PC_WIDTH-1:5] == start_pc[PC_WIDTH-1:5]) set[9] = set[9] ^ start_pc[4];
+    return set;
+  endfunction
+
+  // Set B from set A and the start half: the first-half set of the next window
+  function automatic logic [9:0] reference_btb_next_set(input logic [9:0] set_a, input logic start_half);
+    /*verilator no_inline_task*/
+    logic [9:0] window_set;
+    window_set = set_a;
+    window_set[9] = window_set[9] ^ start_half;
+    return window_set + 10'd1;
+  endfunction
+
+  function automatic logic [11:0] reference_btb_tag(input logic [PC_WIDTH-1:0] pc);
+    /*verilator no_inline_task*/
+    logic [11:0] tag;
+    tag = pc[26:15] ^ pc[38:27];
+    tag[11] = tag[11] ^ pc[14];
+    return tag;
+  endfunction
+
+  // Parity bit that makes the bits and itself XOR to zero
+  function automatic logic even_parity(input logic [127:0] bits);
+    /*verilator no_inline_task*/
+    return ^bits;
+  endfunction
+
+  // History length of tagged table 1 to 4
+  function automatic int unsigned tagged_history_length(input int unsigned table_number);
+    /*verilator no_inline_task*/
+    case (table_number)
+      1: return 5;
+      2: return 15;
+      3: return 44;
+      4: return 130;
+      default: return 0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
   // Committed-PC trace
 
   function automatic bit load_trace(input string file);

@@ -145,6 +145,41 @@ module tb;
     world_reset();
   endtask
 
+  // Predictor sets, tags and parity from the prediction document's examples
+  task automatic test_predictor_functions();
+    logic [PC_WIDTH-1:0] start_pc;
+
+    // Set A takes the start half into bit 9, set B is the next window's first-half set
+    expect_true(reference_btb_set(40'h1000, 40'h1000) == 10'h080, "set A of a first-half start");
+    expect_true(reference_btb_set(40'h1010, 40'h1010) == 10'h280, "set A of a second-half start");
+    expect_true(reference_btb_set(40'h1010, 40'h1002) == 10'h280, "start window read from the second half");
+    expect_true(reference_btb_set(40'h1010, 40'h1020) == 10'h081, "next window carries no start half");
+    expect_true(reference_btb_set(40'h1010, 40'h1040) == 10'h082, "other window carries no start half");
+    expect_true(reference_btb_next_set(10'h080, 1'b0) == 10'h081, "set B of a first-half start");
+    expect_true(reference_btb_next_set(10'h280, 1'b1) == 10'h081, "set B of a second-half start");
+    expect_true(reference_btb_next_set(10'h1ff, 1'b1) == 10'h000, "set B wraps at the last window");
+    for (int trial = 0; trial < 1000; trial++) begin
+      start_pc = {$urandom, $urandom} & ~PC_WIDTH'(1);
+      if (reference_btb_next_set(reference_btb_set(start_pc, start_pc), start_pc[4]) !=
+          reference_btb_set(start_pc, window_base(start_pc) + PC_WIDTH'(WINDOW_BYTES))) begin
+        expect_true(0, $sformatf("set B of start %h", start_pc));
+        break;
+      end
+    end
+
+    // Two windows that meet in one set through different halves differ in tag
+    expect_true(reference_btb_tag(40'h00_0000_8000) == 12'h001, "tag takes pc[15]");
+    expect_true(reference_btb_tag(40'h00_0800_0000) == 12'h001, "tag folds pc[27] onto pc[15]");
+    expect_true(reference_btb_tag(40'h00_0400_4000) == 12'h000, "tag folds pc[14] and pc[26] into bit 11");
+    expect_true(reference_btb_tag(40'h80_0000_3fff) == 12'h000, "tag ignores pc[39] and pc[13:0]");
+    expect_true(reference_btb_set(40'h2000, 40'h2000) == reference_btb_set(40'h6010, 40'h6010) &&
+                reference_btb_tag(40'h2000) != reference_btb_tag(40'h6010), "aliasing halves differ in tag");
+
+    expect_true(!even_parity(2'b11) && even_parity(2'b10) && !even_parity('0), "even parity");
+    expect_true(tagged_history_length(1) == 5 && tagged_history_length(2) == 15 && tagged_history_length(3) == 44 &&
+                tagged_history_length(4) == 130, "tagged history lengths");
+  endtask
+
   // Every traced instruction decodes, and the trace follows the control flow
   task automatic test_kernel(input string directory, input string name);
     int unsigned bad;
@@ -188,6 +223,8 @@ module tb;
     $display("decode examples done");
     test_world();
     $display("world checks done");
+    test_predictor_functions();
+    $display("predictor function checks done");
     if ($value$plusargs("kernel_dir=%s", kernel_dir)) begin
       foreach (names[i]) test_kernel(kernel_dir, names[i]);
     end else begin
