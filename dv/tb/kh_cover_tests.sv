@@ -152,7 +152,7 @@ module kh_cover_tests
 
   function automatic logic [BTB_SET_WIDTH-1:0] first_set(logic [PC_WIDTH-1:0] window);
     /*verilator no_inline_task*/
-    return btb_set(window, window);
+    return kh_ref_pkg::reference_btb_set(window, window);
   endfunction
 
   function automatic logic [BTB_ROW_WIDTH-1:0] btb_row(logic [BTB_SET_WIDTH-1:0] set);
@@ -171,7 +171,7 @@ module kh_cover_tests
     logic [BTB_ROW_WIDTH-1:0] row_bits = btb_row(first_set(window));
     for (int way = 0; way < BTB_WAYS; way++) begin
       btb_entry_t entry = btb_entry_t'(row_bits[BTB_CODE_WIDTH*way+:$bits(btb_entry_t)]);
-      if (entry.valid && entry.tag == btb_tag(window) && entry.cfi == CFI_JUMP) return way;
+      if (entry.valid && entry.tag == kh_ref_pkg::reference_btb_tag(window) && entry.cfi == CFI_JUMP) return way;
     end
     return -1;
   endfunction

@@ -426,7 +426,7 @@ module kh_ecc_tests
   // so every block that reads the transfer starts at a window base.
   function automatic int loop_set(logic [PC_WIDTH-1:0] pc);
     /*verilator no_inline_task*/
-    return int'(btb_set(window_base(pc), pc));
+    return int'(kh_ref_pkg::reference_btb_set(window_base(pc), pc));
   endfunction
 
   // Way holding a clean entry for the branch at pc, skipping the ways in the mask, or -1
@@ -440,7 +440,8 @@ module kh_ecc_tests
       if (skip[way]) continue;
       code = way_code(loop_set(pc), way);
       entry = btb_entry_t'(code[SECDED_DATA-1:0]);
-      if (kh_ecc_pkg::secded_encode(entry) == code && entry.valid && entry.tag == btb_tag(window)
+      if (kh_ecc_pkg::secded_encode(entry) == code && entry.valid
+          && entry.tag == kh_ref_pkg::reference_btb_tag(window)
           && entry.offset == HALFWORD_INDEX_WIDTH'((pc - window) / 2) && entry.cfi == CFI_BRANCH)
         return way;
     end
@@ -860,7 +861,7 @@ module kh_ecc_tests
           for (int index = 0; index < UBTB_ENTRIES; index++) begin
             ubtb_entry_t entry;
             entry = tb.dut.u_bpu.u_ubtb.entry_q[index];
-            if (!entry.data.valid || entry.parity != ubtb_parity(entry.data)) continue;
+            if (!entry.data.valid || entry.parity != kh_ref_pkg::even_parity(entry.data)) continue;
             foreach (samples[i]) begin
               if (samples[i].start_pc[UBTB_TAG_WIDTH:1] == entry.data.tag) begin
                 candidates.push_back(index);
@@ -879,7 +880,8 @@ module kh_ecc_tests
       end
       ARRAY_BTB: begin
         int set;
-        set = targeted ? int'(btb_set(sample.start_pc, sample.start_pc)) : $urandom_range(BTB_SETS - 1, 0);
+        set = targeted ? int'(kh_ref_pkg::reference_btb_set(sample.start_pc, sample.start_pc))
+                       : $urandom_range(BTB_SETS - 1, 0);
         upset.bank = set % BTB_BANKS;
         upset.row = set / BTB_BANKS;
         upset.bit_index = BTB_CODE_WIDTH * $urandom_range(BTB_WAYS - 1, 0) + $urandom_range(BTB_CODE_WIDTH - 1, 0);

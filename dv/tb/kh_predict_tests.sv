@@ -287,7 +287,7 @@ module kh_predict_tests
     entry.offset = HALFWORD_INDEX_WIDTH'(position);
     entry.cfi = kind;
     entry.compressed = compressed;
-    entry.tag = btb_tag(window);
+    entry.tag = kh_ref_pkg::reference_btb_tag(window);
     entry.target = target[BTB_TARGET_WIDTH:1];
     return entry;
   endfunction
@@ -301,7 +301,7 @@ module kh_predict_tests
       logic [BTB_SET_WIDTH-1:0] set;
       kh_ram_registry_pkg::word_t row_bits;
       int unsigned row;
-      set = btb_set(window + PC_WIDTH'(BTB_START_BYTES * start), window);
+      set = kh_ref_pkg::reference_btb_set(window + PC_WIDTH'(BTB_START_BYTES * start), window);
       row = set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
       row_bits = btb_bank[set[BTB_BANK_WIDTH-1:0]].peek(row);
 
@@ -415,7 +415,8 @@ module kh_predict_tests
               window_row = BTB_BANK_ROW_WIDTH'(row) - BTB_BANK_ROW_WIDTH'(start << (BTB_BANK_ROW_WIDTH - BTB_START_WIDTH));
               candidate = {window[PC_WIDTH-1:15], window_row, BTB_BANK_WIDTH'(bank), 5'b0};
               if (candidate < window_base(code_low) || candidate >= code_high) continue;
-              if (btb_tag(candidate) != entry.tag || planted_target.exists({entry.target, 1'b0})) continue;
+              if (kh_ref_pkg::reference_btb_tag(candidate) != entry.tag
+                  || planted_target.exists({entry.target, 1'b0})) continue;
               pc = candidate + 2 * entry.offset;
               if (real_kind(pc) == entry.cfi && kh_ref_pkg::instruction_length(pc) == (entry.compressed ? 2 : 4))
                 bank_evidence++;
@@ -452,7 +453,7 @@ module kh_predict_tests
     offline = rows_offline(kh_safety_pkg::ARRAY_BIMODAL, row[0], row[BIMODAL_ROW_WIDTH-1:1]);
     for (int start = 0; start < BTB_START_CLASSES; start++) begin
       logic [BTB_SET_WIDTH-1:0] set;
-      set = btb_set(window + PC_WIDTH'(BTB_START_BYTES * start), window);
+      set = kh_ref_pkg::reference_btb_set(window + PC_WIDTH'(BTB_START_BYTES * start), window);
       offline |= rows_offline(kh_safety_pkg::ARRAY_BTB, set[BTB_BANK_WIDTH-1:0], set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH]);
     end
     return offline;

@@ -417,8 +417,8 @@ module kh_review_predict_tests
       end
     end
     $display("program: window %h (BTB set %0d, tag %h) and the second half of window %h (tag %h), %0d rounds",
-             planted_window, first_half_set(planted_window), btb_tag(planted_window), alias_window,
-             btb_tag(alias_window), ALIAS_ROUNDS);
+             planted_window, first_half_set(planted_window), kh_ref_pkg::reference_btb_tag(planted_window),
+             alias_window, kh_ref_pkg::reference_btb_tag(alias_window), ALIAS_ROUNDS);
   endfunction
 
   // Way of a window read from its first half: a jump at the position to a target off the committed path
@@ -431,7 +431,7 @@ module kh_review_predict_tests
     entry.offset = HALFWORD_INDEX_WIDTH'(position);
     entry.cfi = CFI_JUMP;
     entry.compressed = 1'b0;
-    entry.tag = btb_tag(window);
+    entry.tag = kh_ref_pkg::reference_btb_tag(window);
     entry.target = target[BTB_TARGET_WIDTH:1];
     return entry;
   endfunction

@@ -213,7 +213,7 @@ module kh_review_restart_tests
       kh_bpu_pkg::btb_entry_t entry;
       code = row[CODE_WIDTH*way+:CODE_WIDTH];
       entry = kh_bpu_pkg::btb_entry_t'(code[SECDED_DATA-1:0]);
-      if (!entry.valid || entry.tag != kh_bpu_pkg::btb_tag(window_base(pc))) return way;
+      if (!entry.valid || entry.tag != kh_ref_pkg::reference_btb_tag(window_base(pc))) return way;
     end
     return -1;
   endfunction
@@ -231,7 +231,7 @@ module kh_review_restart_tests
       if (tb.restart_tests.ring_landing.exists(trace[oldest]) && tb.backend.position > oldest + 2
           && $urandom_range(99, 0) < 50) begin
         logic [PC_WIDTH-1:0] landing = trace[oldest];
-        int set = int'(kh_bpu_pkg::btb_set(landing, landing));
+        int set = int'(kh_ref_pkg::reference_btb_set(landing, landing));
         kh_ram_registry_pkg::ram_handle ram;
         kh_ram_registry_pkg::word_t row;
         int way;
@@ -261,7 +261,7 @@ module kh_review_restart_tests
       @(negedge clk);
       if (tb.be_ifu_redirect_valid === 1'b1 && tb.be_ifu_redirect.target_fault != TARGET_FAULT_NONE) begin
         logic [PC_WIDTH-1:0] target = tb.be_ifu_redirect.target;
-        int set = int'(kh_bpu_pkg::btb_set(target, target));
+        int set = int'(kh_ref_pkg::reference_btb_set(target, target));
         kh_ram_registry_pkg::ram_handle ram;
         kh_ram_registry_pkg::word_t row;
         int way;

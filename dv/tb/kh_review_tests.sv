@@ -247,7 +247,7 @@ module kh_review_tests
       if (hot_starts.size() == 0) break;
       begin
         logic [PC_WIDTH-1:0] start = hot_starts[$urandom_range(hot_starts.size() - 1, 0)];
-        set = int'(kh_bpu_pkg::btb_set(start, start));
+        set = int'(kh_ref_pkg::reference_btb_set(start, start));
       end
       if (set != avoid) return set;
     end

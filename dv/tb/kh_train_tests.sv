@@ -300,7 +300,7 @@ module kh_train_tests
     cold_lead = $test$plusargs("cold_windows") ? 2 : 0;
     cold_head = COLD_BASE + (cold_lead > 0 ? 40'h18 : 40'h0);
     first = cold_head + PC_WIDTH'(4 * cold_lead);
-    cold_set = btb_set(first, first);
+    cold_set = kh_ref_pkg::reference_btb_set(first, first);
     for (int k = 0; k < COLD_TRANSFERS; k++) begin
       cold_transfers[k].pc = first + 40'h4 * k;
       cold_transfers[k].cfi = k == COLD_TRANSFERS - 1 ? CFI_BRANCH : CFI_JUMP;
@@ -340,7 +340,7 @@ module kh_train_tests
     cold_lead = 2;
     cold_head = COLD_BASE + 40'h18;
     first = cold_head + PC_WIDTH'(4 * cold_lead);
-    cold_set = btb_set(first, first);
+    cold_set = kh_ref_pkg::reference_btb_set(first, first);
     cold_transfers[0] = '{first, CFI_BRANCH, 1'b0, first + 40'h8};
     cold_transfers[1] = '{first + 40'h8, CFI_JUMP, 1'b1, first + 40'hc};
     cold_transfers[2] = '{first + 40'hc, CFI_BRANCH, 1'b0, cold_head};
@@ -393,7 +393,7 @@ module kh_train_tests
     /*verilator no_inline_task*/
     holders = 0;
     for (int way = 0; way < BTB_WAYS; way++) begin
-      if (ways[way].valid && ways[way].tag == btb_tag(transfer.pc)
+      if (ways[way].valid && ways[way].tag == kh_ref_pkg::reference_btb_tag(transfer.pc)
           && ways[way].offset == transfer.pc[WINDOW_OFFSET_WIDTH-1:1] && ways[way].cfi == transfer.cfi
           && ways[way].compressed == transfer.compressed && ways[way].target == transfer.target[BTB_TARGET_WIDTH:1])
         holders++;
@@ -513,12 +513,12 @@ module kh_train_tests
     entry.valid = 1'b1;
     entry.offset = pc[WINDOW_OFFSET_WIDTH-1:1];
     entry.cfi = cfi;
-    entry.tag = btb_tag(pc);
+    entry.tag = kh_ref_pkg::reference_btb_tag(pc);
     entry.target = target[BTB_TARGET_WIDTH:1];
     for (int start = 0; start < BTB_START_CLASSES; start++) begin
       logic [BTB_SET_WIDTH-1:0] set;
       logic [BTB_ROW_WIDTH-1:0] row;
-      set = btb_set(window_base(pc) + PC_WIDTH'(BTB_START_BYTES * start), pc);
+      set = kh_ref_pkg::reference_btb_set(window_base(pc) + PC_WIDTH'(BTB_START_BYTES * start), pc);
       case (set % 4)
         0: row = tb.dut.u_bpu.u_btb.g_bank[0].u_ram.peek(set / 4);
         1: row = tb.dut.u_bpu.u_btb.g_bank[1].u_ram.peek(set / 4);
@@ -608,7 +608,8 @@ module kh_train_tests
         bimodal_slot_t stored;
         stored = word[3*slot+:3];
         checked_bimodal++;
-        if (stored.counter !== expected_bimodal[row][slot] || stored.parity !== bimodal_parity(stored.counter))
+        if (stored.counter !== expected_bimodal[row][slot]
+            || stored.parity !== kh_ref_pkg::even_parity(stored.counter))
           mismatch($sformatf("bimodal row %0d slot %0d holds %b, expected counter %0d", row, slot, stored,
                              expected_bimodal[row][slot]));
       end
@@ -622,7 +623,8 @@ module kh_train_tests
           stored = word[16*slot+:16];
           checked_tage++;
           if (expected_tage[t][index][slot].valid) allocated_tage++;
-          if (stored.data !== expected_tage[t][index][slot] || stored.parity !== tage_parity(stored.data))
+          if (stored.data !== expected_tage[t][index][slot]
+              || stored.parity !== kh_ref_pkg::even_parity(stored.data))
             mismatch($sformatf("tagged table %0d row %0d slot %0d holds %h, expected %h", t + 1, index, slot,
                                stored, expected_tage[t][index][slot]));
         end
@@ -632,7 +634,8 @@ module kh_train_tests
       itc_entry_t stored;
       stored = itc_word(index);
       checked_itc++;
-      if (stored.data !== expected_itc[index] || stored.parity !== itc_parity(stored.data))
+      if (stored.data !== expected_itc[index]
+          || stored.parity !== kh_ref_pkg::even_parity(stored.data))
         mismatch($sformatf("ITC entry %0d holds %h, expected %h", index, stored, expected_itc[index]));
     end
   endfunction

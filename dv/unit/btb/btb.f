@@ -1,5 +1,6 @@
 -f dv/ram/ram_models.f
 rtl/pkg/kh_pkg.sv
+dv/model/kh_ref_pkg.sv
 rtl/pkg/kh_bpu_pkg.sv
 rtl/pkg/kh_safety_pkg.sv
 rtl/pkg/kh_ecc_pkg.sv

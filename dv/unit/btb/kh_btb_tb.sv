@@ -253,7 +253,8 @@ module tb;
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] window;
     window = pool_window(index);
-    return btb_set(window + PC_WIDTH'(BTB_START_BYTES * $urandom_range(BTB_START_CLASSES - 1, 0)), window);
+    return kh_ref_pkg::reference_btb_set(
+        window + PC_WIDTH'(BTB_START_BYTES * $urandom_range(BTB_START_CLASSES - 1, 0)), window);
   endfunction
 
   function automatic btb_entry_t random_entry(logic [PC_WIDTH-1:0] window);
@@ -262,7 +263,7 @@ module tb;
     entry = btb_entry_t'({$urandom, $urandom});
     entry.valid = $urandom_range(3, 0) != 0;
     entry.cfi = cfi_kind_e'($urandom_range(6, 1));
-    if ($urandom_range(3, 0) != 0) entry.tag = btb_tag(window);
+    if ($urandom_range(3, 0) != 0) entry.tag = kh_ref_pkg::reference_btb_tag(window);
     return entry;
   endfunction
 
@@ -278,13 +279,15 @@ module tb;
   function automatic void fill_table();
     /*verilator no_inline_task*/
     for (int unsigned set = 0; set < BTB_SETS; set++) begin
-      memory[set] = random_row(POOL_BASE + PC_WIDTH'((set - btb_set(POOL_BASE, POOL_BASE)) * WINDOW_BYTES));
+      memory[set] = random_row(
+          POOL_BASE + PC_WIDTH'((set - kh_ref_pkg::reference_btb_set(POOL_BASE, POOL_BASE)) * WINDOW_BYTES));
       bank_poke(set % BTB_BANKS, set / BTB_BANKS, memory[set]);
     end
     for (int unsigned index = 0; index <= POOL_WINDOWS; index++) begin
       for (int unsigned start = 1; start < BTB_START_CLASSES; start++) begin
         int unsigned set;
-        set = btb_set(pool_window(index) + PC_WIDTH'(BTB_START_BYTES * start), pool_window(index));
+        set = kh_ref_pkg::reference_btb_set(pool_window(index) + PC_WIDTH'(BTB_START_BYTES * start),
+                                            pool_window(index));
         memory[set] = random_row(pool_window(index));
         bank_poke(set % BTB_BANKS, set / BTB_BANKS, memory[set]);
       end
@@ -385,8 +388,9 @@ module tb;
       end
     end
 
-    lookup_set[0] = btb_set(lookup_pc, lookup_pc);
-    lookup_set[1] = btb_set(lookup_pc, window_base(lookup_pc) + PC_WIDTH'(WINDOW_BYTES));
+    lookup_set[0] = kh_ref_pkg::reference_btb_set(lookup_pc, lookup_pc);
+    lookup_set[1] = kh_ref_pkg::reference_btb_set(lookup_pc,
+                                                  window_base(lookup_pc) + PC_WIDTH'(WINDOW_BYTES));
     lookup_bank   = '0;
     for (int unsigned set = 0; set < 2; set++) begin
       reuse[set] = 0;
@@ -564,8 +568,8 @@ module tb;
         copy_valid[set] = reuse[set] || read[set];
         copy_set[set] = lookup_set[set];
         copy_half = lookup_pc[WINDOW_OFFSET_WIDTH-1];
-        copy_tag[set] = set == 0 ? btb_tag(lookup_pc) :
-            btb_tag(lookup_pc + PC_WIDTH'(WINDOW_BYTES));
+        copy_tag[set] = set == 0 ? kh_ref_pkg::reference_btb_tag(lookup_pc) :
+            kh_ref_pkg::reference_btb_tag(lookup_pc + PC_WIDTH'(WINDOW_BYTES));
         copy_row[set] = new_row[set];
         copy_read[set] = read[set];
       end
@@ -682,7 +686,8 @@ module tb;
       window = pool_window($urandom_range(POOL_WINDOWS, 0));
       update_valid = 1;
       update.force_write = 0;
-      update.set = btb_set(window + PC_WIDTH'(BTB_START_BYTES * $urandom_range(BTB_START_CLASSES - 1, 0)), window);
+      update.set = kh_ref_pkg::reference_btb_set(
+          window + PC_WIDTH'(BTB_START_BYTES * $urandom_range(BTB_START_CLASSES - 1, 0)), window);
       for (int unsigned way = 0; way < BTB_WAYS; way++) update.ways[way] = random_entry(window);
     end
     if (update_valid && !update.force_write && $urandom_range(9, 0) == 0) update.force_write = 1;
@@ -708,7 +713,7 @@ module tb;
     /*verilator no_inline_task*/
     int unsigned set, first;
     @(negedge clk);
-    set = btb_set(pool_window(3), pool_window(3));
+    set = kh_ref_pkg::reference_btb_set(pool_window(3), pool_window(3));
     memory[set] = random_row(pool_window(3));
     bank_poke(set % BTB_BANKS, set / BTB_BANKS, memory[set]);
     first = $urandom_range(CODE_WIDTH - 2, 0);

@@ -298,7 +298,7 @@ module tb;
         fail($sformatf("%s: history %h, checkpoint %h", name, ftq_bpu_repair.ghist, checkpoint));
       end
       for (int unsigned table_index = 0; table_index < TAGE_TABLES; table_index++) begin
-        int unsigned length = tage_history_length(table_index);
+        int unsigned length = kh_ref_pkg::tagged_history_length(table_index + 1);
         int unsigned widths[3] = '{TAGE_INDEX_WIDTH, TAGE_TAG_WIDTH, TAGE_TAG_WIDTH - 1};
         foreach (widths[width_index]) begin
           checks++;

@@ -1,4 +1,5 @@
 rtl/pkg/kh_pkg.sv
+dv/model/kh_ref_pkg.sv
 rtl/pkg/kh_bpu_pkg.sv
 rtl/pkg/kh_safety_pkg.sv
 dv/unit/safety/kh_bist_standin.sv
