@@ -6,8 +6,8 @@ Reference model
 
 The reference model is the SystemVerilog package ``kh_ref_pkg`` in ``dv/model/kh_ref_pkg.sv``. It holds
 the world that the testbench builds around the IFU and tells you, for every committed instruction, the
-uop that the IFU must deliver. Expected values in the testbenches come from this package, never from
-the design.
+uop that the IFU must deliver. Expected values in the testbenches come from this package, except for
+those listed in Values taken from the design below.
 
 The world is static package state that ``world_reset()`` clears. It contains:
 
@@ -80,9 +80,38 @@ An encoding with bits 1:0 equal to 11 is treated as a 32-bit instruction even wh
 so a trap uop for such an encoding carries 32 bits in ``inst`` and ``tval``.
 
 You can run the model's own checks with ``dv/model/ref_selftest.f`` (top ``tb``). The self-test checks
-decode examples, the fault priority and transient behaviour of the world, and, given
-``+kernel_dir=DIR``, that every PC of each kernel trace decodes without a trap and follows the control
-flow of the instruction before it. It fails when ``+kernel_dir`` is missing.
+decode examples, the fault priority and transient behaviour of the world, BTB sets and tags worked
+by hand from the prediction document, and, given ``+kernel_dir=DIR``, that every PC of each kernel
+trace decodes without a trap and follows the control flow of the instruction before it. It fails when
+``+kernel_dir`` is missing.
+
+Predictor sets, tags and parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The package has its own versions of the BTB set and tag functions, of the parity bits of the predictor
+arrays and of the history lengths of the tagged tables (``reference_btb_set``,
+``reference_btb_next_set``, ``reference_btb_tag``, ``even_parity`` and ``tagged_history_length``),
+written from the prediction document (sections Main BTB, Bimodal and tagged tables, Global history,
+Indirect target cache and Return stack). The testbenches take these values from them, and
+``make test-bpu_functions`` compares the design's functions in ``kh_bpu_pkg`` with them.
+
+Values taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These values come from the design's packages:
+
+- The rows and tags of the bimodal table, the tagged tables and the indirect target cache
+  (``bimodal_row``, ``tage_index``, ``tage_tag``, ``itc_index`` and ``itc_tag`` of ``kh_bpu_pkg``).
+  The prediction document gives only bit 0 of the bimodal row and the history length of each table,
+  not the PC bits of a hash or how they meet the folded history, so no independent version can be
+  written. ``kh_train_tests``, ``kh_ecc_tests``, ``kh_override_tests``, ``kh_predict_tests``,
+  ``kh_review_predict_tests``, ``kh_quality_tests`` and ``dv/unit/tage_maint`` use them, and an error
+  in these functions would be in the expected values as well. ``make test-bpu_functions`` checks the
+  bimodal row's bit 0 and that no history bit beyond a table's length changes its row or tag.
+- The SECDED code of a BTB way (``kh_ecc_pkg::secded_encode``), with which the top-level tests plant
+  ways and recognize clean ones. ``make test-ecc`` checks the code against a reference encoder, and the
+  BTB unit testbench compares it with its own code tables.
+- The types, constants and ``window_base`` of ``kh_pkg``, which this package imports as well.
 
 Decoder unit testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -116,6 +145,12 @@ Other unit testbenches
    * - ``align``
      - The aligner against a reference written from ``doc/units/align.rst``: straddlers joined, given
        up and past a taken end, decode remainders at halfword 1 and in a block's second window
+   * - ``bpu_functions``
+     - The set, tag, parity and history-length functions of ``kh_bpu_pkg`` against those of the
+       reference model, with the BTB set of a PC in the start window, in the next window and in any
+       other window. Of the direction and ITC hashes it checks bit 0 of the bimodal row and that no
+       history bit beyond a table's length changes its row or tag. It fails on the set of a PC in
+       another window, which is a known issue
    * - ``history_repair``
      - The FTQ's history repair against a reference history for every combination of two conditional
        slots, the folded histories of the four tagged tables and the indirect target cache, and the
