@@ -423,26 +423,21 @@ Maintenance and retirement meet the forwarded BTB rows as follows.
   content in the copy is written back but never looked up.
 - A dropped write survives only through a training of its set in the next stage, as described
   above. A training two or more stages later starts from an older copy or the stored row, and the
-  dropped allocation is lost until the next redirect at that transfer, as ``btb_drop_count`` shows.
+  dropped allocation is lost until the next redirect at that transfer, as the BTB queue's
+  ``queue_drop_count`` shows.
 
 .. list-table:: Training counters (32 bits, reset to zero, wrapping)
    :header-rows: 1
    :widths: 30 70
 
-   * - Net in ``u_ftq``
+   * - Net
      - Counts
-   * - ``btb_drop_count``
-     - BTB writes dropped on a full queue
-   * - ``bimodal_drop_count``
-     - Bimodal writes dropped on a full queue
-   * - ``tage_drop_count[0]`` to ``[3]``
-     - Writes to tagged tables 1 to 4 dropped on a full queue
-   * - ``itc_drop_count``
-     - ITC writes dropped on a full queue
-   * - ``btb_force_count``
+   * - ``queue_drop_count`` of each training queue under ``u_ftq.u_train`` (``u_btb.u_btb_queue``,
+       ``u_bimodal_queue``, ``g_tage_queue[0].u_tage_queue`` to ``[3]``, ``u_itc_queue``)
+     - Writes dropped on a full queue
+   * - ``u_ftq.u_train.u_btb.btb_force_count``
      - BTB writes taken with ``force_write`` set
-   * - ``btb_evict_count``, ``bimodal_evict_count``, ``tage_evict_count[0]`` to ``[3]``,
-       ``itc_evict_count``
+   * - ``queue_evict_count`` of each training queue (zero in a queue without merging)
      - Live recent writes replaced in a full file
 
 Timing
@@ -611,9 +606,13 @@ Redirect refill
 
 A redirect whose target line is in the micro-op cache reaches rename 8 cycles after
 ``be_ifu_redirect_valid``, for a mispredict, a flush and a decoder redirect alike and at every target
-offset (``make run-test TEST=redirect_latency``). A target that misses in the cache takes 16 cycles
-with an iTLB and an L1I of latency 1, and 20 when its first instruction straddles two windows. Four
-parts make up the refill:
+offset, a 32-bit instruction at halfword 15 included. A target that misses in the cache takes 16
+cycles with an iTLB and an L1I of latency 1. When its first instruction straddles two windows, it
+takes 20 cycles if the first block after the redirect ends at the window end, because the second
+half of the instruction comes with the window of the next block. A block that runs into the next
+window requests both windows, and a mispredict to such a straddler took 17 cycles. These figures
+were measured with ``make run-test TEST=redirect_latency`` at ``25d3d2a``. Four parts make up the
+refill:
 
 1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
    restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
