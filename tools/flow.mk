@@ -14,10 +14,15 @@ sim_compile     = $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --lint-only
 # $(call sim_random_start,SEED,MODULE): random start state of every register in MODULE
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
-# Error lines of a run: every $error, $fatal and failed assertion prints one line that begins with
-# ERROR: or FATAL:, and the run then exits with status 1
-sim_error_line  := ^(ERROR|FATAL):
+# Error lines of a run. Every $error, $fatal and failed assertion prints a line that begins with
+# ERROR: or FATAL:, while a run-time error of the simulator itself (a failed $cast, an access through
+# a null handle) prints FILE:LINE: error: with no tag in front. Either makes the run exit with status 1.
+sim_error_line  := ^(ERROR|FATAL):|^[^[:space:]:]+:[0-9]+: error:
 sim_fail_status := 1
+
+# The testbench's own failure line, from fail() in dv/tb/kh_tb_pkg.sv, which holds that file's only
+# $error; the group is the message after the marker
+sim_failure_line := ^ERROR: dv/tb/kh_tb_pkg\.sv:[0-9]+: test failure: (.*)
 
 # Samples of those error lines, from which make verdict-check plants its logs
 sim_error_samples := tools/sim_error_lines.txt
