@@ -37,7 +37,8 @@ TOP_RESULTS   := $(TOP_TESTS:%=$(TEST_DIR)/%.result)
 
 # The summary checks that every known-issue line naming one of these tests has a pin
 TEST_NAMES    := $(TOP_TESTS) $(UNIT_TESTS:%=unit_%) unit_ref_model
-TEST_SUMMARY  := scripts/test_summary.py --known $(KNOWN_ISSUES) --tests '$(TEST_NAMES)'
+TEST_SUMMARY  := scripts/test_summary.py --known $(KNOWN_ISSUES) --tests '$(TEST_NAMES)' \
+                 --failure-line '$(sim_failure_line)'
 
 .PHONY: help lint lint-verilator lint-slang elab test unit-tests top-tests run-test compile-test \
         kernels check-lists check-test-list verdict-check mutants mutants-ci mutants-draw mutants-equiv \
@@ -170,7 +171,9 @@ check-test-list:
 verdict-check:
 	@python3 scripts/verdict_check.py --known $(KNOWN_ISSUES) \
 	  --sim-errors '$(sim_error_line)' --sim-fail-status $(sim_fail_status) --sim-samples $(sim_error_samples) \
-	  --cov-errors '$(COV_ERROR_LINE)' --cov-fail-status $(COV_FAIL_STATUS) --cov-samples $(COV_ERROR_SAMPLES)
+	  --sim-failure-line '$(sim_failure_line)' \
+	  --cov-errors '$(COV_ERROR_LINE)' --cov-fail-status $(COV_FAIL_STATUS) --cov-samples $(COV_ERROR_SAMPLES) \
+	  --cov-failure-line '$(COV_FAILURE_LINE)'
 
 unit-tests: $(UNIT_RESULTS)
 	@$(TEST_SUMMARY) $^
@@ -460,7 +463,8 @@ $(NETLIST_DIR)/%.result: $(NETLIST_DIR)/netlist.f FORCE | $(KERNEL_DIR)/.built
 
 netlist-sim: netlist-synth
 	@$(MAKE) --no-print-directory $(NETLIST_TESTS:%=$(NETLIST_DIR)/%.result)
-	@scripts/test_summary.py --known $(KNOWN_ISSUES) $(NETLIST_TESTS:%=$(NETLIST_DIR)/%.result)
+	@scripts/test_summary.py --known $(KNOWN_ISSUES) --failure-line '$(sim_failure_line)' \
+	  $(NETLIST_TESTS:%=$(NETLIST_DIR)/%.result)
 
 # Deliberate test bug on a copy of the netlist: the register behind one control output loses its
 # reset and holds its power-up value, and the reset test must fail on that output

@@ -8,7 +8,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from pinned_failures import judge, read_failures, split_pins, unseen_pins
+from pinned_failures import failure_form, judge, read_failures, split_pins, unseen_pins
 
 SIMULATION_ONLY_OPEN = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
 SYNTHESIS_ONLY_OPEN = re.compile(r"^\s*`ifdef\s+SYNTHESIS\b")
@@ -234,6 +234,9 @@ def main():
     parser.add_argument("--exclusions", required=True, help="exclusion file")
     parser.add_argument("--known", required=True, help="known-issue list")
     parser.add_argument("--tests", required=True, help="tests that Verilator skips or is known to fail")
+    parser.add_argument("--failure-line", required=True,
+                        help="the testbench's own failure line in a Verilator run (regular expression whose one "
+                        "group is the message)")
     parser.add_argument("--cover-module", default="kh_cover_points", help="module of the test-plan cover points")
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
@@ -250,6 +253,10 @@ def main():
     try:
         rtl_files = [source for source in read_file_list(args.rtl_list) if source.endswith(".sv")]
         check_pragmas(rtl_files)
+        try:
+            form = failure_form(args.failure_line)
+        except ValueError as error:
+            raise ReportError(str(error))
         exclusions = Exclusions(args.exclusions, rtl_files)
         known = {}
         for name, rest in read_named_list(args.known, 2).items():
@@ -291,12 +298,12 @@ def main():
                     pins, reason = known[name][0], f"known issue of make test: {known[name][1]}"
                 else:
                     pins, reason = None, ""
-                problem = judge(verdict, read_failures(result), pins) if pins is not None else "not listed"
+                problem = judge(verdict, read_failures(result), pins, form) if pins is not None else "not listed"
                 if problem:
                     runs_table.append(("FAIL", name, f": {verdict}" + ("" if problem == "not listed" else
                                                                       f"; listed, but {problem}")))
                     continue
-                unseen = "".join(f" (no failure line matched {pin})" for pin in unseen_pins(read_failures(result), pins))
+                unseen = "".join(f" (no failure line matched {pin})" for pin in unseen_pins(read_failures(result), pins, form))
                 runs_table.append(("KNOWN", name, f": failed as pinned; {reason}{unseen}"))
             path = Path(result).with_suffix(".dat")
             if not path.is_file():

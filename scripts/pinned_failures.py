@@ -3,14 +3,10 @@
 import re
 from pathlib import Path
 
-# The top-level testbench's fail() prints this ahead of its message
-MARKER = "test failure: "
-
 PIN = re.compile(r'(pin|pin-re)="([^"]*)"(?:\s+|$)')
 
 # The verdict of a run that reached the testbench's own TEST FAILED
 ENDED_FAILING = "FAIL printed TEST FAILED"
-
 
 class Pin:
     def __init__(self, kind, text, where):
@@ -44,6 +40,23 @@ def split_pins(text, where):
         text = text[found.end():]
 
 
+def failure_form(pattern):
+    """The testbench's own failure line as a compiled pattern whose one group is the message."""
+    try:
+        form = re.compile(pattern)
+    except re.error as error:
+        raise ValueError(f"failure line {pattern!r} does not compile: {error}")
+    if form.groups != 1:
+        raise ValueError(f"failure line {pattern!r} needs one group, the message")
+    return form
+
+
+def message_of(line, form):
+    """The message of a testbench failure line, or None for any other error line."""
+    found = form.match(line)
+    return found.group(1).strip() if found else None
+
+
 def read_failures(result):
     """Error lines that the run of RESULT printed, or None when they were not recorded."""
     path = Path(result).with_suffix(".failures")
@@ -52,7 +65,7 @@ def read_failures(result):
     return [line.rstrip("\n") for line in path.read_text(errors="replace").splitlines() if line.strip()]
 
 
-def judge(verdict, failures, pins):
+def judge(verdict, failures, pins, form):
     """None when a failing run ended as its pins say, else the reason it did not."""
     if not pins:
         return "listed without a pin"
@@ -63,15 +76,15 @@ def judge(verdict, failures, pins):
     if not failures:
         return "printed TEST FAILED without an error line"
     for line in failures:
-        if MARKER not in line:
-            return f"error line from outside the testbench: {line.strip()}"
-        message = line.split(MARKER, 1)[1].strip()
+        message = message_of(line, form)
+        if message is None:
+            return f"error line other than the testbench's own failure line: {line.strip()}"
         if not any(pin.matches(message) for pin in pins):
             return f"failure that no pin matches: {message}"
     return None
 
 
-def unseen_pins(failures, pins):
+def unseen_pins(failures, pins, form):
     """Pins that no failure line matched."""
-    messages = [line.split(MARKER, 1)[1].strip() for line in failures or [] if MARKER in line]
-    return [pin for pin in pins if not any(pin.matches(message) for message in messages)]
+    messages = [message_of(line, form) for line in failures or []]
+    return [pin for pin in pins if not any(pin.matches(message) for message in messages if message is not None)]

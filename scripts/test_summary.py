@@ -5,7 +5,7 @@ import argparse
 import sys
 from pathlib import Path
 
-from pinned_failures import judge, read_failures, split_pins, unseen_pins
+from pinned_failures import failure_form, judge, read_failures, split_pins, unseen_pins
 
 
 def read_known_issues(path):
@@ -35,8 +35,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--known", type=Path, required=True, help="known-issue list")
     parser.add_argument("--tests", help="names of every test, so that each listed test is checked for a pin")
+    parser.add_argument("--failure-line", required=True,
+                        help="the testbench's own failure line (regular expression whose one group is the message)")
     parser.add_argument("results", nargs="+", type=Path, help="NAME.result files, one per test that must run")
     args = parser.parse_args()
+    try:
+        form = failure_form(args.failure_line)
+    except ValueError as error:
+        parser.error(str(error))
 
     known, list_errors = read_known_issues(args.known)
     if args.tests is not None:
@@ -66,14 +72,14 @@ def main():
         # A listed test fails as known only at its own verdict, with every error line pinned
         pins, reason = known[name]
         failures = read_failures(path)
-        problem = judge(verdict, failures, pins)
+        problem = judge(verdict, failures, pins, form)
         if problem:
             failed += 1
             print(f"FAIL   {name}: {verdict[5:]}; listed as a known issue, but {problem}")
             continue
         known_failed += 1
         print(f"KNOWN  {name}: {len(failures)} failure lines, each as pinned; known issue: {reason}")
-        for pin in unseen_pins(failures, pins):
+        for pin in unseen_pins(failures, pins, form):
             print(f"         (no failure line matched {pin})")
 
     others = [name for name in known if name not in names]

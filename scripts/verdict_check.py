@@ -32,6 +32,7 @@ class Case:
     expected: str
     log: tuple = ()
     test_failed: bool = True
+    after: tuple = ()
     ending: str = "exit"
     known: str = f"{TEST} {PIN} {REASON}"
     verilator: str = ""
@@ -57,6 +58,12 @@ CASES = [
          test_failed=False),
     Case("pinned message and TEST FAILED, then a crash by a signal", "FAIL", (("error", PINNED),),
          ending="signal"),
+    Case("pinned message and TEST FAILED, then a simulator run-time error", "FAIL", (("error", PINNED),),
+         after=(("runtime", ""),)),
+    Case("simulator run-time error in a run that prints TEST PASSED", "FAIL", (("runtime", ""),),
+         test_failed=False),
+    Case("pinned message and the same text after the marker in a checker's error", "FAIL",
+         (("error", PINNED), ("checker", PINNED))),
     Case("pinned message, then no end within the time limit", "FAIL", (("error", PINNED),),
          test_failed=False, ending="hang"),
     Case("pinned message and TEST FAILED, then no end within the time limit", "FAIL", (("error", PINNED),),
@@ -65,7 +72,7 @@ CASES = [
     Case("pin-re matching only the start of the message", "FAIL", (("error", PINNED),),
          known=f'{TEST} pin-re="requirement not met: cache share" {REASON}'),
     Case("pin-re matching only the middle of the message", "FAIL", (("error", PINNED),),
-         known=f'{TEST} pin-re="cache share [0-9.]+%" {REASON}'),
+         known=f'{TEST} pin-re="cache share [0-9]+\\.[0-9]%" {REASON}'),
     Case("pin equal to the start of the message", "FAIL", (("error", PINNED),),
          known=f'{TEST} pin="requirement not met: cache share 35.7%" {REASON}'),
     Case("message pinned for another test", "FAIL", (("error", PINNED),),
@@ -114,7 +121,7 @@ def read_samples(path):
         if not separator:
             raise SystemExit(f"verdict-check: {path}: cannot parse {line!r}")
         samples[kind] = text
-    for kind in ("error", "assertion", "fatal"):
+    for kind in ("error", "assertion", "fatal", "checker", "runtime"):
         if kind not in samples:
             raise SystemExit(f"verdict-check: {path} has no {kind} line")
     return samples
@@ -123,25 +130,27 @@ def read_samples(path):
 class Simulator:
     """How one simulator reports errors, and how its runs end"""
 
-    def __init__(self, label, errors, fail_status, samples):
+    def __init__(self, label, errors, fail_status, samples, failure_line):
         self.label = label
         self.errors = errors
+        self.failure_line = failure_line
         self.fail_status = int(fail_status)
         self.samples = read_samples(samples)
 
     def line(self, kind, message):
         text = self.samples[kind]
-        return text.replace("MESSAGE", MARKER + message if kind == "error" else message)
+        return text.replace("MESSAGE", MARKER + message if kind in ("error", "checker") else message)
 
     # Plant the log and a command that prints it and ends as the case says
     def plant(self, folder, name, case):
         lines = [self.line(kind, message) for kind, message in case.log]
         lines.append(COVER_LINE)
         lines.append("TEST FAILED" if case.test_failed else "TEST PASSED")
+        lines += [self.line(kind, message) for kind, message in case.after]
         if case.ending == "fatal":
             lines = [line for line in lines if not line.startswith("TEST ")]
         (folder / f"{name}.out").write_text("\n".join(lines) + "\n")
-        status = self.fail_status if case.log else 0
+        status = self.fail_status if case.log or case.after else 0
         ending = {"exit": f"exit {status}", "fatal": "exit 1", "signal": "kill -SEGV $$",
                   "hang": "exec sleep 30"}[case.ending]
         script = folder / f"{name}.sh"
@@ -172,7 +181,8 @@ def summary_verdict(simulator, work, case):
     known = work / "known_issues.txt"
     known.write_text("# Planted list\n" + case.known + "\n")
     done = subprocess.run([sys.executable, str(SCRIPTS / "test_summary.py"), "--known", str(known),
-                           "--tests", f"{TEST} {STEADY}", str(results / f"{TEST}.result")],
+                           "--tests", f"{TEST} {STEADY}", "--failure-line", simulator.failure_line,
+                           str(results / f"{TEST}.result")],
                           capture_output=True, text=True)
     if done.stderr.strip():
         return f"crashed: {done.stderr.strip().splitlines()[-1]}", done.stdout + done.stderr
@@ -209,7 +219,8 @@ def coverage_verdict(simulator, work, case):
         (runs / f"{name}.time").write_text("170 180 9.0 1.0\n")
     done = subprocess.run([sys.executable, str(SCRIPTS / "coverage_report.py"), "--rtl-list", "rtl.f",
                            "--exclusions", "exclusions.txt", "--known", "known_issues.txt",
-                           "--tests", "verilator_tests.txt", "--top-tests", f"{TEST} {STEADY}",
+                           "--tests", "verilator_tests.txt", "--failure-line", simulator.failure_line,
+                           "--top-tests", f"{TEST} {STEADY}",
                            "--test-list", "tests.txt", "--build-times", "top.build.time",
                            "--results", f"runs/{TEST}.result", f"runs/{STEADY}.result"],
                           cwd=work, capture_output=True, text=True)
@@ -234,14 +245,18 @@ def main():
     parser.add_argument("--sim-errors", required=True, help="error line of the simulator of make test (ERE)")
     parser.add_argument("--sim-fail-status", required=True, help="its exit status after an error")
     parser.add_argument("--sim-samples", required=True, help="its error lines, one of each kind")
+    parser.add_argument("--sim-failure-line", required=True, help="its form of the testbench's own failure line")
     parser.add_argument("--cov-errors", required=True, help="error line of the Verilator runs of make coverage")
     parser.add_argument("--cov-fail-status", required=True, help="their exit status after an error")
     parser.add_argument("--cov-samples", required=True, help="their error lines, one of each kind")
+    parser.add_argument("--cov-failure-line", required=True, help="their form of the testbench's own failure line")
     parser.add_argument("--keep", help="keep the planted runs in this folder")
     args = parser.parse_args()
 
-    simulators = {"test": Simulator("make test", args.sim_errors, args.sim_fail_status, args.sim_samples),
-                  "coverage": Simulator("make coverage", args.cov_errors, args.cov_fail_status, args.cov_samples)}
+    simulators = {"test": Simulator("make test", args.sim_errors, args.sim_fail_status, args.sim_samples,
+                                    args.sim_failure_line),
+                  "coverage": Simulator("make coverage", args.cov_errors, args.cov_fail_status, args.cov_samples,
+                                        args.cov_failure_line)}
     judges = {"test": summary_verdict, "coverage": coverage_verdict}
     listed = listed_issues(args.known)
     failures = []

@@ -76,7 +76,11 @@ coverage-build: $(COV_BUILDS:%=$(COV_DIR)/%/Vtb)
 # Verilator stops at the first error unless its error limit is raised. A run goes on to the
 # testbench's own verdict instead, as in make test, so that every failure prints its line and the
 # known-failure pins see them all; the run then exits 0, and run_test.sh fails it on its error lines.
+# Verilator prints its own run-time errors, such as a failed $cast or a null handle, as %Error lines
+# too. The testbench's own failure line is the $error of fail() in kh_tb_pkg.sv, whose scope Verilator
+# names, and the group is the message after the marker.
 COV_ERROR_LINE := %(Error|Fatal)
+COV_FAILURE_LINE := ^\[[0-9]+\] %Error: kh_tb_pkg\.sv:[0-9]+: Assertion failed in kh_tb_pkg\.fail: test failure: (.*)
 COV_FAIL_STATUS := 0
 COV_ERROR_SAMPLES := dv/coverage/verilator_error_lines.txt
 COV_ERROR_LIMIT := 100000
@@ -115,7 +119,7 @@ COV_SIM_RUNS   ?= 1
 coverage: check-test-list $(COV_RESULTS) $(if $(filter 1,$(COV_SIM_RUNS)),$(TOP_RESULTS))
 	@status=0; \
 	python3 scripts/coverage_report.py --rtl-list $(RTL_LIST) --exclusions $(COV_EXCLUSIONS) \
-	  --known $(KNOWN_ISSUES) --tests $(COV_TESTS) --missed $(COV_DIR)/missed.txt \
+	  --known $(KNOWN_ISSUES) --tests $(COV_TESTS) --failure-line '$(COV_FAILURE_LINE)' --missed $(COV_DIR)/missed.txt \
 	  --top-tests '$(TOP_TESTS)' --test-list $(TEST_LIST) --build-times $(COV_BUILDS:%=$(COV_DIR)/%.build.time) \
 	  --cover-logs $(TOP_RESULTS:.result=.log) --results $(COV_RESULTS) > $(COV_DIR)/report.txt || status=$$?; \
 	cat $(COV_DIR)/report.txt; exit $$status
