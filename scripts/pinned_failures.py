@@ -8,6 +8,29 @@ PIN = re.compile(r'(pin|pin-re)="([^"]*)"(?:\s+|$)')
 # The verdict of a run that reached the testbench's own TEST FAILED
 ENDED_FAILING = "FAIL printed TEST FAILED"
 
+# Pieces that a pin-re may be built of: a digit class with an optional count (\d+, [0-9]{1,3},
+# [0-3]), a choice of literal numbers such as (4|2), an escaped character and a plain one. Anything
+# else, such as . or .* or \w, could match a message other than the one that the test is known to
+# print, so it is refused.
+DIGIT_CLASS = r"(?:\\d|\[[0-9]-[0-9]\])(?:\+|\{[0-9]+(?:,[0-9]+)?\})?"
+NUMBER = r"[0-9]+(?:\\\.[0-9]+)?"
+NUMBER_CHOICE = rf"\((?:\?:)?{NUMBER}(?:\|{NUMBER})+\)"
+ESCAPED = r"\\[^A-Za-z0-9]"
+PLAIN = r"[^\\.^$*+?{}\[\]|()]"
+PIN_RE_PIECE = re.compile(f"{DIGIT_CLASS}|{NUMBER_CHOICE}|{ESCAPED}|{PLAIN}")
+
+
+def check_pin_re(text, where):
+    position = 0
+    while position < len(text):
+        piece = PIN_RE_PIECE.match(text, position)
+        if not piece:
+            raise ValueError(f"{where}: pin-re refused at {text[position:position + 16]!r}: a pin-re may hold "
+                             "only literal text, digit classes such as \\d+ or [0-9]{1,3} and choices of "
+                             "literal numbers such as (4|2)")
+        position = piece.end()
+
+
 class Pin:
     def __init__(self, kind, text, where):
         if not text:
@@ -15,6 +38,7 @@ class Pin:
         self.kind = kind
         self.text = text
         if kind == "pin-re":
+            check_pin_re(text, where)
             try:
                 self.pattern = re.compile(text)
             except re.error as error:

@@ -73,6 +73,10 @@ CASES = [
          known=f'{TEST} pin-re="requirement not met: cache share" {REASON}'),
     Case("pin-re matching only the middle of the message", "FAIL", (("error", PINNED),),
          known=f'{TEST} pin-re="cache share [0-9]+\\.[0-9]%" {REASON}'),
+    Case("pin-re with choices of literal numbers", "KNOWN", (("error", COUNTED),),
+         known=f'{TEST} pin-re="requirement not met: (4|64) of (174|1194) ways followed" {REASON}'),
+    Case("pin-re of any text and another message", "FAIL", (("error", OTHER),),
+         known=f'{TEST} pin-re=".*" {REASON}', paths=("test",)),
     Case("pin equal to the start of the message", "FAIL", (("error", PINNED),),
          known=f'{TEST} pin="requirement not met: cache share 35.7%" {REASON}'),
     Case("message pinned for another test", "FAIL", (("error", PINNED),),
@@ -90,6 +94,13 @@ CASES = [
     Case("pin on a name that is no test beside a pinned failure", "REFUSED", (("error", PINNED),),
          known=f"{TEST} {PIN} {REASON}\n{GONE} {PIN} {REASON}", paths=("test",),
          refusal=f"{GONE} has a pin but names no test"),
+
+    # Pins that could match more than the known message
+    Case("pin-re of any text", "REFUSED", test_failed=False, known=f'{TEST} pin-re=".*" {REASON}',
+         refusal="pin-re refused at '.*'"),
+    Case("pin-re with a choice of text", "REFUSED", test_failed=False,
+         known=f'{TEST} pin-re="requirement not met: (64|all) of 1194 ways followed" {REASON}',
+         refusal="pin-re refused at '(64|all)"),
 
     # Verilator's own list of failing tests
     Case("fails line: pinned message", "KNOWN", (("error", PINNED),), known="",
