@@ -221,13 +221,21 @@ Test verdicts and known failures
 --------------------------------
 
 ``scripts/run_test.sh`` runs each test under a time limit and writes three files into the result
-folder (``build/test`` for ``make test``): the verdict in ``NAME.result``, every error line that the
-simulator printed in ``NAME.failures``, and the output in ``NAME.log``. A run passes when it exits 0
-within the limit and prints ``TEST PASSED`` and no error line. The testbench's ``fail()`` prints
-each failed check as an error whose message follows the marker ``test failure:``, so every failure
-has a line of its own. A failed assertion of a bound checker, a ``$fatal`` and any other ``$error``
-print error lines without the marker. The simulator's error line and its exit status after an error
-are set in ``tools/flow.mk``.
+folder (``build/test`` for ``make test``): the verdict in ``NAME.result``, the log's error lines in
+``NAME.failures``, and the output in ``NAME.log``. An error line is a line that matches the
+simulator's error-line pattern (``sim_error_line`` in ``tools/flow.mk`` for ``make test``,
+``COV_ERROR_LINE`` in ``dv/coverage/coverage.mk`` for the Verilator runs). Each ``$error``,
+``$fatal``, failed assertion and run-time error of the simulator, such as a failed ``$cast`` or an
+access through a null handle, prints one. ``NAME.failures`` holds only the matching lines, so it
+misses any further line of a message and any error that the simulator prints in a form that the
+pattern does not know. A run passes when it exits 0 within the limit and prints ``TEST PASSED``, no
+``TEST FAILED`` and no error line.
+
+The testbench reports each failed check through ``fail()`` in ``dv/tb/kh_tb_pkg.sv``, whose
+``$error`` prints the message after the marker ``test failure:``. That line, in the form that the
+simulator gives it (``sim_failure_line`` and ``COV_FAILURE_LINE``), is the testbench's own failure
+line. Every other error line counts against the run, even one that carries the marker, such as a
+bound checker's ``$error``.
 
 A test that fails on a known issue stays in the test list and gets a line in
 ``dv/tests/known_issues.txt``, with one or more pins after its name and then the reason:
@@ -236,16 +244,21 @@ A test that fails on a known issue stays in the test list and gets a line in
 Pin                 Matches
 ==================  ==============================================================================
 ``pin="TEXT"``      a failure message equal to the text
-``pin-re="REGEX"``  a failure message that the Python regular expression matches as a whole, for
-                    a message that carries a count
+``pin-re="REGEX"``  a failure message that the Python regular expression matches as a whole
 ==================  ==============================================================================
 
+A pin names the exact message that the test is known to print. Where the two simulators print
+different figures, the line holds one pin for each message. A ``pin-re`` may hold only literal text
+(with metacharacters escaped), digit classes (``\d`` or a range such as ``[0-9]`` or ``[0-3]``,
+alone or followed by ``+`` or a count such as ``{1,3}``) and choices of literal numbers such as
+``(4|2)``. The summary refuses any other ``pin-re`` and fails, as it does for a line that names a
+test without a pin and for a pin on a name that is no test.
+
 ``scripts/test_summary.py`` reports a listed test that fails as ``KNOWN``, which does not fail
-``make test``, only when the run ended at the testbench's own ``TEST FAILED`` and a pin matches every
-one of its error lines. A time-out, a crash, any other exit status, an error line without the
-marker and a message that no pin matches each make it ``FAIL``. A line of the list that names a test
-but has no pin fails the summary, and so does a pin on a name that is no test. A listed test that
-passes is reported with a note, so that you can remove its line.
+``make test``, only when the run ended at the testbench's own ``TEST FAILED`` and every error line
+is a testbench failure line whose message a pin matches. Any other failure of the test makes it
+``FAIL``. ``make coverage`` judges its Verilator runs by the same rules. A listed test that passes
+is reported with a note, so that you can remove its line.
 
 A shortfall of a test's own stimulus or of a performance figure is checked last in the test, with a
 message that names what was measured. The test's checks of correctness, such as the reference model
@@ -257,14 +270,18 @@ logs of both simulators, each with error lines as the simulator prints them
 (``tools/sim_error_lines.txt`` and ``dv/coverage/verilator_error_lines.txt``), passes them through
 ``run_test.sh`` and then through the summary or the coverage report with planted lists, and compares
 each verdict with the one that the rules above give. The cases cover a pinned failure, another or an
-extra message, a failed assertion, a ``$fatal``, a run without ``TEST FAILED``, a crash, a time-out,
-a pin that matches only part of a message, a listed test without a pin, a pin on a name that is no
-test, and the ``fails`` lines of ``dv/coverage/verilator_tests.txt``. A case that shows a script
-letting a failure pass would be marked with its known issue and reported as a gap, which does not
-fail the target while that issue stays listed. No case is marked so. On copies of ``scripts/`` with
-deliberate test bugs the check failed for each bug that changes a verdict: a ``pin-re`` searched
-instead of matched whole, error lines without the marker skipped, any ending of a run taken as the
-test's own verdict, and the check for a pin on a name that is no test left out.
+extra message, a failed assertion, a ``$fatal``, a checker's error that carries the pinned message,
+a run-time error of the simulator after ``TEST FAILED`` or in a passing run, a run without
+``TEST FAILED``, a crash, a time-out, a pin that matches only part of a message, a ``pin-re`` of any text
+or with a choice of text, a listed test without a pin, a pin on a name that is no test, and the
+``fails`` lines of ``dv/coverage/verilator_tests.txt``. A case that shows a script letting a failure
+pass would be marked with its known issue and reported as a gap, which does not fail the target
+while that issue stays listed. No case is marked so. On copies of ``scripts/`` with deliberate test
+bugs the check failed for each bug that changes a verdict: a ``pin-re`` searched instead of matched
+whole, error lines other than the testbench's failure line skipped, any ending of a run taken as the
+test's own verdict, the check for a pin on a name that is no test left out, the marker taken from
+any error line, the ``pin-re`` check left out, and an error-line pattern of ``make test`` without
+the run-time errors.
 
 Seed soak
 ---------
