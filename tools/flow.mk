@@ -20,9 +20,10 @@ sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 sim_error_line  := ^(ERROR|FATAL):|^[^[:space:]:]+:[0-9]+: error:
 sim_fail_status := 1
 
-# The testbench's own failure line, from fail() in dv/tb/kh_tb_pkg.sv, which holds that file's only
-# $error; the group is the message after the marker
-sim_failure_line := ^ERROR: dv/tb/kh_tb_pkg\.sv:[0-9]+: test failure: (.*)
+# A testbench's own failure line, from the $error of fail() in dv/tb/kh_tb_pkg.sv or in a unit
+# testbench under dv/, which alone print the marker; a checker under rtl/ never matches. The group
+# is the message after the marker.
+sim_failure_line := ^ERROR: dv/\S+\.sv:[0-9]+: test failure: (.*)
 
 # Samples of those error lines, from which make verdict-check plants its logs
 sim_error_samples := tools/sim_error_lines.txt
