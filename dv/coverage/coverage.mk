@@ -77,10 +77,11 @@ coverage-build: $(COV_BUILDS:%=$(COV_DIR)/%/Vtb)
 # testbench's own verdict instead, as in make test, so that every failure prints its line and the
 # known-failure pins see them all; the run then exits 0, and run_test.sh fails it on its error lines.
 # Verilator prints its own run-time errors, such as a failed $cast or a null handle, as %Error lines
-# too. The testbench's own failure line is the $error of fail() in kh_tb_pkg.sv, whose scope Verilator
-# names, and the group is the message after the marker.
+# too. A testbench's own failure line is the $error of fail() in kh_tb_pkg.sv or in a unit
+# testbench (a file ending in _tb.sv), whose scope Verilator names, and the group is the message
+# after the marker.
 COV_ERROR_LINE := %(Error|Fatal)
-COV_FAILURE_LINE := ^\[[0-9]+\] %Error: kh_tb_pkg\.sv:[0-9]+: Assertion failed in kh_tb_pkg\.fail: test failure: (.*)
+COV_FAILURE_LINE := ^\[[0-9]+\] %Error: (?:kh_tb_pkg\.sv:[0-9]+: Assertion failed in kh_tb_pkg|\S+_tb\.sv:[0-9]+: Assertion failed in tb)\.fail: test failure: (.*)
 COV_FAIL_STATUS := 0
 COV_ERROR_SAMPLES := dv/coverage/verilator_error_lines.txt
 COV_ERROR_LIMIT := 100000
