@@ -265,10 +265,11 @@ misses any further line of a message and any error that the simulator prints in 
 pattern does not know. A run passes when it exits 0 within the limit and prints ``TEST PASSED``, no
 ``TEST FAILED`` and no error line.
 
-The testbench reports each failed check through ``fail()`` in ``dv/tb/kh_tb_pkg.sv``, whose
-``$error`` prints the message after the marker ``test failure:``. That line, in the form that the
-simulator gives it (``sim_failure_line`` and ``COV_FAILURE_LINE``), is the testbench's own failure
-line. Every other error line counts against the run, even one that carries the marker, such as a
+The top-level testbench reports each failed check through ``fail()`` in ``dv/tb/kh_tb_pkg.sv``, and
+a unit testbench that uses pins through its own ``fail()``. Their ``$error`` prints the message
+after the marker ``test failure:``. That line, in the form that the simulator gives it
+(``sim_failure_line`` and ``COV_FAILURE_LINE``, which take it only from a file under ``dv/``), is
+the testbench's own failure line. Every other error line counts against the run, even one that carries the marker, such as a
 bound checker's ``$error``.
 
 A test that fails on a known issue stays in the test list and gets a line in
