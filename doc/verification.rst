@@ -268,7 +268,7 @@ pattern does not know. A run passes when it exits 0 within the limit and prints 
 The top-level testbench reports each failed check through ``fail()`` in ``dv/tb/kh_tb_pkg.sv``, and
 a unit testbench that uses pins through its own ``fail()``. Their ``$error`` prints the message
 after the marker ``test failure:``. That line, in the form that the simulator gives it
-(``sim_failure_line`` and ``COV_FAILURE_LINE``, which take it only from a file under ``dv/``), is
+(``sim_failure_line`` and ``COV_FAILURE_LINE``, which take it only from the testbench files), is
 the testbench's own failure line. Every other error line counts against the run, even one that carries the marker, such as a
 bound checker's ``$error``.
 
