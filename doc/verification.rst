@@ -836,37 +836,34 @@ Coverage in CI
 CI ends with ``make -jN coverage lint elab test``, where N is the machine's core count, so a line or
 branch figure below 90 %, a cover point that is never hit and not listed, a failing run that no pin
 matches, a missing data or time file and a line that the report cannot parse each fail CI. The
-requirements aim at half an hour for the whole of CI.
+specification aims at half an hour for the whole of CI.
 
-A whole run of ``.ci/run`` in a fresh clone of commit ``b81183f``, with an empty HOME and no other
-jobs on the 8-core machine, passed in 1,838 s, 38 s over that aim (``dv/tests/known_issues.txt``,
-``ci_duration``). That tree had 151 top-level tests, so 164 Verilator runs. The current test list
-has 173 (186 Verilator runs), and ``.ci/run`` now also runs ``make verdict-check`` and the check of
-the layout port budgets, so the figure is not that of the current CI, which has not been timed. The
-long top-level runs start first (``COV_LONG_RUNS`` in ``dv/coverage/coverage.mk``), so that none of
-them is left running alone at the end.
+A whole run of ``.ci/run`` in a fresh clone of commit ``72be631``, with an empty HOME and no other
+jobs on the 8-core machine, passed in 2,056 s, 256 s over that aim (``dv/tests/known_issues.txt``,
+``ci_duration``). The long top-level runs start first (``COV_LONG_RUNS`` in
+``dv/coverage/coverage.mk``), so that none of them is left running alone at the end.
 
-.. list-table:: The run of ``.ci/run`` on commit ``b81183f``
+.. list-table:: The run of ``.ci/run`` on commit ``72be631``
    :header-rows: 1
    :widths: 52 24 24
 
    * - Step
      - Wall time
      - CPU time
-   * - Package check, kernels, ``make mutants-ci`` and ``make formal``
-     - 139 s
+   * - Package check, verdict and budget checks, kernels, ``make mutants-ci`` and ``make formal``
+     - 297 s
      - not measured
    * - ``make -j8 coverage lint elab test``
-     - 1,699 s
+     - 1,759 s
      - not measured
-   * - Verilator builds (16), first start to last end
-     - 380 s
-     - 1,003 s
-   * - Verilator runs (164), first start to last end
-     - 1,593 s
-     - 8,605 s
+   * - Verilator builds (17), first start to last end
+     - 496 s
+     - 1,285 s
+   * - Verilator runs (187), first start to last end
+     - 1,621 s
+     - 7,952 s
    * - Whole run
-     - 1,838 s
+     - 2,056 s
      - not measured
 
 The build and run rows come from the build and run time files that the coverage report reads
