@@ -646,8 +646,11 @@ and ``cache_follows``), skips lines that the cache already holds and gives the m
 of a stopped hit a place in the fill queue was reviewed twice from its description, first as
 proposed (U1 to U5) and then with the short-line rules and the first mends (U6 to U14). Neither
 review read the RTL. The built design is described in ``doc/units/fetch.rst`` (Routing) and
-``doc/units/uop_cache.rst`` (Fill and replacement). ``hot_loop_100_*``, ``loop_shape_nest_*`` and
-``loop_shape_errors_*`` fail without the change and pass with it.
+``doc/units/uop_cache.rst`` (Fill and replacement). ``hot_loop_100_1``, ``loop_shape_nest_1``,
+``loop_shape_errors_1`` and ``loop_shape_errors_2`` fail on the RTL of commit ``0130da0``, from
+before the change, and pass with it (``make run-test`` on a copy that holds that RTL and the present
+testbench). ``loop_shape_errors_*`` shows it only for a loop from a window base without exits (known
+issue ``loop_shape_errors_scope``).
 
 .. list-table::
    :header-rows: 1

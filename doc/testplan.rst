@@ -1103,7 +1103,7 @@ kind, and for every run the rise of the FTQ's training counters after the warm-u
 These are ``queue_drop_count`` of each training queue under ``u_ftq.u_train`` (``u_btb.u_btb_queue``,
 ``u_bimodal_queue``, ``g_tage_queue[0].u_tage_queue`` to ``g_tage_queue[3].u_tage_queue`` and
 ``u_itc_queue``) and ``u_ftq.u_train.u_btb.btb_force_count``. A run whose log lacks the counter
-lines fails the report. The requirements set the targets at 4.0 uops a cycle and 85 % of uops from
+lines fails the report. The specification sets the targets at 4.0 uops a cycle and 85 % of uops from
 the micro-op cache, and the report says for each whether it was met or missed. The figures are not
 compared in CI. The target fails only when a run fails, a figure is missing from a log, or a run's
 cycle classes are missing or do not add up to its measured cycles.
@@ -1976,7 +1976,7 @@ What the testbench does not check
 - ``predict_quality`` does not catch a wrong bimodal direction, because the tagged tables override
   it for every trained context of its branches, so row 22 runs ``predict_bimodal``. Its bounds are
   the test's own, derived from the documented table sizes and history lengths, because the
-  requirements give no misprediction figure.
+  specification gives no misprediction figure.
 - ``predict_bimodal`` uses rounds long enough that its branch does not recur within a few cycles,
   so it does not measure how fast the bimodal table learns a branch in a short loop. The training of
   such loops is checked against a model by ``train_short_loop``, and no requirement gives a

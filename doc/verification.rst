@@ -80,8 +80,8 @@ An encoding with bits 1:0 equal to 11 is treated as a 32-bit instruction even wh
 so a trap uop for such an encoding carries 32 bits in ``inst`` and ``tval``.
 
 You can run the model's own checks with ``dv/model/ref_selftest.f`` (top ``tb``). The self-test checks
-decode examples, the fault priority and transient behaviour of the world, BTB sets and tags worked
-by hand from the prediction document, and, given ``+kernel_dir=DIR``, that every PC of each kernel
+decode examples, the fault priority and transient behaviour of the world, fixed BTB set and tag
+examples whose expected values come from the prediction document, and, given ``+kernel_dir=DIR``, that every PC of each kernel
 trace decodes without a trap and follows the control flow of the instruction before it. It fails when
 ``+kernel_dir`` is missing.
 
@@ -249,7 +249,9 @@ The control-output check also runs through the whole kernel test. ``make netlist
 shows that the check can fail: ``scripts/netlist_plant.py`` writes a copy of the netlist in which
 the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up value (a
 deliberate test bug, never applied to the product), and the target passes only if
-``netlist_reset_known`` fails on that copy with the unknown output.
+``netlist_reset_known`` fails on that copy with the unknown output. ``make netlist-sim`` last ran at
+commit ``6965ec2``, before its summary took the failure-line form of the verdict rules, and has not
+run since (known issue ``netlist_sim_unrun``).
 
 Test verdicts and known failures
 --------------------------------
@@ -268,9 +270,9 @@ pattern does not know. A run passes when it exits 0 within the limit and prints 
 The top-level testbench reports each failed check through ``fail()`` in ``dv/tb/kh_tb_pkg.sv``, and
 a unit testbench that uses pins through its own ``fail()``. Their ``$error`` prints the message
 after the marker ``test failure:``. That line, in the form that the simulator gives it
-(``sim_failure_line`` and ``COV_FAILURE_LINE``, which take it only from the testbench files), is
-the testbench's own failure line. Every other error line counts against the run, even one that carries the marker, such as a
-bound checker's ``$error``.
+(``sim_failure_line`` and ``COV_FAILURE_LINE``, which take it only from the testbench files), is the
+testbench's own failure line. Every other error line counts against the run, even one that carries
+the marker, such as a bound checker's ``$error``.
 
 A test that fails on a known issue stays in the test list and gets a line in
 ``dv/tests/known_issues.txt``, with one or more pins after its name and then the reason:
@@ -340,8 +342,7 @@ or stimulus are drawn from the seed: ``garbage_1``, ``loops``, ``isa``, ``illega
 stalls from the seed, but they are not in the soak.
 
 The last whole soak ran on the tree of commit ``22dde8a``. Its design RTL is the present one (only
-the micro-op cache checker and its bind in ``rtl/checkers`` have changed since), and its testbench
-is older. Every default line ran on seeds 2001 to 2006, and the first four lines also on
+checkers and cover points in ``rtl/checkers`` have changed since), and its testbench is older. Every default line ran on seeds 2001 to 2006, and the first four lines also on
 2007 to 2030 (``make -j2 soak`` with ``SOAK_SEEDS`` set to 2001 to 2006, then with
 ``SOAK_TEMPLATES`` set to the four lines and ``SOAK_SEEDS`` to 2007 to 2030). No test line used
 these seeds. No run failed, so no seed was added to the test list. Every run of ``random_start_11``
@@ -464,9 +465,7 @@ in the test name and the simulator's note on the random start state.
 ``ucache_random`` has changed since ``22dde8a``, so its row does not describe the present test. The
 present test was soaked on seeds 3001 to 3010 on the tree of commit ``c72e26c``, whose design RTL
 and ``ucache_random`` are the present ones, and every run passed (known issue
-``soak_ucache_random_reach``). An earlier
-soak of every default line, on the tree of commit ``2428f18``, ran 250 runs without a failure on a
-design whose RTL differs from the present one in 32 files.
+``soak_ucache_random_reach``).
 
 Formal proofs
 -------------

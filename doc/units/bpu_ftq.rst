@@ -419,8 +419,7 @@ Maintenance and retirement meet the forwarded BTB rows as follows.
   relearns rather than corrupts.
 - Retired ways are masked in stage 3 with the current ``safety_ftq_retired_ways``, whatever the
   source of the row, so a way retired after a copy was made is not matched or allocated by a later
-  training. Its old
-  content in the copy is written back but never looked up.
+  training. Its old content in the copy is written back but never looked up.
 - A dropped write survives only through a training of its set in the next stage, as described
   above. A training two or more stages later starts from an older copy or the stored row, and the
   dropped allocation is lost until the next redirect at that transfer, as the BTB queue's

@@ -357,12 +357,11 @@ Ways that retire in one cycle, by count, by record or by BIST, are taken in way 
 ``RETIRE_LIMIT`` are retired, and the rest are refused. A way already retired is not retired again.
 
 A retired way is masked from lookup, from allocation and from the BIST compare. The BTB forces its
-``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ forms
-no training allocation into it (``doc/units/bpu_ftq.rst``, Training). A training write that was
-formed before a way retired is still written whole, so it can reach the array with an allocation in
-that way after the retirement (known issue ``retire_inflight_411``). Lookups and the compare mask
-the way by then. BIST still writes retired
-ways, so their cells see the March patterns.
+``hit`` and ``error`` low, reports no error in it and leaves it out of the compare. The FTQ forms no
+training allocation into it (``doc/units/bpu_ftq.rst``, Training). A training write that was formed
+before a way retired is still written whole, so it can reach the array with an allocation in that
+way after the retirement (known issue ``retire_inflight_411``). Lookups and the compare mask the way
+by then. BIST still writes retired ways, so their cells see the March patterns.
 
 Init sweep
 ----------
@@ -490,7 +489,7 @@ Throughput loss
 
 Only forced operations cost prediction cycles, one each, because P0 holds for them. A slot has at
 most 640 of them, so the loss is at most 640 / 40,960 = 1.56 % at the reset interval, against the
-2 % that the requirements allow. The contents that a slice clears are relearned, and a micro-op cache
+2 % that the specification allows. The contents that a slice clears are relearned, and a micro-op cache
 slice sends every block through decode while it runs. The whole loss on the kernels is measured by
 the ``bist_loss_*`` tests and by ``make bist-pass``.
 

@@ -301,8 +301,9 @@ has two parts.
   invalidate during a hold, and an offline row.
 
 The test was checked to fail on five deliberate test bugs, each applied to a copy of the file that
-the repository does not keep, so these runs cannot be repeated from it. The four in ``kh_maint_bank.sv`` were run without the bound checkers,
-so that the cycle model alone had to find them:
+the repository does not keep, so these runs cannot be repeated from it. The four in
+``kh_maint_bank.sv`` were run without the bound checkers, so that the cycle model alone had to find
+them:
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1

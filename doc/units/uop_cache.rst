@@ -128,19 +128,19 @@ first U2 cycle, so a held result never changes, also when the enable register is
 
 A hit needs at least one uop before the block end from a line with clean codes and both valid flops
 set. A line that holds fewer than 6 uops and ends inside its window is short: it was cut before its
-window end, for example at a predicted-taken end of another path, and a longer line with the same entry PC can take its place
-(see Fill and replacement). A lookup is a miss when its first line is short and its lines stop
-before the block end, or when its second line lies in the next window, is short and stops before the
-block end. The block then goes to decode whole and the fill writes the longer line. A short second
-line in the first line's window is left unread instead, as for two lines in one bank. The hit ends
-at the first line, and the rest of the block is decoded from the short line's entry PC, so the
-longer line is the only line that closes, and the stop marks it. U1 decides this from the two tag
-entries and the block end, and a miss clears the lane flags as they are registered, so the U2 hit
-has no term for it. ``lookup_pc`` is the entry PC used. When the previous lookup's tag match ended
-with a straddling uop inside its block and this lookup starts at that straddler's next window base,
-the cache enters at base+2 instead. ``end_pc`` is the PC after the last uop delivered, and
-``block_done`` is set when that is at or past the block's ``end_pc``. Uops whose PC is at or past
-the block's ``end_pc`` are never delivered.
+window end, for example at a predicted-taken end of another path, and a longer line with the same
+entry PC can take its place (see Fill and replacement). A lookup is a miss when its first line is
+short and its lines stop before the block end, or when its second line lies in the next window, is
+short and stops before the block end. The block then goes to decode whole and the fill writes the
+longer line. A short second line in the first line's window is left unread instead, as for two lines
+in one bank. The hit ends at the first line, and the rest of the block is decoded from the short
+line's entry PC, so the longer line is the only line that closes, and the stop marks it. U1 decides
+this from the two tag entries and the block end, and a miss clears the lane flags as they are
+registered, so the U2 hit has no term for it. ``lookup_pc`` is the entry PC used. When the previous
+lookup's tag match ended with a straddling uop inside its block and this lookup starts at that
+straddler's next window base, the cache enters at base+2 instead. ``end_pc`` is the PC after the
+last uop delivered, and ``block_done`` is set when that is at or past the block's ``end_pc``. Uops
+whose PC is at or past the block's ``end_pc`` are never delivered.
 
 Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
 whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
