@@ -53,6 +53,6 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .lookup_request_u1         (u_lookup.u1_request_q),
     .lookup_valid_u2           (u_lookup.u2_valid_q),
     .lookup_request_u2         (u_lookup.u2_request_q),
-    .fill_head_wanted          (u_fill.head.wanted),
+    .fill_head_wanted          (u_fill.head.wanted && u_fill.head.want_avoid),
     .fill_head_want_bank       (u_fill.head.want_bank)
 );

@@ -69,7 +69,7 @@ module kh_uop_cache_checker
     input logic            lookup_valid_u2,
     input lookup_request_t lookup_request_u2,
 
-    // Mark carried by the fill queue head
+    // Mark carried by the fill queue head, when the mark names a bank to avoid
     input logic fill_head_wanted,
     input logic fill_head_want_bank
 );

@@ -95,6 +95,10 @@ module kh_uop_cache
   logic       [ WAY_WIDTH-1:0]                     fill_old_way;
   logic                                            second_used_u2;
   logic                                            last_bank_u2;
+  logic                                            short_miss_u2;
+  logic       [  PC_WIDTH-1:0]                     short_pc_u2;
+  logic                                            short_second_u2;
+  logic                                            short_bank_u2;
   logic                                            tag_port_free;
   logic                                            fill_port_request;
   logic       [DATA_BANKS-1:0]                     data_bank_free;
@@ -177,7 +181,11 @@ module kh_uop_cache
       .line_error_second_set_u2(line_error_second_set_u2),
       .hit_lines_u2            (hit_lines_u2),
       .second_used_u2          (second_used_u2),
-      .last_bank_u2            (last_bank_u2)
+      .last_bank_u2            (last_bank_u2),
+      .short_miss_u2           (short_miss_u2),
+      .short_pc_u2             (short_pc_u2),
+      .short_second_u2         (short_second_u2),
+      .short_bank_u2           (short_bank_u2)
   );
 
   assign error_first_set_u2 = tag_error_first_set_u2 | line_error_first_set_u2;
@@ -211,15 +219,21 @@ module kh_uop_cache
 
   // Mark the line that a hit found absent, erroneous, short or in its first line's bank, so that
   // the fill keeps it ahead of other lines and out of that bank. A hit that used two lines stopped
-  // at the lookup's limit, and the line after it may well be present, so it sets no mark. The fill
-  // clears the mark when it queues the marked line.
+  // at the lookup's limit, and the line after it may well be present, so it sets no mark. A miss at
+  // a short line marks the line that ends it: a short second line's longer line avoids the first
+  // line's bank, and a short first line's longer line keeps no bank of its own. The fill clears the
+  // mark when it queues the marked line.
   logic                want_valid_q;
   logic [PC_WIDTH-1:0] want_pc_q;
   logic                want_bank_q;
+  logic                want_avoid_q;
   logic                want_load;
   logic                want_taken;
+  logic                short_load;
 
-  assign want_load = stop_load && !second_used_u2;
+  assign short_load = ucache_fetch_result_valid && fetch_ucache_result_ready &&
+      !ucache_fetch_result.hit && short_miss_u2;
+  assign want_load = (stop_load && !second_used_u2) || short_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,8 +249,9 @@ module kh_uop_cache
 
   always_ff @(posedge clk) begin
     if (want_load) begin
-      want_pc_q   <= ucache_fetch_result.end_pc;
-      want_bank_q <= last_bank_u2;
+      want_pc_q    <= short_load ? short_pc_u2 : ucache_fetch_result.end_pc;
+      want_bank_q  <= short_load ? short_bank_u2 : last_bank_u2;
+      want_avoid_q <= !short_load || short_second_u2;
     end
   end
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
@@ -281,6 +296,7 @@ module kh_uop_cache
       .want_valid      (want_valid_q),
       .want_pc         (want_pc_q),
       .want_bank       (want_bank_q),
+      .want_avoid      (want_avoid_q),
       .want_taken      (want_taken),
       .blocked_set     (blocked_set),
       .blocked_straddle(blocked_straddle)

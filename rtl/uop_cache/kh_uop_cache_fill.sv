@@ -51,10 +51,12 @@ module kh_uop_cache_fill
     input logic                stop_bank,
     input logic                lookup_busy,
 
-    // Start of the line whose absence stopped the last such hit, and its line taken into the queue
+    // Start of the line whose absence stopped the last such hit or ends the last miss at a short
+    // line, the bank it avoids when want_avoid is set, and its line taken into the queue
     input  logic                want_valid,
     input  logic [PC_WIDTH-1:0] want_pc,
     input  logic                want_bank,
+    input  logic                want_avoid,
     output logic                want_taken,
 
     // Sets closed to fills until the next squash
@@ -77,6 +79,7 @@ module kh_uop_cache_fill
     logic [END_WIDTH-1:0]            end_halfword;
     logic [EPOCH_WIDTH-1:0]          epoch;
     logic                            wanted;
+    logic                            want_avoid;
     logic                            want_bank;
     line_slots_t                     slots;
   } fill_line_t;
@@ -188,7 +191,9 @@ module kh_uop_cache_fill
     end
   end
 
-  // Cut the lanes into lines; the first line closed this cycle is pushed
+  // Cut the lanes into lines. The first wanted line closed this cycle is pushed, else the first
+  // line closed, so that a line the cache may already hold does not take the intake from the line
+  // that ends a stop or a miss.
   logic                          line_valid_f0;
   logic                          line_dead_f0;
   fill_line_t                    line_f0;
@@ -211,7 +216,7 @@ module kh_uop_cache_fill
 
         // Close the line before a uop that does not continue it
         if (line_valid_f0 && !joins_f0[lane]) begin
-          if (!push_found_f0) begin
+          if (!push_found_f0 || (line_f0.wanted && !push_line_f0.wanted)) begin
             push_found_f0 = 1'b1;
             push_dead_f0  = line_dead_f0;
             push_line_f0  = line_f0;
@@ -228,6 +233,7 @@ module kh_uop_cache_fill
             line_f0.offset = fill_uop[lane].uop.pc[WINDOW_OFFSET_WIDTH-1:1];
             line_f0.epoch = epoch_q;
             line_f0.wanted = lane_wanted[lane];
+            line_f0.want_avoid = want_avoid;
             line_f0.want_bank = want_bank;
           end
           line_f0.slots[line_f0.count] = lane_slot[lane];
@@ -237,7 +243,7 @@ module kh_uop_cache_fill
           // Close after six uops, at the window end, or at a predicted-taken block end
           if ((line_f0.count == COUNT_WIDTH'(LINE_UOPS)) || lane_window_end[lane] ||
               lane_taken_end[lane]) begin
-            if (!push_found_f0) begin
+            if (!push_found_f0 || (line_f0.wanted && !push_line_f0.wanted)) begin
               push_found_f0 = 1'b1;
               push_dead_f0  = line_dead_f0;
               push_line_f0  = line_f0;
@@ -404,13 +410,16 @@ module kh_uop_cache_fill
     logic                       after_write;
     logic                       after_stop;
     logic                       constrained;
+    logic                       marked_avoid;
     logic                       avoid_bank;
 
-    // A marked line keeps the bank of its own stop, which later stops can overwrite in stop_bank
-    after_write = last_valid_q && (last_end_pc_q == head_pc);
-    after_stop  = stop_valid && (stop_end_pc == head_pc);
-    constrained = after_write || after_stop || head.wanted;
-    avoid_bank  = after_write ? last_bank_q : (head.wanted ? head.want_bank : stop_bank);
+    // A marked line keeps the bank of its own stop or miss, which later stops can overwrite in
+    // stop_bank. A line marked by a miss at a short first line keeps no bank.
+    after_write  = last_valid_q && (last_end_pc_q == head_pc);
+    after_stop   = stop_valid && (stop_end_pc == head_pc);
+    marked_avoid = head.wanted && head.want_avoid;
+    constrained  = after_write || after_stop || marked_avoid;
+    avoid_bank   = after_write ? last_bank_q : (marked_avoid ? head.want_bank : stop_bank);
     for (int unsigned index = 0; index < WAYS; index++) begin
       entry[index] = tag_entry_t'(tag_read_word[head_set[0]][index][TAG_DATA_WIDTH-1:0]);
       present[index] = line_valid_a[head_set*WAYS+index] || line_valid_b[head_set*WAYS+index];

@@ -64,7 +64,14 @@ module kh_uop_cache_lookup
     output logic [     UOP_CACHE_WAYS-1:0] line_error_second_set_u2,
     output logic [              LINES-1:0] hit_lines_u2,
     output logic                           second_used_u2,
-    output logic                           last_bank_u2
+    output logic                           last_bank_u2,
+
+    // A lookup in U2 that missed at a short line: the entry PC of that line, whether it is the
+    // second line, and the data bank of the first line
+    output logic                           short_miss_u2,
+    output logic          [PC_WIDTH-1:0]   short_pc_u2,
+    output logic                           short_second_u2,
+    output logic                           short_bank_u2
 );
 
   localparam int unsigned WAYS = UOP_CACHE_WAYS;
@@ -224,6 +231,7 @@ module kh_uop_cache_lookup
   logic                                               straddle_end_u1;
   logic                                               tags_usable_u1;
   logic                                               short_stop_u1;
+  logic                                               short_first_u1;
 
   // A lookup that read no tags, or meets an offline array in U1, sees every way as absent, so it
   // misses, reads no line and reports nothing
@@ -337,7 +345,7 @@ module kh_uop_cache_lookup
 
   // Miss a block whose lines stop before its end at a line cut short inside its window, which a
   // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
-  // fill writes the longer line in its place. An early lookup has no block end and never misses so.
+  // fill writes the longer line in its place, which the miss marks as wanted. An early lookup has no block end and never misses so.
   // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
   // the match itself stays for the line checks.
   // A short first line misses even when a second line is read, if the hit would stop before the
@@ -363,9 +371,10 @@ module kh_uop_cache_lookup
     second_kept_u1 = match_u1.second_read && !(second_short && !match_u1.second_next);
     first_short = (match_u1.first_entry.count < COUNT_WIDTH'(LINE_UOPS)) &&
         (match_u1.first_entry.end_halfword < WINDOW_END);
-    short_stop_u1 = match_u1.first_hit && !early_u1_q &&
-        ((first_short && ((second_kept_u1 ? second_last_end : first_end) <
-                          u1_request_q.block_end)) || (second_kept_u1 && second_short));
+    short_first_u1 = match_u1.first_hit && !early_u1_q && first_short &&
+        ((second_kept_u1 ? second_last_end : first_end) < u1_request_q.block_end);
+    short_stop_u1 = short_first_u1 ||
+        (match_u1.first_hit && !early_u1_q && second_kept_u1 && second_short);
   end
 
   // Place each lane in the first line or a continuation slot.
@@ -376,6 +385,8 @@ module kh_uop_cache_lookup
   logic [LANES-1:0]                lane_first_u2_q;
   logic [LANES-1:0]                lane_in_line_u2_q;
   logic [LANES-1:0][LINE_UOPS-1:0] lane_second_u2_q;
+  logic                            short_first_u2_q;
+  logic                            short_second_u2_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -501,8 +512,23 @@ module kh_uop_cache_lookup
       lane_first_u2_q <= lane_first_u1;
       lane_in_line_u2_q <= short_stop_u1 ? '0 : lane_in_line_u1;
       lane_second_u2_q <= lane_second_u1;
+      short_first_u2_q <= short_first_u1;
+      short_second_u2_q <= short_stop_u1 && !short_first_u1;
     end
   end
+
+  // The line that ends a short-line miss: the first line at the entry PC, or the second line,
+  // which starts at the next window's base or at base+2 behind a straddling first line
+  logic [WINDOW_WIDTH-1:0] window_u2;
+
+  assign window_u2 = u2_request_q.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign short_miss_u2 = short_first_u2_q || short_second_u2_q;
+  assign short_second_u2 = short_second_u2_q;
+  assign short_pc_u2 = short_second_u2_q ?
+      {u2_request_q.next_window, {(HALFWORD_INDEX_WIDTH - 1) {1'b0}},
+       u2_match_q.first_entry.end_halfword == STRADDLE_END, 1'b0} :
+      {window_u2, u2_match_q.entry_offset, 1'b0};
+  assign short_bank_u2 = u2_match_q.first_way[0];
 
   // U2: check the lines, build the lanes and answer
   kh_uop_cache_result u_result (
