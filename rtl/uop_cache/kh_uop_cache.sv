@@ -231,8 +231,9 @@ module kh_uop_cache
   logic                want_taken;
   logic                short_load;
 
-  assign short_load = ucache_fetch_result_valid && fetch_ucache_result_ready &&
-      !ucache_fetch_result.hit && short_miss_u2;
+  // A short-line miss cleared its lanes in U1 and never hits, so its flag selects the mark
+  // without waiting for the U2 hit
+  assign short_load = ucache_fetch_result_valid && fetch_ucache_result_ready && short_miss_u2;
   assign want_load = (stop_load && !second_used_u2) || short_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,9 +250,9 @@ module kh_uop_cache
 
   always_ff @(posedge clk) begin
     if (want_load) begin
-      want_pc_q    <= short_load ? short_pc_u2 : ucache_fetch_result.end_pc;
-      want_bank_q  <= short_load ? short_bank_u2 : last_bank_u2;
-      want_avoid_q <= !short_load || short_second_u2;
+      want_pc_q    <= short_miss_u2 ? short_pc_u2 : ucache_fetch_result.end_pc;
+      want_bank_q  <= short_miss_u2 ? short_bank_u2 : last_bank_u2;
+      want_avoid_q <= !short_miss_u2 || short_second_u2;
     end
   end
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
