@@ -96,9 +96,10 @@ module kh_uop_cache
   logic                                            second_used_u2;
   logic                                            last_bank_u2;
   logic                                            short_miss_u2;
-  logic       [  PC_WIDTH-1:0]                     short_pc_u2;
+  logic       [WINDOW_OFFSET_WIDTH:1]              short_pc_u2;
   logic                                            short_second_u2;
   logic                                            short_bank_u2;
+  logic       [FTQ_INDEX_WIDTH-1:0]                short_index_u2;
   logic                                            tag_port_free;
   logic                                            fill_port_request;
   logic       [DATA_BANKS-1:0]                     data_bank_free;
@@ -185,7 +186,8 @@ module kh_uop_cache
       .short_miss_u2           (short_miss_u2),
       .short_pc_u2             (short_pc_u2),
       .short_second_u2         (short_second_u2),
-      .short_bank_u2           (short_bank_u2)
+      .short_bank_u2           (short_bank_u2),
+      .short_index_u2          (short_index_u2)
   );
 
   assign error_first_set_u2 = tag_error_first_set_u2 | line_error_first_set_u2;
@@ -219,22 +221,15 @@ module kh_uop_cache
 
   // Mark the line that a hit found absent, erroneous, short or in its first line's bank, so that
   // the fill keeps it ahead of other lines and out of that bank. A hit that used two lines stopped
-  // at the lookup's limit, and the line after it may well be present, so it sets no mark. A miss at
-  // a short line marks the line that ends it: a short second line's longer line avoids the first
-  // line's bank, and a short first line's longer line keeps no bank of its own. The fill clears the
-  // mark when it queues the marked line.
+  // at the lookup's limit, and the line after it may well be present, so it sets no mark. The fill
+  // clears the mark when it queues the marked line.
   logic                want_valid_q;
   logic [PC_WIDTH-1:0] want_pc_q;
   logic                want_bank_q;
-  logic                want_avoid_q;
   logic                want_load;
   logic                want_taken;
-  logic                short_load;
 
-  // A short-line miss cleared its lanes in U1 and never hits, so its flag selects the mark
-  // without waiting for the U2 hit
-  assign short_load = ucache_fetch_result_valid && fetch_ucache_result_ready && short_miss_u2;
-  assign want_load = (stop_load && !second_used_u2) || short_load;
+  assign want_load = stop_load && !second_used_u2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,11 +245,17 @@ module kh_uop_cache
 
   always_ff @(posedge clk) begin
     if (want_load) begin
-      want_pc_q    <= short_miss_u2 ? short_pc_u2 : ucache_fetch_result.end_pc;
-      want_bank_q  <= short_miss_u2 ? short_bank_u2 : last_bank_u2;
-      want_avoid_q <= !short_miss_u2 || short_second_u2;
+      want_pc_q   <= ucache_fetch_result.end_pc;
+      want_bank_q <= last_bank_u2;
     end
   end
+
+  // Write every taken result into its FTQ entry's short-line mark, which is set only for a miss at
+  // a short line. Such a miss cleared its lanes in U1, so its flag needs no U2 hit.
+  logic short_load;
+
+  assign short_load = ucache_fetch_result_valid && fetch_ucache_result_ready;
+
   assign error_second_set_u2 = tag_error_second_set_u2 | line_error_second_set_u2;
 
   // Lookups own the ports; a fill takes what is left or asks for them, and waits while offline
@@ -297,7 +298,12 @@ module kh_uop_cache
       .want_valid      (want_valid_q),
       .want_pc         (want_pc_q),
       .want_bank       (want_bank_q),
-      .want_avoid      (want_avoid_q),
+      .short_load      (short_load),
+      .short_index     (short_index_u2),
+      .short_miss      (short_miss_u2),
+      .short_pc        (short_pc_u2),
+      .short_second    (short_second_u2),
+      .short_bank      (short_bank_u2),
       .want_taken      (want_taken),
       .blocked_set     (blocked_set),
       .blocked_straddle(blocked_straddle)

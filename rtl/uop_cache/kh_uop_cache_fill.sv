@@ -51,13 +51,21 @@ module kh_uop_cache_fill
     input logic                stop_bank,
     input logic                lookup_busy,
 
-    // Start of the line whose absence stopped the last such hit or ends the last miss at a short
-    // line, the bank it avoids when want_avoid is set, and its line taken into the queue
+    // Start of the line whose absence stopped the last such hit, and its line taken into the queue
     input  logic                want_valid,
     input  logic [PC_WIDTH-1:0] want_pc,
     input  logic                want_bank,
-    input  logic                want_avoid,
     output logic                want_taken,
+
+    // Result taken by the router, with its FTQ entry, and whether it missed at a short line: the
+    // PC bits 5:1 of the line that ends the miss, whether that is the second line, and the first
+    // line's bank
+    input logic                                  short_load,
+    input logic [       FTQ_INDEX_WIDTH-1:0]     short_index,
+    input logic                                  short_miss,
+    input logic [WINDOW_OFFSET_WIDTH:1]          short_pc,
+    input logic                                  short_second,
+    input logic                                  short_bank,
 
     // Sets closed to fills until the next squash
     output logic [UOP_CACHE_SETS-1:0] blocked_set,
@@ -132,12 +140,44 @@ module kh_uop_cache_fill
     end
   end
 
+  // Keep a short-line mark for each FTQ entry, written by every result the router takes, so that
+  // each block that missed at a short line has its longer line marked until its own decode. One
+  // shared mark would be overwritten by the blocks routed in the meantime.
+  typedef struct packed {
+    logic [WINDOW_OFFSET_WIDTH:1] pc;
+    logic                         second;
+    logic                         bank;
+  } short_mark_t;
+
+  logic        [FTQ_DEPTH-1:0] short_mark_valid_q;
+  short_mark_t [FTQ_DEPTH-1:0] short_mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_mark_valid_q <= '0;
+    end else if (squash_valid || flush_valid) begin
+      short_mark_valid_q <= '0;
+    end else if (short_load) begin
+      short_mark_valid_q[short_index] <= short_miss;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (short_load) begin
+      short_mark_q[short_index] <= '{pc: short_pc, second: short_second, bank: short_bank};
+    end
+  end
+
   // Per-lane facts, independent of the line being built
   logic       [DECODE_WIDTH-1:0]                lane_eligible;
   logic       [DECODE_WIDTH-1:0]                lane_window_end;
   logic       [DECODE_WIDTH-1:0]                lane_taken_end;
   logic       [DECODE_WIDTH-1:0]                lane_follows;
+  logic       [DECODE_WIDTH-1:0]                lane_stop_wanted;
+  logic       [DECODE_WIDTH-1:0]                lane_short_wanted;
   logic       [DECODE_WIDTH-1:0]                lane_wanted;
+  logic       [DECODE_WIDTH-1:0]                lane_want_avoid;
+  logic       [DECODE_WIDTH-1:0]                lane_want_bank;
   logic       [DECODE_WIDTH-1:0][ PC_WIDTH-1:0] lane_next_pc;
   logic       [DECODE_WIDTH-1:0][END_WIDTH-1:0] lane_end;
   slot_t      [DECODE_WIDTH-1:0]                lane_slot;
@@ -159,11 +199,18 @@ module kh_uop_cache_fill
     assign lane_window_end[lane] = lane_end[lane] >= WINDOW_END;
     assign lane_taken_end[lane] = uop.last_in_block && uop.pred_taken;
 
-    // Mark a line that opens where a hit stopped for want of it
-    assign lane_wanted[lane] = want_valid && (uop.pc == want_pc);
+    // Mark a line that opens where a hit stopped for want of it, or where its block's lookup
+    // missed at a short line
+    assign lane_stop_wanted[lane] = want_valid && (uop.pc == want_pc);
+    assign lane_short_wanted[lane] = short_mark_valid_q[uop.ftq_index] &&
+        (uop.pc[WINDOW_OFFSET_WIDTH:1] == short_mark_q[uop.ftq_index].pc);
+    assign lane_wanted[lane] = lane_stop_wanted[lane] || lane_short_wanted[lane];
+    assign lane_want_avoid[lane] = lane_stop_wanted[lane] || short_mark_q[uop.ftq_index].second;
+    assign lane_want_bank[lane] = lane_stop_wanted[lane] ? want_bank :
+                                                           short_mark_q[uop.ftq_index].bank;
 
     // Prediction, trap and block fields are not stored
-    assign unused_fields = ^{fill_uop[lane].segment_last, fill_uop[lane].next_pc, uop.ftq_index,
+    assign unused_fields = ^{fill_uop[lane].segment_last, fill_uop[lane].next_pc,
                              uop.pred_target, uop.trap_cause, uop.tval};
 
     // Sequential successor of the lane before, or of the open line for lane 0
@@ -233,8 +280,8 @@ module kh_uop_cache_fill
             line_f0.offset = fill_uop[lane].uop.pc[WINDOW_OFFSET_WIDTH-1:1];
             line_f0.epoch = epoch_q;
             line_f0.wanted = lane_wanted[lane];
-            line_f0.want_avoid = want_avoid;
-            line_f0.want_bank = want_bank;
+            line_f0.want_avoid = lane_want_avoid[lane];
+            line_f0.want_bank = lane_want_bank[lane];
           end
           line_f0.slots[line_f0.count] = lane_slot[lane];
           line_f0.count = line_f0.count + 1'b1;

@@ -67,11 +67,12 @@ module kh_uop_cache_lookup
     output logic                           last_bank_u2,
 
     // A lookup in U2 that missed at a short line: the entry PC of that line, whether it is the
-    // second line, and the data bank of the first line
+    // second line, the data bank of the first line, and the lookup's FTQ entry
     output logic                           short_miss_u2,
-    output logic          [PC_WIDTH-1:0]   short_pc_u2,
+    output logic [WINDOW_OFFSET_WIDTH:1]   short_pc_u2,
     output logic                           short_second_u2,
-    output logic                           short_bank_u2
+    output logic                           short_bank_u2,
+    output logic   [FTQ_INDEX_WIDTH-1:0]   short_index_u2
 );
 
   localparam int unsigned WAYS = UOP_CACHE_WAYS;
@@ -517,18 +518,17 @@ module kh_uop_cache_lookup
     end
   end
 
-  // The line that ends a short-line miss: the first line at the entry PC, or the second line,
-  // which starts at the next window's base or at base+2 behind a straddling first line
-  logic [WINDOW_WIDTH-1:0] window_u2;
-
-  assign window_u2 = u2_request_q.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  // Give PC bits 5:1 of the line that ends a short-line miss: the first line at the entry PC, or
+  // the second line, which starts at the next window's base or at base+2 behind a straddling first
+  // line. Bit 5 tells the two windows of a block apart.
   assign short_miss_u2 = short_first_u2_q || short_second_u2_q;
   assign short_second_u2 = short_second_u2_q;
   assign short_pc_u2 = short_second_u2_q ?
-      {u2_request_q.next_window, {(HALFWORD_INDEX_WIDTH - 1) {1'b0}},
-       u2_match_q.first_entry.end_halfword == STRADDLE_END, 1'b0} :
-      {window_u2, u2_match_q.entry_offset, 1'b0};
+      {u2_request_q.next_window[0], {(HALFWORD_INDEX_WIDTH - 1) {1'b0}},
+       u2_match_q.first_entry.end_halfword == STRADDLE_END} :
+      {u2_request_q.pc[WINDOW_OFFSET_WIDTH], u2_match_q.entry_offset};
   assign short_bank_u2 = u2_match_q.first_way[0];
+  assign short_index_u2 = u2_request_q.ftq_index;
 
   // U2: check the lines, build the lanes and answer
   kh_uop_cache_result u_result (
