@@ -261,8 +261,11 @@ module kh_uop_cache_fill
       if (fill_valid[lane]) begin
         joins_f0[lane] = line_valid_f0 && lane_eligible[lane] && lane_follows[lane];
 
-        // Close the line before a uop that does not continue it
+        // Close the line before a uop that does not continue it. A line cut before a uop that is
+        // never cached stays short on every pass, so it gives up its precedence to keep a line
+        // that recurs there from taking the queue on every pass.
         if (line_valid_f0 && !joins_f0[lane]) begin
+          if (!lane_eligible[lane]) line_f0.wanted = 1'b0;
           if (!push_found_f0 || (line_f0.wanted && !push_line_f0.wanted)) begin
             push_found_f0 = 1'b1;
             push_dead_f0  = line_dead_f0;
