@@ -346,7 +346,8 @@ module kh_uop_cache_lookup
 
   // Miss a block whose lines stop before its end at a line cut short inside its window, which a
   // predicted-taken end of another path leaves behind. The whole block then goes to decode and the
-  // fill writes the longer line in its place, which the miss marks as wanted. An early lookup has no block end and never misses so.
+  // fill writes the longer line in its place, which the miss marks as wanted. An early lookup has
+  // no block end and never misses so.
   // The miss clears the lanes in the stage register, which keeps the U2 hit term as it was, while
   // the match itself stays for the line checks.
   // A short first line misses even when a second line is read, if the hit would stop before the
