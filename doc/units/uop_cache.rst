@@ -132,15 +132,15 @@ window end, for example at a predicted-taken end of another path, and a longer l
 entry PC can take its place (see Fill and replacement). A lookup is a miss when its first line is
 short and its lines stop before the block end, or when its second line lies in the next window, is
 short and stops before the block end. The block then goes to decode whole and the fill writes the
-longer line. A short second line in the first line's window is left unread instead, as for two lines
-in one bank. The hit ends at the first line, and the rest of the block is decoded from the short
-line's entry PC, so the longer line is the only line that closes, and the stop marks it. U1 decides
-this from the two tag entries and the block end, and a miss clears the lane flags as they are
-registered, so the U2 hit has no term for it. ``lookup_pc`` is the entry PC used. When the previous
-lookup's tag match ended with a straddling uop inside its block and this lookup starts at that
-straddler's next window base, the cache enters at base+2 instead. ``end_pc`` is the PC after the
-last uop delivered, and ``block_done`` is set when that is at or past the block's ``end_pc``. Uops
-whose PC is at or past the block's ``end_pc`` are never delivered.
+longer line, which the miss marks as wanted. A short second line in the first line's window is left
+unread instead, as for two lines in one bank. The hit ends at the first line, and the rest of the
+block is decoded from the short line's entry PC, so the longer line is the only line that closes,
+and the stop marks it. U1 decides this from the two tag entries and the block end, and a miss
+clears the lane flags as they are registered, so the U2 hit has no term for it. ``lookup_pc`` is
+the entry PC used. When the previous lookup's tag match ended with a straddling uop inside its block
+and this lookup starts at that straddler's next window base, the cache enters at base+2 instead.
+``end_pc`` is the PC after the last uop delivered, and ``block_done`` is set when that is at or past
+the block's ``end_pc``. Uops whose PC is at or past the block's ``end_pc`` are never delivered.
 
 Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
 whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
@@ -280,21 +280,32 @@ The fill takes the uops that delivery takes from decode, except in a squash cycl
 into lines. A line ends after 6 uops, after the window's last instruction (which may straddle),
 after a ``last_in_block`` uop with ``pred_taken``, and before a uop that does not follow the last one
 sequentially. Trap uops, refetch lanes and ``segment_end_only`` lanes end the line and are never
-cached. The first line that ends in a cycle enters a queue of two lines, and a second line ending in
-the same cycle is dropped.
+cached. Of the lines that end in a cycle, the first wanted line (below) enters a queue of two lines,
+or the first line when none is wanted, and the others are dropped.
 
 A hit that stops before its block end after its first line marks its end PC as wanted. Its
 continuation was missing, in error, short or in the first line's data bank. A hit that used two
 lines stopped at the lookup's limit and marks nothing, because the line after it is not read by this
-block's lookup and can well be present. A line is wanted when its entry PC equals the marked PC.
-A line that finds the queue full is dropped, unless it is wanted and the line in the second entry
-is not. It then takes the second entry, and the line it replaces is dropped, also when the wanted
-line is then not pushed, for example into a blocked set or beside an eviction notice. The head keeps its
-entry in every case, because its tag read may be under way. The mark is cleared by a flush, and when
-a wanted line that starts at the marked PC enters the queue, so each stop gives precedence to one
-line. A line marked for an earlier stop leaves a newer mark in place, and a new mark wins over a
-clear in the same cycle. A line lost after that is marked again on the next pass, because the hit
-stops again.
+block's lookup and can well be present.
+
+A miss at a short line (see Lookup) marks the entry PC of that line. When the first line is short,
+this is the result's ``lookup_pc``, which is base+2 when the lookup entered behind a straddler. This
+mark names no bank, so only the bank rules of any line (below) apply to the longer line. When the
+second line in the next window is short, the mark is the next window's base, or base+2 when the
+first line straddles, and the marked line must avoid the first line's data bank. U1's short-line
+verdict alone sets the mark, so the miss marks its line also when U2 finds a line error or the
+enable is low, and a miss for another reason marks nothing. Only results that the router takes on
+the result port set a mark. Stops and misses share one mark register, and the last one taken wins.
+
+A line is wanted when its entry PC equals the marked PC. A line that finds the queue full is
+dropped, unless it is wanted and the line in the second entry is not. It then takes the second
+entry, and the line it replaces is dropped, also when the wanted line is then not pushed, for
+example into a blocked set or beside an eviction notice. The head keeps its entry in every case,
+because its tag read may be under way. The mark is cleared by a flush, and when a wanted line that
+starts at the marked PC enters the queue, so each stop or miss gives precedence to one line. A line
+marked for an earlier stop or miss leaves a newer mark in place, and a new mark wins over a clear in
+the same cycle. A line lost after that is marked again on the next pass, because the hit stops or
+the lookup misses again.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -315,13 +326,13 @@ except by a move (below), which costs one more decode of the rest of the block.
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
 both. The fill knows three such predecessors: the previous line written, the last line of the last
 hit that ended before its block end (its end PC and bank are kept from the result the router took),
-and, for a wanted line, the line of the hit that marked it. The mark keeps that line's bank, and the
-wanted line carries it from the cycle it opens, so a later stop cannot change which bank it avoids.
-If the set already holds the line in the bank it must avoid, the line moves: it is written into a way
-of the other bank and the copy's valid flops are cleared in the same cycle. A move waits until no
-lookup is left in U1 or U2, because such a lookup could still hit the copy. Rewriting the copy in
-place would keep both lines in one bank for good, with the rest of every block taken from decode and
-the copy rewritten on every pass.
+and, for a wanted line whose mark names a bank, the line before it in the result that set the mark.
+The mark keeps that line's bank, and the wanted line carries it from the cycle it opens, so a later
+stop or miss cannot change which bank it avoids. If the set already holds the line in the bank it
+must avoid, the line moves: it is written into a way of the other bank and the copy's valid flops
+are cleared in the same cycle. A move waits until no lookup is left in U1 or U2, because such a
+lookup could still hit the copy. Rewriting the copy in place would keep both lines in one bank for
+good, with the rest of every block taken from decode and the copy rewritten on every pass.
 
 Replacement is NRU. A hit or a fill sets a line's bit, and when every bit of a set is set, only the
 new ones stay. A write sets both valid flops, the straddle flop and the NRU bit of the line.
@@ -519,11 +530,16 @@ It does not check that every flipped line is reported, because a fill can overwr
 Known limits
 ------------
 
-- The fill writes at most one line every two free tag-port cycles, skips a present line in one, and
-  drops lines beyond its queue of two, so at full decode rate many lines are not cached on their
-  first pass. Only the last hit that stopped after its first line marks a line, so when several
-  such hits are routed before their lines close, only the last one's line takes precedence in a
-  full queue. The others are written on later passes, once the marked lines are held.
+- The fill takes one line a cycle into a queue of two, writes at most one line every two free
+  tag-port cycles and skips a present line in one, so at full decode rate many lines are not cached
+  on their first pass. A line that ends in the same cycle as a wanted line, or behind another line
+  when none is wanted, is dropped, also when the line pushed instead is then skipped as present.
+  Only stops and short-line misses mark a line, so a line whose block misses because the line is
+  absent or in error gets no precedence. It is written on a later pass only if no wanted line and
+  no earlier line end in its cycle and the queue has room for it.
+- One register holds the mark. When several blocks stop or miss before their lines close, only the
+  last one's line takes precedence. The others get it on later passes, once the marked lines are
+  held and their blocks no longer stop or miss.
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
   only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
@@ -532,10 +548,9 @@ Known limits
 - A line that ends inside its window before a uop that is never cached on any pass (a trap uop, or
   a refetch lane or segment close that recurs) is short for good. A block that runs past it misses
   on every pass and is decoded whole, or, when the line is its second line in the first line's
-  window, takes its rest from decode on every pass.
-- A block that misses at a short second line in the next window is decoded whole. When its first
-  line and the longer second line close in one cycle, the second of them is dropped and the first
-  is skipped as present, so the block misses again on every pass.
+  window, takes its rest from decode on every pass. The miss or the stop marks the short line again
+  on every pass. The line is then pushed ahead of the other lines that end in its cycle and skipped
+  as present, and the mark of an earlier block whose line has not yet closed is lost.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,
