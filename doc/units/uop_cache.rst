@@ -48,11 +48,13 @@ Ports
    * - ``ftq_squash``
      - in
      - ``squash_t``
-     - Only ``valid``: empties the pipeline, drops the open fill line and lifts notice blocking
+     - Only ``valid``: empties the pipeline, drops the open fill line, clears the short-line marks
+       and lifts notice blocking
    * - ``be_ucache_flush_valid``
      - in
      - 1
-     - Clears every valid flop, drops the fill buffer and advances the fill epoch
+     - Clears every valid flop and both kinds of mark, drops the fill buffer and advances the fill
+       epoch
    * - ``regs_ucache_enable``
      - in
      - 1
@@ -283,29 +285,48 @@ sequentially. Trap uops, refetch lanes and ``segment_end_only`` lanes end the li
 cached. Of the lines that end in a cycle, the first wanted line (below) enters a queue of two lines,
 or the first line when none is wanted, and the others are dropped.
 
-A hit that stops before its block end after its first line marks its end PC as wanted. Its
-continuation was missing, in error, short or in the first line's data bank. A hit that used two
-lines stopped at the lookup's limit and marks nothing, because the line after it is not read by this
-block's lookup and can well be present.
+Two kinds of mark make a line wanted. A hit that stops before its block end after its first line
+sets the stop mark to its end PC, with the data bank of that first line. Its continuation was
+missing, in error, short or in the first line's data bank. A hit that used two lines stopped at the
+lookup's limit and sets nothing, because the line after it is not read by this block's lookup and
+can well be present. The stop mark is one register, loaded by hits taken on the result port, and the
+last such hit wins.
 
-A miss at a short line (see Lookup) marks the entry PC of that line. When the first line is short,
-this is the result's ``lookup_pc``, which is base+2 when the lookup entered behind a straddler. This
-mark names no bank, so only the bank rules of any line (below) apply to the longer line. When the
-second line in the next window is short, the mark is the next window's base, or base+2 when the
-first line straddles, and the marked line must avoid the first line's data bank. U1's short-line
-verdict alone sets the mark, so the miss marks its line also when U2 finds a line error or the
-enable is low, and a miss for another reason marks nothing. Only results that the router takes on
-the result port set a mark. Stops and misses share one mark register, and the last one taken wins.
+A lookup that misses at a short line (see Lookup) marks the line that ends the miss in a short-line
+mark. The fill keeps one such mark for each of the 16 FTQ entries, and every result that the router
+takes on the result port writes the mark of its FTQ index: it is set for a miss at a short line and
+cleared for any other result. A squash and a flush clear all 16 marks. A mark holds PC bits 5:1 of
+the marked line's entry PC, which is enough because every lane of a block lies in the 64 bytes from
+its first window's base (bit 5 tells the two windows apart), and it has two cases:
 
-A line is wanted when its entry PC equals the marked PC. A line that finds the queue full is
-dropped, unless it is wanted and the line in the second entry is not. It then takes the second
-entry, and the line it replaces is dropped, also when the wanted line is then not pushed, for
-example into a blocked set or beside an eviction notice. The head keeps its entry in every case,
-because its tag read may be under way. The mark is cleared by a flush, and when a wanted line that
-starts at the marked PC enters the queue, so each stop or miss gives precedence to one line. A line
-marked for an earlier stop or miss leaves a newer mark in place, and a new mark wins over a clear in
-the same cycle. A line lost after that is marked again on the next pass, because the hit stops or
-the lookup misses again.
+- The first line is short. The marked line enters at the result's ``lookup_pc``, which is base+2
+  when the lookup entered behind a straddler. The mark names no bank.
+- The second line lies in the next window and is short. The marked line enters at the next
+  window's base, or at base+2 when the first line straddles (end halfword 17). The mark keeps the
+  data bank of the first line's way as U1 matched it, and the marked line must avoid that bank.
+
+U1's short-line verdict alone sets the mark, so the miss marks its line also when U2 finds a line
+error or the enable is low. An early lookup never misses at a short line and writes no mark.
+
+Every decode uop carries its block's FTQ index. A line is wanted when the uop that opens it has the
+stop mark's PC, or when that uop's FTQ entry holds a short-line mark that equals the uop's PC bits
+5:1. The flag and the mark's bank are taken in the cycle the line opens. A line that is cut before a
+uop that is never cached (a trap uop, a refetch lane or a ``segment_end_only`` lane) loses the flag
+when it closes, because such a line is as short on every pass as the line it would replace. It then
+takes no precedence in its cycle or in a full queue, avoids no bank for a mark and leaves the stop
+mark set.
+
+A line that finds the queue full is dropped, unless it is wanted and the line in the second entry is
+not. It then takes the second entry, and the line it replaces is dropped, also when the wanted line
+is then not pushed, for example into a blocked set or beside an eviction notice. The head keeps its
+entry in every case, because its tag read may be under way.
+
+The stop mark is cleared by a flush, and when a wanted line that starts at its PC enters the queue,
+so each stop gives precedence to one line. A line marked for an earlier stop leaves a newer stop
+mark in place, and a new stop mark wins over a clear in the same cycle. A short-line mark is not
+cleared when its line is queued. It lasts until the next result of its FTQ entry, a squash or a
+flush. A line lost after that is marked again on the next pass, because the hit stops or the lookup
+misses again.
 
 The queue head is written in two steps, each in a cycle with the tag port free (no lookup in U0 and
 no U1 hold): the tag arrays of its set are read, and the next cycle the way is chosen and, when the
@@ -324,15 +345,24 @@ and a line cut short at a predicted-taken end does not replace a longer line tha
 except by a move (below), which costs one more decode of the rest of the block.
 
 A line that continues another is allowed only ways in the other data bank, so that one lookup reads
-both. The fill knows three such predecessors: the previous line written, the last line of the last
-hit that ended before its block end (its end PC and bank are kept from the result the router took),
-and, for a wanted line whose mark names a bank, the line before it in the result that set the mark.
-The mark keeps that line's bank, and the wanted line carries it from the cycle it opens, so a later
-stop or miss cannot change which bank it avoids. If the set already holds the line in the bank it
-must avoid, the line moves: it is written into a way of the other bank and the copy's valid flops
-are cleared in the same cycle. A move waits until no lookup is left in U1 or U2, because such a
-lookup could still hit the copy. Rewriting the copy in place would keep both lines in one bank for
-good, with the rest of every block taken from decode and the copy rewritten on every pass.
+both. The fill knows three such predecessors:
+
+- the previous line written,
+- the last line of the last hit that ended before its block end (its end PC and bank are kept from
+  the result the router took),
+- for a wanted line whose mark names a bank, the line that the mark's bank belongs to: the first
+  line of the hit that set the stop mark, or the first line of the lookup that missed at a short
+  second line.
+
+A line wanted by both the stop mark and its FTQ entry's short-line mark takes the stop mark's bank.
+A line wanted only by the mark of a short first line has no third predecessor. When the predecessors
+name both banks, the previous line written takes precedence over the mark, and the mark over the
+last stop. The wanted line carries its mark's bank from the cycle it opens, so a later stop cannot
+change which bank it avoids. If the set already holds the line in the bank it must avoid, the line
+moves: it is written into a way of the other bank and the copy's valid flops are cleared in the same
+cycle. A move waits until no lookup is left in U1 or U2, because such a lookup could still hit the
+copy. Rewriting the copy in place would keep both lines in one bank for good, with the rest of every
+block taken from decode and the copy rewritten on every pass.
 
 Replacement is NRU. A hit or a fill sets a line's bit, and when every bit of a set is set, only the
 new ones stay. A write sets both valid flops, the straddle flop and the NRU bit of the line.
@@ -384,9 +414,12 @@ others: in the pair, and in the set before it when the line straddles. A line of
 pair that does not straddle stays valid, because none of its bytes lie in the evicted line.
 
 The notice arrives late in the cycle, so the fill buffer does not decode it into a mask of sets.
-Each queued line, the open line and the line being closed compare their own set with the notice's
-pair (set bits 4:1 equal to the pair, or an odd set whose bits 4:1 plus one equal the pair), and the
-result selects the queue's line registers after the compare alone.
+Each queued line, the open line and the closed line chosen for the queue compare their own set with
+the notice's pair (set bits 4:1 equal to the pair, or an odd set whose bits 4:1 plus one equal the
+pair), and the result selects the queue's line registers after the compare alone. The choice among
+the lines closed in a cycle looks at neither the notice nor the blocked sets. The chosen line can
+therefore be one into a blocked set, which is not pushed, and the other lines of its cycle are then
+dropped.
 
 Maintenance and rows under test
 -------------------------------
@@ -534,12 +567,13 @@ Known limits
   tag-port cycles and skips a present line in one, so at full decode rate many lines are not cached
   on their first pass. A line that ends in the same cycle as a wanted line, or behind another line
   when none is wanted, is dropped, also when the line pushed instead is then skipped as present.
-  Only stops and short-line misses mark a line, so a line whose block misses because the line is
-  absent or in error gets no precedence. It is written on a later pass only if no wanted line and
-  no earlier line end in its cycle and the queue has room for it.
-- One register holds the mark. When several blocks stop or miss before their lines close, only the
-  last one's line takes precedence. The others get it on later passes, once the marked lines are
-  held and their blocks no longer stop or miss.
+- Only stops and short-line misses mark a line, so a line whose block misses because the line is
+  absent or in error gets no precedence. It is written on a later pass only if no wanted line and no
+  earlier line end in its cycle and the queue has room for it.
+- One register holds the stop mark. When several hits stop after their first line before their lines
+  close, only the last one's line takes precedence. The others get it on later passes, once the
+  marked lines are held and their blocks no longer stop. Short-line misses do not have this limit,
+  because each FTQ entry keeps its own mark.
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
   only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
@@ -548,9 +582,24 @@ Known limits
 - A line that ends inside its window before a uop that is never cached on any pass (a trap uop, or
   a refetch lane or segment close that recurs) is short for good. A block that runs past it misses
   on every pass and is decoded whole, or, when the line is its second line in the first line's
-  window, takes its rest from decode on every pass. The miss or the stop marks the short line again
-  on every pass. The line is then pushed ahead of the other lines that end in its cycle and skipped
-  as present, and the mark of an earlier block whose line has not yet closed is lost.
+  window, takes its rest from decode on every pass. The miss or the stop marks the line on every
+  pass, but the line loses its wanted flag when it is cut, so it takes no precedence over other
+  lines.
+- A block routed with an early lookup never misses at a short line, because the early lookup has no
+  block end in U1. After a squash it can hit a short second line in the next window and take its
+  rest from decode, and the longer line is never written, because decode does not start at its entry
+  PC. A loop that is entered by a squash on every pass can therefore stay below 85% from the cache.
+  A block of 6 uops whose 3-uop second line was lost once, and was replaced by a 2-uop line at the
+  same entry PC, then takes 5 of its 6 uops from the cache on every pass (83.3%, a figure found by
+  reasoning).
+- An eviction notice blocks fills into its sets until the next squash (see Flush and eviction). A
+  loop whose lines a notice cleared misses and stays on the decode path until a squash comes, for
+  example at a mispredicted exit.
+- A block that reaches decode without a result taken on the result port, for example a block routed
+  without a lookup while delivery is halted in safe state, can meet a short-line mark that an older
+  block left in its FTQ entry. At most one line of the block opens at the marked PC bits, and it is
+  then wanted, possibly with a bank to avoid. This costs at most one wrong precedence in the queue
+  or one wrong bank choice (a move that a later stop undoes), and no uop is wrong.
 - Uops of a hit checked before a notice are delivered after it, like uops already in the delivery
   queue.
 - While a slice runs, every block goes to decode and the fill queue drops the lines it cannot hold,
