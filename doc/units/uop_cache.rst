@@ -568,7 +568,8 @@ Known limits
   on their first pass. A line that ends in the same cycle as a wanted line, or behind another line
   when none is wanted, is dropped, also when the line pushed instead is then skipped as present.
 - Only stops and short-line misses mark a line, so a line whose block misses because the line is
-  absent or in error gets no precedence. It is written on a later pass only if no wanted line and no
+  absent or in error gets no precedence, and neither does the first line of the rest of a block
+  whose hit used two lines. Such a line is written only on a pass in which no wanted line and no
   earlier line end in its cycle and the queue has room for it.
 - One register holds the stop mark. When several hits stop after their first line before their lines
   close, only the last one's line takes precedence. The others get it on later passes, once the
