@@ -31,6 +31,24 @@ module kh_cache_limit_tests
   localparam int unsigned HEAD_UOPS = 5;
   localparam int unsigned TAIL_UOPS = 7;
 
+  // Loops that lose the line at the inner loop's start
+  localparam int unsigned WINDOW_CHOICES = 1024;
+  localparam int unsigned FIRST_TRACE = 600;
+  localparam int unsigned TRACE_AHEAD = 64;
+  localparam int unsigned POLL_CYCLES = 200;
+  localparam int unsigned INIT_LIMIT = 5000;
+  localparam int unsigned HOT_LIMIT = 40_000;
+  localparam int unsigned INNER_CYCLES = 500;
+  localparam int unsigned DETECT_WAIT = 100;
+  localparam int unsigned RECOVERY_CYCLES = 1500;
+  localparam int unsigned EARLY_OFFSET = 2000;
+  localparam int unsigned LATE_OFFSET = 15_000;
+  localparam int unsigned WINDOW_CYCLES = 3000;
+  localparam int unsigned SOURCE_TAGS = 9;
+  localparam int unsigned SOURCE_LINES = 10;
+  localparam int unsigned DETECTED = 1;
+  localparam int unsigned FIRST_HEAD_UOPS = 6;
+
   string active_test;
   longint unsigned cycle;
 
@@ -57,9 +75,34 @@ module kh_cache_limit_tests
   int unsigned reads_first[2], reads_last[2];
   longint unsigned cycle_first, cycle_last;
 
+  // Lost-line loops
+  logic [PC_WIDTH-1:0] branch_pc, jump_pc;
+  bit lost_line;
+  bit extending;
+  bit take_branch;
+  int inner_position, exit_position;
+  int unsigned head_uops;
+  bit hot;
+  longint unsigned hot_cycle, inner_cycle, upset_cycle, exit_cycle;
+  bit upset_made, upset_in_tag;
+  int upset_set, upset_way, upset_bit;
+  logic [PC_WIDTH-1:0] upset_pc;
+  int unsigned upset_count, upset_uops, upset_end;
+  int unsigned errors_counted, reports_expected, reports_other;
+  longint unsigned report_cycle;
+  int windows_measured;
+  int unsigned decode_delta[2], cache_delta[2];
+  longint unsigned window_start[2];
+
   function automatic bit is_test(string name);
     /*verilator no_inline_task*/
-    return name inside {"cache_limit_next_window", "cache_limit_trap_line"};
+    return name inside {"cache_limit_next_window", "cache_limit_trap_line", "cache_limit_line_error",
+                        "cache_limit_tag_error", "cache_limit_first_line"};
+  endfunction
+
+  function automatic bit is_lost_line(string name);
+    /*verilator no_inline_task*/
+    return name inside {"cache_limit_line_error", "cache_limit_tag_error", "cache_limit_first_line"};
   endfunction
 
   // Fixed latencies and a back end that never stalls
@@ -83,6 +126,8 @@ module kh_cache_limit_tests
     target_fault_permille = 0;
     apb_permille = 0;
     safe_pin_permille = 0;
+
+    lost_line = is_lost_line(name);
 
     // Keep the micro-op cache across the trap loop's traps, which stay in one privilege mode with
     // translation off
@@ -241,19 +286,121 @@ module kh_cache_limit_tests
              loop_start, pc + 4, loop_pcs.size(), trap_pc, total_passes);
   endfunction
 
+
+  // ALU instruction, drawn until the reference decodes it as one
+  function automatic logic [31:0] draw_alu(logic [PC_WIDTH-1:0] pc, bit compressed);
+    /*verilator no_inline_task*/
+    inst_class_e classes[4] = '{CLASS_OP, CLASS_OP_IMM, CLASS_OP_32, CLASS_OP_IMM_32};
+    for (int attempt = 0; attempt < DRAW_ATTEMPTS; attempt++) begin
+      logic [31:0] bits;
+      uop_t decoded;
+      bits = compressed ? {16'h0, rand_inst16(pick(1, 2))} : rand_inst32(classes[pick(0, $size(classes) - 1)]);
+      decoded = kh_ref_pkg::decode(pc, bits);
+      if (!decoded.trap && decoded.cfi == CFI_NONE && decoded.op == OP_ALU) return bits;
+    end
+    fail($sformatf("no %s ALU instruction drawn for %h", compressed ? "compressed" : "full-size", pc));
+    return 32'h0000_0013;
+  endfunction
+
+  function automatic logic [PC_WIDTH-1:0] emit_alu(logic [PC_WIDTH-1:0] pc, bit compressed);
+    /*verilator no_inline_task*/
+    add_slot(pc, draw_alu(pc, compressed), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    return pc + (compressed ? 2 : 4);
+  endfunction
+
+  // The loop runs from a head in window W, whose last instruction straddles, through an ALU
+  // instruction at halfword 1 of W+1, a BNE back to it (the inner loop) and a JAL back to the head.
+  // The head starts at halfword 12 with three uops, or for the short first line at halfword 5 with
+  // six, so that its block ends at the window end and the next block enters W+1 at halfword 1.
+  function automatic void lost_line_program(string name);
+    /*verilator no_inline_task*/
+    logic [PC_WIDTH-1:0] window = LIMIT_BASE + 40'h400 + WINDOW_BYTES * pick(0, WINDOW_CHOICES - 1);
+    logic [PC_WIDTH-1:0] pc;
+
+    // Lay out the head and its straddler
+    if (name == "cache_limit_first_line") begin
+      loop_start = window + 10;
+      pc = loop_start;
+      repeat (FIRST_HEAD_UOPS) pc = emit_alu(pc, 0);
+      head_uops = FIRST_HEAD_UOPS;
+    end else begin
+      loop_start = window + 24;
+      pc = emit_alu(loop_start, 0);
+      pc = emit_alu(pc, 1);
+      pc = emit_alu(pc, 0);
+      head_uops = HEAD_LINE_UOPS;
+    end
+    check_layout(pc, window + WINDOW_BYTES + 2, "the head and its straddler");
+
+    // Add the inner loop and the jump back
+    short_pc = pc;
+    pc = emit_alu(pc, 0);
+    branch_pc = pc;
+    add_slot(pc, enc_b(int'(short_pc - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    jump_pc = pc + 4;
+    add_slot(jump_pc, enc_j(int'(loop_start - jump_pc), 0), SLOT_PLAIN);
+    loop_pcs.push_back(jump_pc);
+
+    // Start with passes of the loop, and extend the path as the test goes
+    trace.delete();
+    flush_after.delete();
+    pass_start.delete();
+    inner_position = -1;
+    exit_position = -1;
+    trace.push_back(loop_start);
+    extend_path(FIRST_TRACE - 1);
+
+    read_window = window;
+    region_low = LIMIT_BASE;
+    region_high = jump_pc + 4;
+    $display("program: loop %h to %h with %0d head uops to a straddler at %h, inner loop %h to %h",
+             loop_start, jump_pc + 4, head_uops, short_pc - 4, short_pc, branch_pc + 4);
+  endfunction
+
+  // Next PCs of the committed path. The BNE is taken while take_branch is set, and the first
+  // inner trip and the first exit after it are recorded.
+  function automatic void extend_path(int count);
+    /*verilator no_inline_task*/
+    repeat (count) begin
+      logic [PC_WIDTH-1:0] last = trace[trace.size() - 1];
+      if (last == branch_pc) begin
+        if (take_branch && inner_position < 0) inner_position = trace.size();
+        if (!take_branch && inner_position >= 0 && exit_position < 0) exit_position = trace.size();
+        trace.push_back(take_branch ? short_pc : jump_pc);
+      end else if (last == jump_pc) begin
+        trace.push_back(loop_start);
+      end else begin
+        foreach (loop_pcs[i]) begin
+          if (loop_pcs[i] == last) begin
+            trace.push_back(loop_pcs[i+1]);
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic bit build(string name);
     /*verilator no_inline_task*/
     if (!is_test(name)) return 0;
     load();
     loop_pcs.delete();
     if (name == "cache_limit_next_window") next_window_program();
-    else trap_line_program();
+    else if (name == "cache_limit_trap_line") trap_line_program();
+    else lost_line_program(name);
     return 1;
   endfunction
 
+  // Commit 2 to 8 cycles after delivery, and a path kept ahead of delivery
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle = 0;
-    else cycle++;
+    else begin
+      cycle++;
+      if (lost_line) commit_latency = $urandom_range(8, 2);
+      if (extending && tb.backend.position + TRACE_AHEAD >= trace.size()) extend_path(TRACE_AHEAD);
+    end
   end
 
   function automatic bit running();
@@ -365,10 +512,158 @@ module kh_cache_limit_tests
     measure();
   endtask
 
+
+  task automatic wait_cycles(int cycles);
+    /*verilator no_inline_task*/
+    repeat (cycles) if (running()) @(posedge clk);
+  endtask
+
+  task automatic wait_until(longint unsigned last_cycle);
+    /*verilator no_inline_task*/
+    while (running() && cycle < last_cycle) @(posedge clk);
+  endtask
+
+  // Poll STATUS until the init sweep has ended
+  task automatic wait_init();
+    /*verilator no_inline_task*/
+    longint unsigned limit = cycle + INIT_LIMIT;
+    while (running() && !init_done && cycle < limit) begin
+      wait_cycles(POLL_CYCLES / 2);
+      read_init_done();
+    end
+    if (running() && !init_done) fail($sformatf("STATUS.INIT_DONE still low after %0d cycles", INIT_LIMIT));
+  endtask
+
+  // Run passes until a whole poll interval takes no uop from decode
+  task automatic wait_hot();
+    /*verilator no_inline_task*/
+    logic [31:0] decode_before, cache_before, decode_now, cache_now;
+    longint unsigned limit = cycle + HOT_LIMIT;
+    read_counters(decode_before, cache_before);
+    while (running() && !hot && cycle < limit) begin
+      wait_cycles(POLL_CYCLES);
+      read_counters(decode_now, cache_now);
+      if (decode_now == decode_before && cache_now != cache_before) begin
+        $display("progress: cycle %0d, %0d cache uops and none from decode in %0d cycles", cycle, cache_now - cache_before,
+                 POLL_CYCLES);
+        hot = 1;
+        hot_cycle = cycle;
+      end
+      decode_before = decode_now;
+      cache_before = cache_now;
+    end
+    if (!hot && running())
+      fail($sformatf("the loop did not take every uop from the micro-op cache within %0d cycles", HOT_LIMIT));
+  endtask
+
+  // Flip one bit of the line at short_pc, in its data row or in its tag entry. The way is found
+  // from the tag entries and valid flops, which are only read.
+  task automatic plant_upset(bit in_tag);
+    /*verilator no_inline_task*/
+    @(negedge clk);
+    upset_in_tag = in_tag;
+    upset_pc = short_pc;
+    if (!line_shape(short_pc, upset_uops, upset_end) || !tb.probe.find_line(short_pc, upset_set, upset_way)) begin
+      $display("progress: cycle %0d, no valid line at %h to flip", cycle, short_pc);
+      return;
+    end
+    upset_count = tb.probe.detected_errors;
+    report_cycle = tb.safety.cycle;
+    upset_bit = pick(0, (in_tag ? tb.probe.tag_bits() : tb.probe.line_bits()) - 1);
+    if (in_tag) tb.probe.flip_tag_bit(upset_set, upset_way, upset_bit);
+    else tb.probe.flip_line_bit(upset_set, upset_way, upset_bit);
+    upset_made = 1;
+    upset_cycle = cycle;
+    $display("progress: cycle %0d, flipped bit %0d of the %s of the line at %h (set %0d way %0d, %0d uops to halfword %0d)",
+             cycle, upset_bit, in_tag ? "tag entry" : "data row", short_pc, upset_set, upset_way, upset_uops,
+             upset_end);
+  endtask
+
+  // Count the detections and the fault events that follow the upset
+  task automatic wait_detection();
+    /*verilator no_inline_task*/
+    int unsigned expected_source = upset_in_tag ? SOURCE_TAGS : SOURCE_LINES;
+    for (int wait_cycle = 0; wait_cycle < DETECT_WAIT && running(); wait_cycle++) begin
+      @(posedge clk);
+      if (tb.safety.count_events(expected_source, DETECTED, report_cycle) > 0) break;
+    end
+    errors_counted = tb.probe.detected_errors - upset_count;
+    reports_expected = tb.safety.count_events(expected_source, DETECTED, report_cycle);
+    reports_other = tb.safety.count_events(upset_in_tag ? SOURCE_LINES : SOURCE_TAGS, DETECTED, report_cycle);
+    $display("progress: cycle %0d, %0d lines counted in error, %0d detected events from source %0d, %0d from source %0d",
+             cycle, errors_counted, reports_expected, expected_source, reports_other,
+             upset_in_tag ? SOURCE_LINES : SOURCE_TAGS);
+  endtask
+
+  // Counters over one window that starts a given number of cycles after the exit
+  task automatic measure_window(int index, int unsigned offset);
+    /*verilator no_inline_task*/
+    logic [31:0] decode_start, cache_start, decode_end, cache_end;
+    wait_until(exit_cycle + offset);
+    if (!running()) return;
+    window_start[index] = cycle;
+    read_counters(decode_start, cache_start);
+    wait_cycles(WINDOW_CYCLES);
+    if (!running()) return;
+    read_counters(decode_end, cache_end);
+    decode_delta[index] = decode_end - decode_start;
+    cache_delta[index] = cache_end - cache_start;
+    windows_measured++;
+    $display("progress: cycles %0d to %0d after the exit, %0d decode and %0d cache uops, cache share %.1f%%",
+             window_start[index] - exit_cycle, cycle - exit_cycle, decode_delta[index], cache_delta[index],
+             window_share(index));
+  endtask
+
+  task automatic lost_line_test(string name);
+    int unsigned count, end_halfword;
+    extending = 1;
+
+    // Run the loop without the inner trips until it comes from the cache
+    wait_init();
+    wait_hot();
+    if (!running()) return;
+
+    // Take the BNE, then lose the line at the inner loop's start
+    take_branch = 1;
+    while (running() && inner_position < 0) @(posedge clk);
+    wait_position(inner_position);
+    if (!running()) return;
+    inner_cycle = cycle;
+    $display("progress: cycle %0d, first inner trip", inner_cycle);
+    wait_cycles(INNER_CYCLES);
+    if (!running()) return;
+    plant_upset(name == "cache_limit_tag_error");
+    if (!upset_made) return;
+    wait_detection();
+
+    // Check both lines after the inner trips, then leave the inner loop for good
+    wait_until(upset_cycle + RECOVERY_CYCLES);
+    if (!running()) return;
+    short_seen = line_shape(short_pc, short_count, short_end);
+    head_seen = line_shape(loop_start, head_count, head_end);
+    $display("progress: cycle %0d, last inner trips, line at %h %s (%0d uops, end halfword %0d), line at %h %s (%0d uops, end halfword %0d)",
+             cycle, short_pc, short_seen ? "present" : "absent", short_count, short_end, loop_start,
+             head_seen ? "present" : "absent", head_count, head_end);
+    take_branch = 0;
+    while (running() && exit_position < 0) @(posedge clk);
+    wait_position(exit_position);
+    if (!running()) return;
+    exit_cycle = cycle;
+    $display("progress: cycle %0d, the BNE falls through from here on", exit_cycle);
+
+    // Measure twice, then let the path run out
+    measure_window(0, EARLY_OFFSET);
+    measure_window(1, LATE_OFFSET);
+    end_seen = line_shape(short_pc, end_count, end_end);
+    measured = windows_measured == 2;
+    extending = 0;
+  endtask
+
   task automatic run_events(string name);
     if (!is_test(name)) return;
     if (name == "cache_limit_next_window") next_window_test();
-    else measure();
+    else if (name == "cache_limit_trap_line") measure();
+    else lost_line_test(name);
   endtask
 
   function automatic real share();
@@ -378,6 +673,12 @@ module kh_cache_limit_tests
     return decode_uops + cache_uops > 0 ? 100.0 * real'(cache_uops) / real'(decode_uops + cache_uops) : 0.0;
   endfunction
 
+  function automatic real window_share(int index);
+    /*verilator no_inline_task*/
+    int unsigned total = decode_delta[index] + cache_delta[index];
+    return total > 0 ? 100.0 * real'(cache_delta[index]) / real'(total) : 0.0;
+  endfunction
+
   function automatic bit share_met();
     /*verilator no_inline_task*/
     longint unsigned decode_uops = decode_last - decode_first;
@@ -385,9 +686,39 @@ module kh_cache_limit_tests
     return decode_uops + cache_uops > 0 && 100 * cache_uops >= SHARE_TARGET * (decode_uops + cache_uops);
   endfunction
 
+
+  function automatic void lost_line_checks();
+    /*verilator no_inline_task*/
+    string kind = upset_in_tag ? "tag" : "line";
+    int unsigned source = upset_in_tag ? SOURCE_TAGS : SOURCE_LINES;
+    require(init_done, "STATUS.INIT_DONE set before the loop was measured");
+    require(hot, "every uop of the loop from the micro-op cache before the BNE was taken");
+    require(upset_made, $sformatf("a valid line at %h to flip after %0d cycles of inner trips", short_pc, INNER_CYCLES));
+    if (!upset_made) return;
+    require(reports_expected > 0,
+            $sformatf("a detected %s error event (source %0d) within %0d cycles of the upset", kind, source, DETECT_WAIT));
+    require(errors_counted == 1, $sformatf("one line counted in error after the upset (%0d counted)", errors_counted));
+    require(head_seen && head_count == head_uops && head_end == 17,
+            $sformatf("a straddling line of %0d uops at %h at the end of the inner trips", head_uops, loop_start));
+    require(short_seen && short_count == SHORT_UOPS && short_end == 5,
+            $sformatf("a line of %0d uops to halfword 5 at %h at the end of the inner trips", SHORT_UOPS, short_pc));
+    require(measured, $sformatf("two windows of %0d cycles measured after the exit", WINDOW_CYCLES));
+    for (int index = 0; index < windows_measured; index++) begin
+      int unsigned total = decode_delta[index] + cache_delta[index];
+      require(total > 0 && 100 * cache_delta[index] >= SHARE_TARGET * total,
+              $sformatf("cache share %.1f%% over cycles %0d to %0d after the exit of the loop from %h, at least %0d%% required",
+                        window_share(index), window_start[index] - exit_cycle,
+                        window_start[index] - exit_cycle + WINDOW_CYCLES, loop_start, SHARE_TARGET));
+    end
+  endfunction
+
   function automatic void final_checks(string name);
     /*verilator no_inline_task*/
     if (!is_test(name)) return;
+    if (lost_line) begin
+      lost_line_checks();
+      return;
+    end
     require(measured, $sformatf("%0d passes of the loop measured", WARM_PASSES + MEASURED_PASSES));
     if (!measured) return;
     if (name == "cache_limit_next_window") begin
@@ -409,7 +740,19 @@ module kh_cache_limit_tests
 
   function automatic void report();
     /*verilator no_inline_task*/
-    if (active_test == "" || !measured) return;
+    if (active_test == "") return;
+    if (lost_line) begin
+      for (int index = 0; index < windows_measured; index++)
+        $display("cache limit %s: cache share %.1f%% over cycles %0d to %0d after the exit (%0d decode, %0d cache uops)",
+                 active_test, window_share(index), window_start[index] - exit_cycle,
+                 window_start[index] - exit_cycle + WINDOW_CYCLES, decode_delta[index], cache_delta[index]);
+      $display("cache limit %s: inner trips from cycle %0d, upset at cycle %0d, exit at cycle %0d", active_test,
+               inner_cycle, upset_cycle, exit_cycle);
+      $display("cache limit %s: line at %h %s at the end (%0d uops, end halfword %0d)", active_test, short_pc,
+               end_seen ? "present" : "absent", end_count, end_end);
+      return;
+    end
+    if (!measured) return;
     $display("cache limit %s: cache share %.1f%% over passes %0d to %0d (%0d decode, %0d cache uops in %0d cycles, %.2f decode uops a pass)",
              active_test, share(), WARM_PASSES, WARM_PASSES + MEASURED_PASSES, decode_last - decode_first,
              cache_last - cache_first, cycle_last - cycle_first,
