@@ -66,7 +66,8 @@ later fetch.
    * - ``dv/tb/kh_cache_review_tests.sv``
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
    * - ``dv/tb/kh_cache_limit_tests.sv``
-     - Loops whose micro-op cache lines stay short, before a trap uop or at the next window
+     - Loops whose micro-op cache lines stay short, before a trap uop or at the next window, and loops
+       that lose such a line to a code error
    * - ``dv/tb/kh_no_follow_tests.sv``
      - A loop with two stale micro-op cache lines behind straddlers
    * - ``dv/tb/kh_cycle_probe.sv``
@@ -812,6 +813,24 @@ Test plan
        without ``cache_flush``. ``STATUS.INIT_DONE`` must be set at pass 50, every pass must trap
        once, and passes 50 to 150 must give at least 85 % from the cache, which leaves room for
        the trap uop, the one uop of a pass that decode must deliver
+   * - Lost line at a short line in the next window
+     - ``cache_limit_line_error_*``, ``cache_limit_tag_error_*``
+     - The loop of ``cache_limit_next_window`` at a window W drawn from 1,024 windows, with random
+       ALU instructions, iTLB latency 2, L1I latency 3, rename always ready and commit 2 to 8 cycles
+       after delivery. The path is extended as the test runs. The loop runs with the BNE never taken
+       until ``STATUS.INIT_DONE`` is set and a poll interval of 200 cycles takes no uop from decode.
+       The BNE is then taken for 500 cycles, and one random bit of the line at W+0x22 is flipped, in
+       its data row or in its tag entry, at the set and way read from the tag entries. A detected event
+       from source 10 (line) or 9 (tag) must follow within 100 cycles, with one line counted in error.
+       After 1,500 more cycles the head line of 3 uops and a line of 2 uops to halfword 5 at W+0x22
+       must be valid, and the BNE is never taken again. ``DECODE_UOPS`` and ``CACHE_UOPS`` over
+       3,000 cycles from 2,000 and from 15,000 cycles after the exit must give at least 85 % from
+       the cache in both windows
+   * - Lost line at a short first line
+     - ``cache_limit_first_line_*``
+     - As ``cache_limit_line_error``, with a head of six full-size instructions from halfword 5 of
+       W, so that the head's block ends at the window end with the straddler and the next block
+       enters W+1 at halfword 1, where the line of 2 uops left by the inner loop is its first line
    * - Two stale lines behind straddlers in one loop
      - ``no_follow_two_stale_1``
      - A loop from 0x800E_0100 in which windows A and E end with a full-size straddler whose upper
@@ -1963,6 +1982,20 @@ What the testbench does not check
 - ``cache_limit_next_window`` reaches a valid head line beside a short line in the next window by
   clearing the longer line through the valid flops, which stands for a line lost to replacement, an
   error or an eviction notice. It does not show how often a program reaches that state on its own.
+- ``cache_limit_line_error``, ``cache_limit_tag_error`` and ``cache_limit_first_line`` pass on the
+  RTL before the fill marked the line that ends a miss at a short line, with the same figures as
+  after it (100.0 % in both windows on seeds 1 to 3, ``make run-test`` of each in a tree of
+  ``20a12fd`` with this testbench). They check the target after a lost line but do not show the
+  state that ``cache_limit_next_window`` reaches through the valid flops. In ``cache_limit_line_error``
+  on seeds 1 to 11, the line of 2 uops is written into way 0 of its set, in the head line's data
+  bank, so the outer lookup reads the head line alone and the rest of the block is decoded from
+  W+0x22, which writes the line of 3 uops again (a copy of the test that listed both sets). A line of
+  2 uops in the other bank, as an earlier line in way 0 of the set would give, was not reached with
+  this program. ``cache_limit_first_line`` was not traced. By the lookup rules its head's block hits
+  once the head line is held, so the block from W+1 is decoded alone and its line of 3 uops is the
+  only line that closes in its cycle. A decode group can hold a line of the block before only through
+  a joined straddler, whose block is then decoded too, so no layout was found in which the longer
+  first line closes after a held line on every pass.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
   passes wherever M is written again. Block A's jump at 0x800C_0140 is a third line, which A's lookup
