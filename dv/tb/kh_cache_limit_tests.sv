@@ -48,6 +48,8 @@ module kh_cache_limit_tests
   localparam int unsigned SOURCE_LINES = 10;
   localparam int unsigned DETECTED = 1;
   localparam int unsigned FIRST_HEAD_UOPS = 6;
+  localparam int unsigned PROLOGUE_UOPS = 6;
+  localparam int unsigned DATA_ROWS = 128;
 
   string active_test;
   longint unsigned cycle;
@@ -76,6 +78,8 @@ module kh_cache_limit_tests
   longint unsigned cycle_first, cycle_last;
 
   // Lost-line loops
+  logic [PC_WIDTH-1:0] prologue_pcs[$];
+  logic [PC_WIDTH-1:0] prologue_pc;
   logic [PC_WIDTH-1:0] branch_pc, jump_pc;
   bit lost_line;
   bit extending;
@@ -88,6 +92,9 @@ module kh_cache_limit_tests
   int upset_set, upset_way, upset_bit;
   logic [PC_WIDTH-1:0] upset_pc;
   int unsigned upset_count, upset_uops, upset_end;
+  int unsigned rows_flipped;
+  bit state_read, head_found, short_found;
+  int head_set, head_way, short_set, short_way;
   int unsigned errors_counted, reports_expected, reports_other;
   longint unsigned report_cycle;
   int windows_measured;
@@ -313,10 +320,28 @@ module kh_cache_limit_tests
   // instruction at halfword 1 of W+1, a BNE back to it (the inner loop) and a JAL back to the head.
   // The head starts at halfword 12 with three uops, or for the short first line at halfword 5 with
   // six, so that its block ends at the window end and the next block enters W+1 at halfword 1.
+  //
+  // With the head at halfword 12, the program enters W at its base and runs six full-size ALU
+  // instructions once before it falls into the head. Their line takes way 0 of W's set, so the head
+  // line, which continues it, is placed in data bank 1 and the line at W+0x22 behind it in bank 0.
+  // The line of 2 uops that the inner loop writes after the error takes the way that line left,
+  // which keeps it in the other bank from the head line.
   function automatic void lost_line_program(string name);
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] window = LIMIT_BASE + 40'h400 + WINDOW_BYTES * pick(0, WINDOW_CHOICES - 1);
     logic [PC_WIDTH-1:0] pc;
+
+    // Lay out the prologue
+    prologue_pcs.delete();
+    if (name != "cache_limit_first_line") begin
+      pc = window;
+      repeat (PROLOGUE_UOPS) begin
+        add_slot(pc, draw_alu(pc, 0), SLOT_PLAIN);
+        prologue_pcs.push_back(pc);
+        pc += 4;
+      end
+      check_layout(pc, window + 24, "the prologue");
+    end
 
     // Lay out the head and its straddler
     if (name == "cache_limit_first_line") begin
@@ -349,14 +374,16 @@ module kh_cache_limit_tests
     pass_start.delete();
     inner_position = -1;
     exit_position = -1;
+    foreach (prologue_pcs[i]) trace.push_back(prologue_pcs[i]);
     trace.push_back(loop_start);
-    extend_path(FIRST_TRACE - 1);
+    extend_path(FIRST_TRACE - trace.size());
 
+    prologue_pc = prologue_pcs.size() > 0 ? prologue_pcs[0] : loop_start;
     read_window = window;
     region_low = LIMIT_BASE;
     region_high = jump_pc + 4;
-    $display("program: loop %h to %h with %0d head uops to a straddler at %h, inner loop %h to %h",
-             loop_start, jump_pc + 4, head_uops, short_pc - 4, short_pc, branch_pc + 4);
+    $display("program: loop %h to %h with %0d head uops to a straddler at %h, inner loop %h to %h, entered at %h",
+             loop_start, jump_pc + 4, head_uops, short_pc - 4, short_pc, branch_pc + 4, trace[0]);
   endfunction
 
   // Next PCs of the committed path. The BNE is taken while take_branch is set, and the first
@@ -556,27 +583,56 @@ module kh_cache_limit_tests
       fail($sformatf("the loop did not take every uop from the micro-op cache within %0d cycles", HOT_LIMIT));
   endtask
 
-  // Flip one bit of the line at short_pc, in its data row or in its tag entry. The way is found
-  // from the tag entries and valid flops, which are only read.
+  // Print the set, way and data bank of the valid line at pc
+  function automatic bit show_line(logic [PC_WIDTH-1:0] pc, string what, output int set, output int way);
+    /*verilator no_inline_task*/
+    int unsigned count, end_halfword;
+    if (!line_shape(pc, count, end_halfword) || !tb.probe.find_line(pc, set, way)) begin
+      $display("progress: cycle %0d, %s at %h absent", cycle, what, pc);
+      return 0;
+    end
+    $display("progress: cycle %0d, %s at %h in set %0d way %0d, data bank %0d (%0d uops to halfword %0d)", cycle,
+             what, pc, set, way, way % 2, count, end_halfword);
+    return 1;
+  endfunction
+
+  // Flip one bit of the line at short_pc in its tag entry, or one bit in every row of the data
+  // bank that holds it. The way is found from the tag entries and valid flops, which are only read.
   task automatic plant_upset(bit in_tag);
     /*verilator no_inline_task*/
+    int set, way;
     @(negedge clk);
     upset_in_tag = in_tag;
     upset_pc = short_pc;
+
+    // Show where the loop's lines are
+    if (prologue_pcs.size() > 0) void'(show_line(prologue_pc, "prologue line", set, way));
+    void'(show_line(loop_start, "head line", set, way));
     if (!line_shape(short_pc, upset_uops, upset_end) || !tb.probe.find_line(short_pc, upset_set, upset_way)) begin
       $display("progress: cycle %0d, no valid line at %h to flip", cycle, short_pc);
       return;
     end
+
+    // Flip the bits
     upset_count = tb.probe.detected_errors;
     report_cycle = tb.safety.cycle;
-    upset_bit = pick(0, (in_tag ? tb.probe.tag_bits() : tb.probe.line_bits()) - 1);
-    if (in_tag) tb.probe.flip_tag_bit(upset_set, upset_way, upset_bit);
-    else tb.probe.flip_line_bit(upset_set, upset_way, upset_bit);
+    if (in_tag) begin
+      upset_bit = pick(0, tb.probe.tag_bits() - 1);
+      tb.probe.flip_tag_bit(upset_set, upset_way, upset_bit);
+      $display("progress: cycle %0d, flipped bit %0d of the tag entry of the line at %h (set %0d way %0d, %0d uops to halfword %0d)",
+               cycle, upset_bit, short_pc, upset_set, upset_way, upset_uops, upset_end);
+    end else begin
+      for (int row = 0; row < DATA_ROWS; row++) begin
+        int unsigned column = pick(0, tb.probe.line_bits() - 1);
+        if (row == 4 * upset_set + upset_way / 2) upset_bit = column;
+        tb.probe.flip_data_bit(upset_way % 2, row, column);
+        rows_flipped++;
+      end
+      $display("progress: cycle %0d, flipped one bit in each of the %0d rows of data bank %0d, bit %0d of the line at %h (set %0d way %0d, %0d uops to halfword %0d)",
+               cycle, rows_flipped, upset_way % 2, upset_bit, short_pc, upset_set, upset_way, upset_uops, upset_end);
+    end
     upset_made = 1;
     upset_cycle = cycle;
-    $display("progress: cycle %0d, flipped bit %0d of the %s of the line at %h (set %0d way %0d, %0d uops to halfword %0d)",
-             cycle, upset_bit, in_tag ? "tag entry" : "data row", short_pc, upset_set, upset_way, upset_uops,
-             upset_end);
   endtask
 
   // Count the detections and the fault events that follow the upset
@@ -644,6 +700,9 @@ module kh_cache_limit_tests
     $display("progress: cycle %0d, last inner trips, line at %h %s (%0d uops, end halfword %0d), line at %h %s (%0d uops, end halfword %0d)",
              cycle, short_pc, short_seen ? "present" : "absent", short_count, short_end, loop_start,
              head_seen ? "present" : "absent", head_count, head_end);
+    head_found = show_line(loop_start, "head line", head_set, head_way);
+    short_found = show_line(short_pc, "inner loop's line", short_set, short_way);
+    state_read = 1;
     take_branch = 0;
     while (running() && exit_position < 0) @(posedge clk);
     wait_position(exit_position);
@@ -702,6 +761,12 @@ module kh_cache_limit_tests
             $sformatf("a straddling line of %0d uops at %h at the end of the inner trips", head_uops, loop_start));
     require(short_seen && short_count == SHORT_UOPS && short_end == 5,
             $sformatf("a line of %0d uops to halfword 5 at %h at the end of the inner trips", SHORT_UOPS, short_pc));
+
+    // Check that one lookup can read the head line and the line of 2 uops
+    if (prologue_pcs.size() > 0)
+      require(state_read && head_found && short_found && head_way % 2 != short_way % 2,
+              $sformatf("the head line at %h (way %0d) and the line at %h (way %0d) in different data banks at the end of the inner trips, the state that the test is for",
+                        loop_start, head_found ? head_way : -1, short_pc, short_found ? short_way : -1));
     require(measured, $sformatf("two windows of %0d cycles measured after the exit", WINDOW_CYCLES));
     for (int index = 0; index < windows_measured; index++) begin
       int unsigned total = decode_delta[index] + cache_delta[index];

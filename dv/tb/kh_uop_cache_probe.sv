@@ -86,12 +86,15 @@ module kh_uop_cache_probe
     endcase
   endfunction
 
+  function automatic void flip_data_bit(int bank, int row, int index);
+    /*verilator no_inline_task*/
+    if (bank == 0) tb.dut.u_uop_cache.g_data_bank[0].u_data_ram.flip_bit(row, index);
+    else tb.dut.u_uop_cache.g_data_bank[1].u_data_ram.flip_bit(row, index);
+  endfunction
+
   function automatic void flip_line_bit(int set, int way, int index);
     /*verilator no_inline_task*/
-    int unsigned row;
-    row = 4 * set + way / 2;
-    if (way % 2 == 0) tb.dut.u_uop_cache.g_data_bank[0].u_data_ram.flip_bit(row, index);
-    else tb.dut.u_uop_cache.g_data_bank[1].u_data_ram.flip_bit(row, index);
+    flip_data_bit(way % 2, 4 * set + way / 2, index);
   endfunction
 
   function automatic bit valid_flop(int set, int way, int copy);
