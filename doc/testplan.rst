@@ -817,15 +817,20 @@ Test plan
      - ``cache_limit_line_error_*``, ``cache_limit_tag_error_*``
      - The loop of ``cache_limit_next_window`` at a window W drawn from 1,024 windows, with random
        ALU instructions, iTLB latency 2, L1I latency 3, rename always ready and commit 2 to 8 cycles
-       after delivery. The path is extended as the test runs. The loop runs with the BNE never taken
-       until ``STATUS.INIT_DONE`` is set and a poll interval of 200 cycles takes no uop from decode.
-       The BNE is then taken for 500 cycles, and one random bit of the line at W+0x22 is flipped, in
-       its data row or in its tag entry, at the set and way read from the tag entries. A detected event
-       from source 10 (line) or 9 (tag) must follow within 100 cycles, with one line counted in error.
-       After 1,500 more cycles the head line of 3 uops and a line of 2 uops to halfword 5 at W+0x22
-       must be valid, and the BNE is never taken again. ``DECODE_UOPS`` and ``CACHE_UOPS`` over
-       3,000 cycles from 2,000 and from 15,000 cycles after the exit must give at least 85 % from
-       the cache in both windows
+       after delivery. The program enters W at its base and runs six full-size ALU instructions once
+       before it falls into the loop at W+0x18. Their line takes way 0 of W's set, so the head line,
+       which continues it, is placed in data bank 1, and the line of 3 uops at W+0x22 in bank 0.
+       The path is extended as the test runs. The loop runs with the BNE never taken until
+       ``STATUS.INIT_DONE`` is set and a poll interval of 200 cycles takes no uop from decode. The
+       BNE is then taken for 500 cycles. ``cache_limit_line_error`` then flips one random bit in every
+       row of the data bank that holds the line at W+0x22 (``flip_bit`` of the RAM model), and
+       ``cache_limit_tag_error`` one random bit of that line's tag entry, at the set and way read from
+       the tag entries. A detected event from source 10 (line) or 9 (tag) must follow within 100
+       cycles, with one line counted in error. After 1,500 more cycles the head line of 3 uops and a
+       line of 2 uops to halfword 5 at W+0x22 must be valid in different data banks, as read from the
+       tag entries and valid flops, and the BNE is never taken again. ``DECODE_UOPS`` and
+       ``CACHE_UOPS`` over 3,000 cycles from 2,000 and from 15,000 cycles after the exit must give at
+       least 85 % from the cache in both windows
    * - Lost line at a short first line
      - ``cache_limit_first_line_*``
      - As ``cache_limit_line_error``, with a head of six full-size instructions from halfword 5 of
@@ -1982,20 +1987,26 @@ What the testbench does not check
 - ``cache_limit_next_window`` reaches a valid head line beside a short line in the next window by
   clearing the longer line through the valid flops, which stands for a line lost to replacement, an
   error or an eviction notice. It does not show how often a program reaches that state on its own.
-- ``cache_limit_line_error``, ``cache_limit_tag_error`` and ``cache_limit_first_line`` pass on the
-  RTL before the fill marked the line that ends a miss at a short line, with the same figures as
-  after it (100.0 % in both windows on seeds 1 to 3, ``make run-test`` of each in a tree of
-  ``20a12fd`` with this testbench). They check the target after a lost line but do not show the
-  state that ``cache_limit_next_window`` reaches through the valid flops. In ``cache_limit_line_error``
-  on seeds 1 to 11, the line of 2 uops is written into way 0 of its set, in the head line's data
-  bank, so the outer lookup reads the head line alone and the rest of the block is decoded from
-  W+0x22, which writes the line of 3 uops again (a copy of the test that listed both sets). A line of
-  2 uops in the other bank, as an earlier line in way 0 of the set would give, was not reached with
-  this program. ``cache_limit_first_line`` was not traced. By the lookup rules its head's block hits
-  once the head line is held, so the block from W+1 is decoded alone and its line of 3 uops is the
-  only line that closes in its cycle. A decode group can hold a line of the block before only through
-  a joined straddler, whose block is then decoded too, so no layout was found in which the longer
-  first line closes after a held line on every pass.
+- ``cache_limit_line_error`` and ``cache_limit_tag_error`` reach the state of
+  ``cache_limit_next_window`` through the program alone. On seeds 1 to 8 the head line is in way 1
+  (data bank 1) and the line of 2 uops in way 0 (bank 0) at the end of the inner trips. On the RTL
+  before the fill marked the line that ends a miss at a short line, both fail on every one of these
+  seeds with 0.0 % from the cache in both windows (7,014 decode uops and none from the cache in each),
+  and the line of 2 uops is still valid at the end. The figures are from ``make run-test`` of each
+  in a tree of ``20a12fd`` with this testbench. At commit ``e93a252`` both pass on these seeds with
+  100.0 % in both windows (``make run-test``). The bank layout rests on the prologue's line being
+  written into way 0 of W's set before the head line. A run that misses it fails on the bank check,
+  as a copy of the test without the prologue did on seed 1.
+- In ``cache_limit_line_error`` the other lines of the flipped data bank keep their flipped bit. The
+  prologue's line is among them, but no lookup reads it again, so only the line at W+0x22 is counted
+  in error.
+- ``cache_limit_first_line`` does not show the fault. It passes on the RTL before the mark with the
+  same figures as after it (100.0 % in both windows on seeds 1 to 3, ``make run-test`` of each in a
+  tree of ``20a12fd`` with this testbench), and it was not traced. By the lookup rules its head's
+  block hits once the head line is held, so the block from W+1 is decoded alone and its line of 3
+  uops is the only line that closes in its cycle. A decode group can hold a line of the block before
+  only through a joined straddler, whose block is then decoded too, so no layout was found in which
+  the longer first line closes after a held line on every pass.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
   passes wherever M is written again. Block A's jump at 0x800C_0140 is a third line, which A's lookup
