@@ -1988,25 +1988,20 @@ What the testbench does not check
   clearing the longer line through the valid flops, which stands for a line lost to replacement, an
   error or an eviction notice. It does not show how often a program reaches that state on its own.
 - ``cache_limit_line_error`` and ``cache_limit_tag_error`` reach the state of
-  ``cache_limit_next_window`` through the program alone. On seeds 1 to 8 the head line is in way 1
-  (data bank 1) and the line of 2 uops in way 0 (bank 0) at the end of the inner trips. On the RTL
-  before the fill marked the line that ends a miss at a short line, both fail on every one of these
-  seeds with 0.0 % from the cache in both windows (7,014 decode uops and none from the cache in each),
-  and the line of 2 uops is still valid at the end. The figures are from ``make run-test`` of each
-  in a tree of ``20a12fd`` with this testbench. At commit ``e93a252`` both pass on these seeds with
-  100.0 % in both windows (``make run-test``). The bank layout rests on the prologue's line being
-  written into way 0 of W's set before the head line. A run that misses it fails on the bank check,
-  as a copy of the test without the prologue did on seed 1.
+  ``cache_limit_next_window`` through the program alone. The bank layout rests on the prologue's
+  line being written into way 0 of W's set before the head line, and a run that misses it fails on
+  the bank check, as a copy of the test without the prologue did on seed 1. The list runs seeds 1 to
+  4 of the first and 1 and 2 of the second. The design review of the short-line marks gives their
+  figures on the RTL before the marks.
 - In ``cache_limit_line_error`` the other lines of the flipped data bank keep their flipped bit. The
   prologue's line is among them, but no lookup reads it again, so only the line at W+0x22 is counted
   in error.
-- ``cache_limit_first_line`` does not show the fault. It passes on the RTL before the mark with the
-  same figures as after it (100.0 % in both windows on seeds 1 to 3, ``make run-test`` of each in a
-  tree of ``20a12fd`` with this testbench), and it was not traced. By the lookup rules its head's
-  block hits once the head line is held, so the block from W+1 is decoded alone and its line of 3
-  uops is the only line that closes in its cycle. A decode group can hold a line of the block before
-  only through a joined straddler, whose block is then decoded too, so no layout was found in which
-  the longer first line closes after a held line on every pass.
+- ``cache_limit_first_line`` does not reach a longer first line that closes after a held line. By
+  the lookup rules its head's block hits once the head line is held, so the block from W+1 is
+  decoded alone and its line of 3 uops is the only line that closes in its cycle. A decode group can
+  hold a line of the block before only through a joined straddler, whose block is then decoded too,
+  so no layout was found in which the longer first line closes after a held line on every pass. The
+  test checks the share after a lost first line and passes on the RTL before the marks as well.
 - ``cache_review_u2`` runs at about 0.46 uops a cycle, since each pass of 16 uops takes about 35
   cycles with its two jumps. It does not show that the fill queue is full when line M closes, and it
   passes wherever M is written again. Block A's jump at 0x800C_0140 is a third line, which A's lookup
