@@ -66,8 +66,8 @@ later fetch.
    * - ``dv/tb/kh_cache_review_tests.sv``
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
    * - ``dv/tb/kh_cache_limit_tests.sv``
-     - Loops whose micro-op cache lines stay short, before a trap uop or at the next window, and loops
-       that lose such a line to a code error
+     - Loops with a micro-op cache line cut short before a trap uop or in the next window, and loops
+       that lose a line to a code error
    * - ``dv/tb/kh_no_follow_tests.sv``
      - A loop with two stale micro-op cache lines behind straddlers
    * - ``dv/tb/kh_cycle_probe.sv``

@@ -249,9 +249,8 @@ The control-output check also runs through the whole kernel test. ``make netlist
 shows that the check can fail: ``scripts/netlist_plant.py`` writes a copy of the netlist in which
 the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up value (a
 deliberate test bug, never applied to the product), and the target passes only if
-``netlist_reset_known`` fails on that copy with the unknown output. ``make netlist-sim`` last ran at
-commit ``6965ec2``, before its summary took the failure-line form of the verdict rules, and has not
-run since (known issue ``netlist_sim_unrun``).
+``netlist_reset_known`` fails on that copy with the unknown output. At commit ``eb348a6`` both tests
+pass, the kernel test with 37,158 uops checked in 9,968 cycles (``make netlist-sim``).
 
 Test verdicts and known failures
 --------------------------------
