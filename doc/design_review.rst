@@ -757,3 +757,95 @@ issue ``loop_shape_errors_scope``).
      - Low
      - Both documents state the built rules and their limits.
      - No test, nothing to cover
+
+Review of the short-line marks
+------------------------------
+
+The change that lets a lookup which misses at a short line mark the line that ends the miss, and
+lets the fill push the first wanted line closed in a cycle, was reviewed twice from its description
+and ``doc/units/uop_cache.rst``, first with one mark register shared with the stops (M1 to M5) and
+then with one short-line mark for each FTQ entry (M6 to M10). Neither review read the RTL. The
+built rules are in ``doc/units/uop_cache.rst`` (Fill and replacement, Known limits).
+
+``cache_limit_line_error`` and ``cache_limit_tag_error`` fail on the RTL of commit ``20a12fd``, from
+before the marks, on each of seeds 1 to 8, with 0.0 % from the cache in both measured windows
+(7,014 decode uops and none from the cache in each), and the line of 2 uops is still valid at their
+end. With the marks both pass on the same seeds with 100.0 % (``make run-test`` of each, in a tree
+of ``20a12fd`` with the present testbench and at the testbench's commit ``e93a252``).
+``cache_limit_next_window_1`` fails on ``20a12fd`` at 0.0 % and passes with the marks at 100.0 %.
+``cache_limit_first_line`` passes on both, so it does not show the fault (``doc/testplan.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - With one mark register, every block routed between a missed block's result and its decode
+       overwrote the mark. A loop of up to eight blocks that each miss at a short line stayed at
+       0.0 % from the cache, because about six blocks are in flight between routing and the fill.
+     - High
+     - One short-line mark for each FTQ entry, written by every result taken on the result port and
+       matched against the FTQ index that each decode uop carries.
+     - Known issue ``ucache_short_mark_blocks``: no test runs several such blocks in one loop
+   * - M2
+     - A block whose line is short for good (cut before a trap uop) marked its line on every pass
+       and took the shared mark from a repairable block beside it, which then stayed on decode.
+     - Medium
+     - The per-entry marks of M1, and M6.
+     - ``cache_limit_trap_line_1`` keeps its figure of 57.1 % (fails as listed); no test runs the
+       two blocks together
+   * - M3
+     - An eviction notice blocks fills into its sets until the next squash, so a correctly predicted
+       loop whose lines a notice cleared stays on the decode path.
+     - Medium
+     - Not changed. Lifting the block without a squash would need a new rule for when the windows
+       fetched before the notice have passed the fill.
+     - Known issue ``ucache_notice_until_squash``
+   * - M4
+     - A block routed with an early lookup never misses at a short line. A loop entered by a squash on
+       every pass hits its short second line and takes 5 of its 6 uops from the cache (83.3 %).
+     - Medium
+     - Not changed. Treating such an early result as a miss puts a compare on the early acceptance
+       path, the worst path of the unit's layout.
+     - Known issue ``ucache_early_short_line``
+   * - M5
+     - The description left open which sentences it replaced, when a line is judged wanted, the
+       notice compare with two closed lines, and the bank when two rules name both banks.
+     - Low
+     - ``doc/units/uop_cache.rst`` states each rule.
+     - No test, nothing to cover
+   * - M6
+     - A line that is short for good is wanted on every pass and takes a full queue's second entry
+       from a line that another block needs, on every pass.
+     - Medium
+     - A line cut before a uop that is never cached loses its wanted flag when it closes.
+     - ``kh_uop_cache_checker`` (the push checks)
+   * - M7
+     - A block that reaches decode without a result taken on the result port, such as one routed
+       while delivery is halted in safe state, can meet a mark left in its FTQ entry by an older
+       block.
+     - Low
+     - Not changed. It costs at most one wrong precedence or bank choice, and no uop is wrong.
+     - Known issue ``ucache_stale_short_mark``
+   * - M8
+     - No rule gave the bank of a line that the stop mark and its FTQ entry's mark both name.
+     - Low
+     - The stop mark's bank applies.
+     - No directed test
+   * - M9
+     - The checker had no property for the short-line marks or for the choice among closed lines.
+     - Low
+     - The checker asserts the mark that a taken short-line miss writes and the line that the fill
+       pushes.
+     - ``kh_uop_cache_checker`` in the top-level tests
+   * - M10
+     - A line whose block misses because the line is absent or in error, and the rest of a block
+       whose hit used two lines, get no mark.
+     - Low
+     - Not changed. Such a line is written once it ends first in its cycle with room in the queue.
+     - Known issue ``ucache_unmarked_lines``
