@@ -704,9 +704,9 @@ issue ``loop_shape_errors_scope``).
      - Medium
      - A short second line in the first line's window is treated as unread, so the hit ends at the
        first line and the remainder writes the longer line. A short second line in the next window
-       still misses.
-     - ``kernel_conv_int8``; ``cache_limit_next_window_*`` fails as listed (known issue
-       ``ucache_short_next_window``)
+       still misses, and the miss marks the longer line (M1).
+     - ``kernel_conv_int8``, ``cache_limit_next_window_1``, ``cache_limit_line_error_*`` and
+       ``cache_limit_tag_error_*``
    * - U7
      - A marked line whose present copy sat in the stop's own bank was skipped as present, so the
        stop repeated on every pass.
