@@ -54,5 +54,9 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .lookup_valid_u2           (u_lookup.u2_valid_q),
     .lookup_request_u2         (u_lookup.u2_request_q),
     .fill_head_wanted          (u_fill.head.wanted && u_fill.head.want_avoid),
-    .fill_head_want_bank       (u_fill.head.want_bank)
+    .fill_head_want_bank       (u_fill.head.want_bank),
+    .mark_valid                (want_valid_q),
+    .mark_pc                   (want_pc_q),
+    .mark_bank                 (want_bank_q),
+    .mark_names_bank           (want_avoid_q)
 );

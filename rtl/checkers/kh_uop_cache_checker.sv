@@ -71,7 +71,13 @@ module kh_uop_cache_checker
 
     // Mark carried by the fill queue head, when the mark names a bank to avoid
     input logic fill_head_wanted,
-    input logic fill_head_want_bank
+    input logic fill_head_want_bank,
+
+    // Mark register, and whether its mark names a bank
+    input logic                mark_valid,
+    input logic [PC_WIDTH-1:0] mark_pc,
+    input logic                mark_bank,
+    input logic                mark_names_bank
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -517,6 +523,47 @@ module kh_uop_cache_checker
   c_short_second_unread :
   cover property (@(posedge clk) disable iff (!rst_n)
     ucache_fetch_result_valid && ucache_fetch_result.hit && lines_known && second_unread);
+
+  // Marks for misses at short lines
+  // A short first line marks its own entry PC with no bank. Otherwise the short second line in the
+  // next window marks its entry PC, the next window's base or base+2 behind a straddling first
+  // line, and avoids the first line's bank. The result is taken on valid and ready alone, as for
+  // a stop.
+  logic                short_first_miss;
+  logic                short_second_miss;
+  logic                short_mark_taken;
+  logic [PC_WIDTH-1:0] short_first_pc;
+  logic [PC_WIDTH-1:0] short_second_pc;
+
+  assign short_first_miss = short_line(first_line) &&
+      ((second_read ? second_end : first_end) < block_end_u2);
+  assign short_second_miss = !short_first_miss && second_read && second_next &&
+      short_line(second_line) && (second_end < block_end_u2);
+  assign short_mark_taken = ucache_fetch_result_valid && fetch_ucache_result_ready &&
+      lines_known && (short_first_miss || short_second_miss) && !be_ucache_flush_valid;
+  assign short_first_pc = {window_u2, first_line.offset, 1'b0};
+  assign short_second_pc = {
+    next_window_u2,
+    HALFWORD_INDEX_WIDTH'(first_line.end_halfword - END_WIDTH'(WINDOW_HALFWORDS)),
+    1'b0
+  };
+
+  a_short_first_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    short_mark_taken && short_first_miss |=>
+      mark_valid && mark_pc == $past(short_first_pc) && !mark_names_bank);
+
+  a_short_second_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    short_mark_taken && short_second_miss |=>
+      mark_valid && mark_pc == $past(short_second_pc) && mark_names_bank &&
+      mark_bank == $past(first_line_way[0]));
+
+  c_short_first_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) short_mark_taken && short_first_miss);
+
+  c_short_second_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) short_mark_taken && short_second_miss);
 
   // Predecessors of a fill line: the stop of the last hit taken on the result port that ended
   // before its block end, with the bank of the last line it used, and the previous line written
