@@ -58,5 +58,11 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .mark_valid                (want_valid_q),
     .mark_pc                   (want_pc_q),
     .mark_bank                 (want_bank_q),
-    .mark_names_bank           (want_avoid_q)
+    .mark_names_bank           (want_avoid_q),
+    .fill_valid                (decode_ucache_fill_valid),
+    .fill_uop                  (decode_ucache_fill_uop),
+    .fill_push                 (u_fill.push),
+    .fill_push_pc              ({u_fill.push_line_f0.window, u_fill.push_line_f0.offset, 1'b0}),
+    .fill_push_end             (u_fill.push_line_f0.end_halfword),
+    .fill_push_count           (u_fill.push_line_f0.count)
 );

@@ -77,7 +77,15 @@ module kh_uop_cache_checker
     input logic                mark_valid,
     input logic [PC_WIDTH-1:0] mark_pc,
     input logic                mark_bank,
-    input logic                mark_names_bank
+    input logic                mark_names_bank,
+
+    // Uops that the fill takes, and the line it pushes
+    input logic        [DECODE_WIDTH-1:0] fill_valid,
+    input decode_uop_t [DECODE_WIDTH-1:0] fill_uop,
+    input logic                           fill_push,
+    input logic        [    PC_WIDTH-1:0] fill_push_pc,
+    input logic        [   END_WIDTH-1:0] fill_push_end,
+    input logic        [ COUNT_WIDTH-1:0] fill_push_count
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -676,6 +684,136 @@ module kh_uop_cache_checker
 
   c_fill_move :
   cover property (@(posedge clk) disable iff (!rst_n) fill_write && fill_write_move);
+
+  // Lines cut from the uops the fill takes
+  // A line ends after 6 uops, after the window's last instruction, after a predicted-taken block
+  // end and before a uop that does not follow it sequentially. A trap uop, a refetch lane or a
+  // segment_end_only lane ends the line and is never cached. A line is wanted when its entry PC
+  // equals the mark in the cycle it opens, and a squash or a flush drops the open line.
+  localparam int unsigned CLOSED_MAX = DECODE_WIDTH + 1;
+
+  typedef struct packed {
+    logic [PC_WIDTH-1:0]    pc;
+    logic [END_WIDTH-1:0]   end_halfword;
+    logic [COUNT_WIDTH-1:0] count;
+    logic                   wanted;
+  } cut_line_t;
+
+  logic                       open_valid_q;
+  cut_line_t                  open_line_q;
+  logic      [  PC_WIDTH-1:0] open_next_pc_q;
+  logic                       cut_valid;
+  cut_line_t                  cut_line;
+  logic      [  PC_WIDTH-1:0] cut_next_pc;
+  logic      [CLOSED_MAX-1:0] closed_valid;
+  cut_line_t [CLOSED_MAX-1:0] closed_lines;
+
+  always_comb begin
+    uop_t                 uop;
+    logic                 cached;
+    logic [END_WIDTH-1:0] uop_end;
+    int unsigned          closed_count;
+
+    cut_valid    = open_valid_q;
+    cut_line     = open_line_q;
+    cut_next_pc  = open_next_pc_q;
+    closed_valid = '0;
+    closed_lines = '0;
+    closed_count = 0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      uop = fill_uop[lane].uop;
+      cached = !uop.trap && !fill_uop[lane].refetch && !fill_uop[lane].segment_end_only;
+      uop_end = END_WIDTH'(uop.pc[WINDOW_OFFSET_WIDTH-1:1]) +
+          (uop.compressed ? END_WIDTH'(1) : END_WIDTH'(2));
+      if (fill_valid[lane]) begin
+        // Close the open line before a uop that does not continue it
+        if (cut_valid && !(cached && uop.pc == cut_next_pc)) begin
+          closed_valid[closed_count] = 1'b1;
+          closed_lines[closed_count] = cut_line;
+          closed_count++;
+          cut_valid = 1'b0;
+        end
+
+        // Open a line or add to it, and close it at its end
+        if (cached) begin
+          if (!cut_valid) begin
+            cut_valid = 1'b1;
+            cut_line = '0;
+            cut_line.pc = uop.pc;
+            cut_line.wanted = mark_valid && (uop.pc == mark_pc);
+          end
+          cut_line.count = cut_line.count + 1'b1;
+          cut_line.end_halfword = uop_end;
+          cut_next_pc = uop.pc + (uop.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+          if (cut_line.count == COUNT_WIDTH'(LINE_UOPS) ||
+              uop_end >= END_WIDTH'(WINDOW_HALFWORDS) || (uop.last_in_block && uop.pred_taken)) begin
+            closed_valid[closed_count] = 1'b1;
+            closed_lines[closed_count] = cut_line;
+            closed_count++;
+            cut_valid = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+    end else if (ftq_squash.valid || be_ucache_flush_valid) begin
+      open_valid_q <= 1'b0;
+    end else begin
+      open_valid_q <= cut_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_line_q    <= cut_line;
+    open_next_pc_q <= cut_next_pc;
+  end
+
+  // First line closed, first wanted line closed, and whether a line closed ahead of that one
+  logic      closed_found;
+  cut_line_t closed_first;
+  logic      wanted_found;
+  cut_line_t wanted_first;
+  logic      closed_before_wanted;
+
+  always_comb begin
+    closed_found = 1'b0;
+    closed_first = '0;
+    wanted_found = 1'b0;
+    wanted_first = '0;
+    closed_before_wanted = 1'b0;
+    for (int unsigned index = 0; index < CLOSED_MAX; index++) begin
+      if (closed_valid[index] && !closed_found) begin
+        closed_found = 1'b1;
+        closed_first = closed_lines[index];
+      end
+      if (closed_valid[index] && closed_lines[index].wanted && !wanted_found) begin
+        wanted_found = 1'b1;
+        wanted_first = closed_lines[index];
+        closed_before_wanted = index != 0;
+      end
+    end
+  end
+
+  // The fill pushes the first wanted line closed in the cycle, else the first line closed
+  a_fill_push_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found |->
+      fill_push_pc == wanted_first.pc && fill_push_end == wanted_first.end_halfword &&
+      fill_push_count == wanted_first.count);
+
+  a_fill_push_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_push && !wanted_found |->
+      closed_found && fill_push_pc == closed_first.pc &&
+      fill_push_end == closed_first.end_halfword && fill_push_count == closed_first.count);
+
+  c_fill_push_wanted_behind_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && closed_before_wanted);
 
   // The hint of a line at the next window base is known with every result
   a_next_base_known :
