@@ -467,8 +467,13 @@ clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
 ``next_window``, the window after the window of its PC, because the result stage forms the windows
-after a lane's window and the end PC's window from that register. The rule of one line a tag leaves
-out a line whose tag word failed its code check when the fill compared the set (see Known limits).
+after a lane's window and the end PC's window from that register. A result taken at a miss by the
+short-line rules must leave the mark, from the next cycle unless a flush came in, on the entry PC
+of the short first line with no bank, or else on the entry PC of the short second line in the next
+window, avoiding the first line's data bank. The checker also cuts the fill's uops into lines
+itself and asserts that the fill pushes the first line closed in a cycle that was wanted when it
+opened, or the first line closed when none was. The rule of one line a tag leaves out a line whose tag word
+failed its code check when the fill compared the set (see Known limits).
 
 For the short-line rules the checker keeps the tag entries and valid flops of both sets as a lookup
 leaves U1 and finds its first line and the line that continues it. It asserts that a result misses
