@@ -73,11 +73,13 @@ module kh_uop_cache_checker
     input logic fill_head_wanted,
     input logic fill_head_want_bank,
 
-    // Mark register, and whether its mark names a bank
-    input logic                mark_valid,
-    input logic [PC_WIDTH-1:0] mark_pc,
-    input logic                mark_bank,
-    input logic                mark_names_bank,
+    // Stop mark, and the short-line mark of each FTQ entry, packed as PC bits 5:1, the
+    // second-line flag and the bank
+    input logic                                                stop_mark_valid,
+    input logic [         PC_WIDTH-1:0]                        stop_mark_pc,
+    input logic                                                stop_mark_bank,
+    input logic [        FTQ_DEPTH-1:0]                        short_mark_valid,
+    input logic [        FTQ_DEPTH-1:0][WINDOW_OFFSET_WIDTH+1:0] short_mark,
 
     // Uops that the fill takes, and the line it pushes
     input logic        [DECODE_WIDTH-1:0] fill_valid,
@@ -212,6 +214,7 @@ module kh_uop_cache_checker
 
   // Results come back in lookup order
   logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] order_window_q;
+  logic [          IN_FLIGHT-1:0][  FTQ_INDEX_WIDTH-1:0] order_index_q;
   logic [$clog2(IN_FLIGHT+1)-1:0]                        order_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,20 +224,25 @@ module kh_uop_cache_checker
       order_count_q <= '0;
     end else begin
       logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] window_next;
+      logic [          IN_FLIGHT-1:0][  FTQ_INDEX_WIDTH-1:0] index_next;
       logic [$clog2(IN_FLIGHT+1)-1:0]                        count_next;
       window_next = order_window_q;
+      index_next  = order_index_q;
       count_next  = order_count_q;
       if (result_taken && count_next != 0) begin
         for (int unsigned entry = 0; entry + 1 < IN_FLIGHT; entry++) begin
           window_next[entry] = window_next[entry+1];
+          index_next[entry]  = index_next[entry+1];
         end
         count_next = count_next - 1'b1;
       end
       if (lookup_taken && 32'(count_next) < IN_FLIGHT) begin
         window_next[count_next] = fetch_ucache_lookup.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+        index_next[count_next]  = fetch_ucache_lookup.ftq_index;
         count_next = count_next + 1'b1;
       end
       order_window_q <= window_next;
+      order_index_q  <= index_next;
       order_count_q  <= count_next;
     end
   end
@@ -533,23 +541,41 @@ module kh_uop_cache_checker
     ucache_fetch_result_valid && ucache_fetch_result.hit && lines_known && second_unread);
 
   // Marks for misses at short lines
-  // A short first line marks its own entry PC with no bank. Otherwise the short second line in the
-  // next window marks its entry PC, the next window's base or base+2 behind a straddling first
-  // line, and avoids the first line's bank. The result is taken on valid and ready alone, as for
-  // a stop.
-  logic                short_first_miss;
-  logic                short_second_miss;
-  logic                short_mark_taken;
-  logic [PC_WIDTH-1:0] short_first_pc;
-  logic [PC_WIDTH-1:0] short_second_pc;
+  // Every result taken on the result port writes the mark of its own FTQ entry, which the order
+  // queue gives from the lookup port. A short first line marks the result's entry PC, and a short
+  // second line in the next window marks its entry PC, the next window's base or base+2 behind a
+  // straddling first line. Both hold the first line's bank, which only the second line avoids. A
+  // lookup whose entry set holds two matching lines is not judged.
+  typedef struct packed {
+    logic [WINDOW_OFFSET_WIDTH:1] pc;
+    logic                         second;
+    logic                         bank;
+  } short_mark_t;
+
+  short_mark_t [FTQ_DEPTH-1:0] short_marks;
+  logic                        mark_cleared;
+  logic                        mark_written;
+  logic [ FTQ_INDEX_WIDTH-1:0] mark_index;
+  logic                        short_first_miss;
+  logic                        short_second_miss;
+  logic                        short_expected;
+  logic                        short_ruled_out;
+  logic [        PC_WIDTH-1:0] short_first_pc;
+  logic [        PC_WIDTH-1:0] short_second_pc;
+
+  assign short_marks = short_mark;
+  assign mark_cleared = ftq_squash.valid || be_ucache_flush_valid;
+  assign mark_written = ucache_fetch_result_valid && fetch_ucache_result_ready && !mark_cleared;
+  assign mark_index = order_index_q[0];
 
   assign short_first_miss = short_line(first_line) &&
       ((second_read ? second_end : first_end) < block_end_u2);
   assign short_second_miss = !short_first_miss && second_read && second_next &&
       short_line(second_line) && (second_end < block_end_u2);
-  assign short_mark_taken = ucache_fetch_result_valid && fetch_ucache_result_ready &&
-      lines_known && (short_first_miss || short_second_miss) && !be_ucache_flush_valid;
-  assign short_first_pc = {window_u2, first_line.offset, 1'b0};
+  assign short_expected = lines_known && (short_first_miss || short_second_miss);
+  assign short_ruled_out = lookup_valid_u2 && (first_line_ways == '0 ||
+      (lines_known && !short_first_miss && !short_second_miss));
+  assign short_first_pc = {window_u2, ucache_fetch_result.lookup_pc[WINDOW_OFFSET_WIDTH-1:1], 1'b0};
   assign short_second_pc = {
     next_window_u2,
     HALFWORD_INDEX_WIDTH'(first_line.end_halfword - END_WIDTH'(WINDOW_HALFWORDS)),
@@ -558,20 +584,73 @@ module kh_uop_cache_checker
 
   a_short_first_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-    short_mark_taken && short_first_miss |=>
-      mark_valid && mark_pc == $past(short_first_pc) && !mark_names_bank);
+    mark_written && short_expected && short_first_miss |=>
+      short_mark_valid[$past(mark_index)] &&
+      short_marks[$past(mark_index)].pc == $past(short_first_pc[WINDOW_OFFSET_WIDTH:1]) &&
+      !short_marks[$past(mark_index)].second &&
+      short_marks[$past(mark_index)].bank == $past(first_line_way[0]));
 
   a_short_second_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
-    short_mark_taken && short_second_miss |=>
-      mark_valid && mark_pc == $past(short_second_pc) && mark_names_bank &&
-      mark_bank == $past(first_line_way[0]));
+    mark_written && short_expected && short_second_miss |=>
+      short_mark_valid[$past(mark_index)] &&
+      short_marks[$past(mark_index)].pc == $past(short_second_pc[WINDOW_OFFSET_WIDTH:1]) &&
+      short_marks[$past(mark_index)].second &&
+      short_marks[$past(mark_index)].bank == $past(first_line_way[0]));
+
+  a_short_mark_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_ruled_out |=> !short_mark_valid[$past(mark_index)]);
+
+  a_short_marks_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_cleared |=> short_mark_valid == '0);
+
+  // Marks of the entries that no result wrote hold
+  logic                        marks_previous_valid_q;
+  logic [       FTQ_DEPTH-1:0] marks_untouched_q;
+  logic [       FTQ_DEPTH-1:0] short_mark_valid_q;
+  short_mark_t [FTQ_DEPTH-1:0] short_marks_q;
+  logic                        marks_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_previous_valid_q <= 1'b0;
+    end else begin
+      marks_previous_valid_q <= !mark_cleared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    marks_untouched_q <= '1;
+    if (ucache_fetch_result_valid && fetch_ucache_result_ready) marks_untouched_q[mark_index] <= 1'b0;
+    short_mark_valid_q <= short_mark_valid;
+    short_marks_q      <= short_marks;
+  end
+
+  always_comb begin
+    marks_held = 1'b1;
+    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (marks_untouched_q[entry] && (short_mark_valid[entry] != short_mark_valid_q[entry] ||
+          (short_mark_valid[entry] && short_marks[entry] != short_marks_q[entry]))) begin
+        marks_held = 1'b0;
+      end
+    end
+  end
+
+  a_short_marks_held :
+  assert property (@(posedge clk) disable iff (!rst_n) marks_previous_valid_q |-> marks_held);
 
   c_short_first_mark :
-  cover property (@(posedge clk) disable iff (!rst_n) short_mark_taken && short_first_miss);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_first_miss);
 
   c_short_second_mark :
-  cover property (@(posedge clk) disable iff (!rst_n) short_mark_taken && short_second_miss);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_second_miss);
+
+  c_short_mark_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_ruled_out && short_mark_valid[mark_index]);
 
   // Predecessors of a fill line: the stop of the last hit taken on the result port that ended
   // before its block end, with the bank of the last line it used, and the previous line written
@@ -688,8 +767,10 @@ module kh_uop_cache_checker
   // Lines cut from the uops the fill takes
   // A line ends after 6 uops, after the window's last instruction, after a predicted-taken block
   // end and before a uop that does not follow it sequentially. A trap uop, a refetch lane or a
-  // segment_end_only lane ends the line and is never cached. A line is wanted when its entry PC
-  // equals the mark in the cycle it opens, and a squash or a flush drops the open line.
+  // segment_end_only lane ends the line and is never cached. A line is wanted when, in the cycle
+  // it opens, its entry PC equals the stop mark or its uop's FTQ entry holds a short-line mark
+  // with the same PC bits 5:1. A line cut before a uop that is never cached loses the flag, and a
+  // squash or a flush drops the open line.
   localparam int unsigned CLOSED_MAX = DECODE_WIDTH + 1;
 
   typedef struct packed {
@@ -712,6 +793,8 @@ module kh_uop_cache_checker
     uop_t                 uop;
     logic                 cached;
     logic [END_WIDTH-1:0] uop_end;
+    logic                 stop_wanted;
+    logic                 short_wanted;
     int unsigned          closed_count;
 
     cut_valid    = open_valid_q;
@@ -720,6 +803,8 @@ module kh_uop_cache_checker
     closed_valid = '0;
     closed_lines = '0;
     closed_count = 0;
+    stop_wanted  = 1'b0;
+    short_wanted = 1'b0;
     for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
       uop = fill_uop[lane].uop;
       cached = !uop.trap && !fill_uop[lane].refetch && !fill_uop[lane].segment_end_only;
@@ -728,6 +813,7 @@ module kh_uop_cache_checker
       if (fill_valid[lane]) begin
         // Close the open line before a uop that does not continue it
         if (cut_valid && !(cached && uop.pc == cut_next_pc)) begin
+          if (!cached) cut_line.wanted = 1'b0;
           closed_valid[closed_count] = 1'b1;
           closed_lines[closed_count] = cut_line;
           closed_count++;
@@ -740,7 +826,10 @@ module kh_uop_cache_checker
             cut_valid = 1'b1;
             cut_line = '0;
             cut_line.pc = uop.pc;
-            cut_line.wanted = mark_valid && (uop.pc == mark_pc);
+            stop_wanted = stop_mark_valid && (uop.pc == stop_mark_pc);
+            short_wanted = short_mark_valid[uop.ftq_index] &&
+                (uop.pc[WINDOW_OFFSET_WIDTH:1] == short_marks[uop.ftq_index].pc);
+            cut_line.wanted = stop_wanted || short_wanted;
           end
           cut_line.count = cut_line.count + 1'b1;
           cut_line.end_halfword = uop_end;
