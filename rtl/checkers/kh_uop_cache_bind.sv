@@ -65,5 +65,8 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .fill_push                 (u_fill.push),
     .fill_push_pc              ({u_fill.push_line_f0.window, u_fill.push_line_f0.offset, 1'b0}),
     .fill_push_end             (u_fill.push_line_f0.end_halfword),
-    .fill_push_count           (u_fill.push_line_f0.count)
+    .fill_push_count           (u_fill.push_line_f0.count),
+    .fill_push_wanted          (u_fill.push_line_f0.wanted),
+    .fill_push_avoid           (u_fill.push_line_f0.want_avoid),
+    .fill_push_bank            (u_fill.push_line_f0.want_bank)
 );

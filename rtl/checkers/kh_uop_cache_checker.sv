@@ -87,7 +87,10 @@ module kh_uop_cache_checker
     input logic                           fill_push,
     input logic        [    PC_WIDTH-1:0] fill_push_pc,
     input logic        [   END_WIDTH-1:0] fill_push_end,
-    input logic        [ COUNT_WIDTH-1:0] fill_push_count
+    input logic        [ COUNT_WIDTH-1:0] fill_push_count,
+    input logic                           fill_push_wanted,
+    input logic                           fill_push_avoid,
+    input logic                           fill_push_bank
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -769,8 +772,8 @@ module kh_uop_cache_checker
   // end and before a uop that does not follow it sequentially. A trap uop, a refetch lane or a
   // segment_end_only lane ends the line and is never cached. A line is wanted when, in the cycle
   // it opens, its entry PC equals the stop mark or its uop's FTQ entry holds a short-line mark
-  // with the same PC bits 5:1. A line cut before a uop that is never cached loses the flag, and a
-  // squash or a flush drops the open line.
+  // with the same PC bits 5:1. The stop mark's bank wins when both want it. A line cut before a
+  // uop that is never cached loses the flag, and a squash or a flush drops the open line.
   localparam int unsigned CLOSED_MAX = DECODE_WIDTH + 1;
 
   typedef struct packed {
@@ -778,6 +781,9 @@ module kh_uop_cache_checker
     logic [END_WIDTH-1:0]   end_halfword;
     logic [COUNT_WIDTH-1:0] count;
     logic                   wanted;
+    logic                   avoid;
+    logic                   bank;
+    logic                   short_only;
   } cut_line_t;
 
   logic                       open_valid_q;
@@ -788,6 +794,8 @@ module kh_uop_cache_checker
   logic      [  PC_WIDTH-1:0] cut_next_pc;
   logic      [CLOSED_MAX-1:0] closed_valid;
   cut_line_t [CLOSED_MAX-1:0] closed_lines;
+  logic                       cut_lost;
+  logic                       cut_both;
 
   always_comb begin
     uop_t                 uop;
@@ -803,6 +811,8 @@ module kh_uop_cache_checker
     closed_valid = '0;
     closed_lines = '0;
     closed_count = 0;
+    cut_lost     = 1'b0;
+    cut_both     = 1'b0;
     stop_wanted  = 1'b0;
     short_wanted = 1'b0;
     for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
@@ -813,7 +823,10 @@ module kh_uop_cache_checker
       if (fill_valid[lane]) begin
         // Close the open line before a uop that does not continue it
         if (cut_valid && !(cached && uop.pc == cut_next_pc)) begin
-          if (!cached) cut_line.wanted = 1'b0;
+          if (!cached && cut_line.wanted) begin
+            cut_line.wanted = 1'b0;
+            cut_lost = 1'b1;
+          end
           closed_valid[closed_count] = 1'b1;
           closed_lines[closed_count] = cut_line;
           closed_count++;
@@ -830,6 +843,10 @@ module kh_uop_cache_checker
             short_wanted = short_mark_valid[uop.ftq_index] &&
                 (uop.pc[WINDOW_OFFSET_WIDTH:1] == short_marks[uop.ftq_index].pc);
             cut_line.wanted = stop_wanted || short_wanted;
+            cut_line.avoid = stop_wanted || (short_wanted && short_marks[uop.ftq_index].second);
+            cut_line.bank = stop_wanted ? stop_mark_bank : short_marks[uop.ftq_index].bank;
+            cut_line.short_only = short_wanted && !stop_wanted;
+            if (stop_wanted && short_wanted) cut_both = 1'b1;
           end
           cut_line.count = cut_line.count + 1'b1;
           cut_line.end_halfword = uop_end;
@@ -887,22 +904,39 @@ module kh_uop_cache_checker
     end
   end
 
-  // The fill pushes the first wanted line closed in the cycle, else the first line closed
+  // Push the first wanted line closed in the cycle, with its mark, else the first line closed
   a_fill_push_wanted :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_push && wanted_found |->
       fill_push_pc == wanted_first.pc && fill_push_end == wanted_first.end_halfword &&
-      fill_push_count == wanted_first.count);
+      fill_push_count == wanted_first.count && fill_push_wanted &&
+      fill_push_avoid == wanted_first.avoid &&
+      (!wanted_first.avoid || fill_push_bank == wanted_first.bank));
 
   a_fill_push_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_push && !wanted_found |->
       closed_found && fill_push_pc == closed_first.pc &&
-      fill_push_end == closed_first.end_halfword && fill_push_count == closed_first.count);
+      fill_push_end == closed_first.end_halfword && fill_push_count == closed_first.count &&
+      !fill_push_wanted);
 
   c_fill_push_wanted_behind_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
     fill_push && wanted_found && closed_before_wanted);
+
+  c_fill_push_short_wanted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && wanted_first.short_only);
+
+  c_fill_push_short_avoid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && wanted_first.short_only && wanted_first.avoid);
+
+  c_fill_wanted_cut_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_lost);
+
+  c_fill_wanted_by_both :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_both);
 
   // The hint of a line at the next window base is known with every result
   a_next_base_known :
