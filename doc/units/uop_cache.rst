@@ -467,13 +467,23 @@ clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
 ``next_window``, the window after the window of its PC, because the result stage forms the windows
-after a lane's window and the end PC's window from that register. A result taken at a miss by the
-short-line rules must leave the mark, from the next cycle unless a flush came in, on the entry PC
-of the short first line with no bank, or else on the entry PC of the short second line in the next
-window, avoiding the first line's data bank. The checker also cuts the fill's uops into lines
-itself and asserts that the fill pushes the first line closed in a cycle that was wanted when it
-opened, or the first line closed when none was. The rule of one line a tag leaves out a line whose tag word
-failed its code check when the fill compared the set (see Known limits).
+after a lane's window and the end PC's window from that register. The rule of one line a tag leaves
+out a line whose tag word failed its code check when the fill compared the set (see Known limits).
+
+Every result taken on the result port writes the short-line mark of its lookup's FTQ entry, which
+the checker takes from the lookup port in lookup order. From the next cycle, unless a squash or a
+flush came in, the entry must hold a valid mark after a miss by the short-line rules and a clear
+mark after any other result. The mark must hold PC bits 5:1 of the result's ``lookup_pc`` when the
+first line is short, or else of the short second line's entry PC in the next window, with the
+second-line flag set only in that case and the first line's data bank in both. A squash or a flush
+must clear all 16 marks, and a mark that no result wrote must hold.
+
+The checker also cuts the fill's uops into lines itself. A line is wanted when, at its first uop,
+the stop mark equals the uop's PC or the uop's FTQ entry holds a valid short-line mark with the
+uop's PC bits 5:1. A line wanted by both marks takes the stop mark's bank. A line cut before a uop
+that is never cached loses the flag. The checker asserts that the fill pushes the first wanted line
+closed in a cycle, with its flag and the bank it avoids, or the first line closed, not wanted, when
+no line closed in that cycle is wanted.
 
 For the short-line rules the checker keeps the tag entries and valid flops of both sets as a lookup
 leaves U1 and finds its first line and the line that continues it. It asserts that a result misses
