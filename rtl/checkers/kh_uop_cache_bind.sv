@@ -54,5 +54,19 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .lookup_valid_u2           (u_lookup.u2_valid_q),
     .lookup_request_u2         (u_lookup.u2_request_q),
     .fill_head_wanted          (u_fill.head.wanted && u_fill.head.want_avoid),
-    .fill_head_want_bank       (u_fill.head.want_bank)
+    .fill_head_want_bank       (u_fill.head.want_bank),
+    .stop_mark_valid           (want_valid_q),
+    .stop_mark_pc              (want_pc_q),
+    .stop_mark_bank            (want_bank_q),
+    .short_mark_valid          (u_fill.short_mark_valid_q),
+    .short_mark                (u_fill.short_mark_q),
+    .fill_valid                (decode_ucache_fill_valid),
+    .fill_uop                  (decode_ucache_fill_uop),
+    .fill_push                 (u_fill.push),
+    .fill_push_pc              ({u_fill.push_line_f0.window, u_fill.push_line_f0.offset, 1'b0}),
+    .fill_push_end             (u_fill.push_line_f0.end_halfword),
+    .fill_push_count           (u_fill.push_line_f0.count),
+    .fill_push_wanted          (u_fill.push_line_f0.wanted),
+    .fill_push_avoid           (u_fill.push_line_f0.want_avoid),
+    .fill_push_bank            (u_fill.push_line_f0.want_bank)
 );

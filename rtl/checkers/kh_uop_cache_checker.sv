@@ -71,7 +71,26 @@ module kh_uop_cache_checker
 
     // Mark carried by the fill queue head, when the mark names a bank to avoid
     input logic fill_head_wanted,
-    input logic fill_head_want_bank
+    input logic fill_head_want_bank,
+
+    // Stop mark, and the short-line mark of each FTQ entry, packed as PC bits 5:1, the
+    // second-line flag and the bank
+    input logic                                                stop_mark_valid,
+    input logic [         PC_WIDTH-1:0]                        stop_mark_pc,
+    input logic                                                stop_mark_bank,
+    input logic [        FTQ_DEPTH-1:0]                        short_mark_valid,
+    input logic [        FTQ_DEPTH-1:0][WINDOW_OFFSET_WIDTH+1:0] short_mark,
+
+    // Uops that the fill takes, and the line it pushes
+    input logic        [DECODE_WIDTH-1:0] fill_valid,
+    input decode_uop_t [DECODE_WIDTH-1:0] fill_uop,
+    input logic                           fill_push,
+    input logic        [    PC_WIDTH-1:0] fill_push_pc,
+    input logic        [   END_WIDTH-1:0] fill_push_end,
+    input logic        [ COUNT_WIDTH-1:0] fill_push_count,
+    input logic                           fill_push_wanted,
+    input logic                           fill_push_avoid,
+    input logic                           fill_push_bank
 );
 
   localparam int unsigned LANES = UOP_CACHE_PATH_WIDTH;
@@ -198,6 +217,7 @@ module kh_uop_cache_checker
 
   // Results come back in lookup order
   logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] order_window_q;
+  logic [          IN_FLIGHT-1:0][  FTQ_INDEX_WIDTH-1:0] order_index_q;
   logic [$clog2(IN_FLIGHT+1)-1:0]                        order_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,20 +227,25 @@ module kh_uop_cache_checker
       order_count_q <= '0;
     end else begin
       logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] window_next;
+      logic [          IN_FLIGHT-1:0][  FTQ_INDEX_WIDTH-1:0] index_next;
       logic [$clog2(IN_FLIGHT+1)-1:0]                        count_next;
       window_next = order_window_q;
+      index_next  = order_index_q;
       count_next  = order_count_q;
       if (result_taken && count_next != 0) begin
         for (int unsigned entry = 0; entry + 1 < IN_FLIGHT; entry++) begin
           window_next[entry] = window_next[entry+1];
+          index_next[entry]  = index_next[entry+1];
         end
         count_next = count_next - 1'b1;
       end
       if (lookup_taken && 32'(count_next) < IN_FLIGHT) begin
         window_next[count_next] = fetch_ucache_lookup.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+        index_next[count_next]  = fetch_ucache_lookup.ftq_index;
         count_next = count_next + 1'b1;
       end
       order_window_q <= window_next;
+      order_index_q  <= index_next;
       order_count_q  <= count_next;
     end
   end
@@ -518,6 +543,118 @@ module kh_uop_cache_checker
   cover property (@(posedge clk) disable iff (!rst_n)
     ucache_fetch_result_valid && ucache_fetch_result.hit && lines_known && second_unread);
 
+  // Marks for misses at short lines
+  // Every result taken on the result port writes the mark of its own FTQ entry, which the order
+  // queue gives from the lookup port. A short first line marks the result's entry PC, and a short
+  // second line in the next window marks its entry PC, the next window's base or base+2 behind a
+  // straddling first line. Both hold the first line's bank, which only the second line avoids. A
+  // lookup whose entry set holds two matching lines is not judged.
+  typedef struct packed {
+    logic [WINDOW_OFFSET_WIDTH:1] pc;
+    logic                         second;
+    logic                         bank;
+  } short_mark_t;
+
+  short_mark_t [FTQ_DEPTH-1:0] short_marks;
+  logic                        mark_cleared;
+  logic                        mark_written;
+  logic [ FTQ_INDEX_WIDTH-1:0] mark_index;
+  logic                        short_first_miss;
+  logic                        short_second_miss;
+  logic                        short_expected;
+  logic                        short_ruled_out;
+  logic [        PC_WIDTH-1:0] short_first_pc;
+  logic [        PC_WIDTH-1:0] short_second_pc;
+
+  assign short_marks = short_mark;
+  assign mark_cleared = ftq_squash.valid || be_ucache_flush_valid;
+  assign mark_written = ucache_fetch_result_valid && fetch_ucache_result_ready && !mark_cleared;
+  assign mark_index = order_index_q[0];
+
+  assign short_first_miss = short_line(first_line) &&
+      ((second_read ? second_end : first_end) < block_end_u2);
+  assign short_second_miss = !short_first_miss && second_read && second_next &&
+      short_line(second_line) && (second_end < block_end_u2);
+  assign short_expected = lines_known && (short_first_miss || short_second_miss);
+  assign short_ruled_out = lookup_valid_u2 && (first_line_ways == '0 ||
+      (lines_known && !short_first_miss && !short_second_miss));
+  assign short_first_pc = {window_u2, ucache_fetch_result.lookup_pc[WINDOW_OFFSET_WIDTH-1:1], 1'b0};
+  assign short_second_pc = {
+    next_window_u2,
+    HALFWORD_INDEX_WIDTH'(first_line.end_halfword - END_WIDTH'(WINDOW_HALFWORDS)),
+    1'b0
+  };
+
+  a_short_first_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_first_miss |=>
+      short_mark_valid[$past(mark_index)] &&
+      short_marks[$past(mark_index)].pc == $past(short_first_pc[WINDOW_OFFSET_WIDTH:1]) &&
+      !short_marks[$past(mark_index)].second &&
+      short_marks[$past(mark_index)].bank == $past(first_line_way[0]));
+
+  a_short_second_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_second_miss |=>
+      short_mark_valid[$past(mark_index)] &&
+      short_marks[$past(mark_index)].pc == $past(short_second_pc[WINDOW_OFFSET_WIDTH:1]) &&
+      short_marks[$past(mark_index)].second &&
+      short_marks[$past(mark_index)].bank == $past(first_line_way[0]));
+
+  a_short_mark_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_ruled_out |=> !short_mark_valid[$past(mark_index)]);
+
+  a_short_marks_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_cleared |=> short_mark_valid == '0);
+
+  // Marks of the entries that no result wrote hold
+  logic                        marks_previous_valid_q;
+  logic [       FTQ_DEPTH-1:0] marks_untouched_q;
+  logic [       FTQ_DEPTH-1:0] short_mark_valid_q;
+  short_mark_t [FTQ_DEPTH-1:0] short_marks_q;
+  logic                        marks_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marks_previous_valid_q <= 1'b0;
+    end else begin
+      marks_previous_valid_q <= !mark_cleared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    marks_untouched_q <= '1;
+    if (ucache_fetch_result_valid && fetch_ucache_result_ready) marks_untouched_q[mark_index] <= 1'b0;
+    short_mark_valid_q <= short_mark_valid;
+    short_marks_q      <= short_marks;
+  end
+
+  always_comb begin
+    marks_held = 1'b1;
+    for (int unsigned entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (marks_untouched_q[entry] && (short_mark_valid[entry] != short_mark_valid_q[entry] ||
+          (short_mark_valid[entry] && short_marks[entry] != short_marks_q[entry]))) begin
+        marks_held = 1'b0;
+      end
+    end
+  end
+
+  a_short_marks_held :
+  assert property (@(posedge clk) disable iff (!rst_n) marks_previous_valid_q |-> marks_held);
+
+  c_short_first_mark :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_first_miss);
+
+  c_short_second_mark :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_expected && short_second_miss);
+
+  c_short_mark_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mark_written && short_ruled_out && short_mark_valid[mark_index]);
+
   // Predecessors of a fill line: the stop of the last hit taken on the result port that ended
   // before its block end, with the bank of the last line it used, and the previous line written
   logic                stop_taken;
@@ -629,6 +766,177 @@ module kh_uop_cache_checker
 
   c_fill_move :
   cover property (@(posedge clk) disable iff (!rst_n) fill_write && fill_write_move);
+
+  // Lines cut from the uops the fill takes
+  // A line ends after 6 uops, after the window's last instruction, after a predicted-taken block
+  // end and before a uop that does not follow it sequentially. A trap uop, a refetch lane or a
+  // segment_end_only lane ends the line and is never cached. A line is wanted when, in the cycle
+  // it opens, its entry PC equals the stop mark or its uop's FTQ entry holds a short-line mark
+  // with the same PC bits 5:1. The stop mark's bank wins when both want it. A line cut before a
+  // uop that is never cached loses the flag, and a squash or a flush drops the open line.
+  localparam int unsigned CLOSED_MAX = DECODE_WIDTH + 1;
+
+  typedef struct packed {
+    logic [PC_WIDTH-1:0]    pc;
+    logic [END_WIDTH-1:0]   end_halfword;
+    logic [COUNT_WIDTH-1:0] count;
+    logic                   wanted;
+    logic                   avoid;
+    logic                   bank;
+    logic                   short_only;
+  } cut_line_t;
+
+  logic                       open_valid_q;
+  cut_line_t                  open_line_q;
+  logic      [  PC_WIDTH-1:0] open_next_pc_q;
+  logic                       cut_valid;
+  cut_line_t                  cut_line;
+  logic      [  PC_WIDTH-1:0] cut_next_pc;
+  logic      [CLOSED_MAX-1:0] closed_valid;
+  cut_line_t [CLOSED_MAX-1:0] closed_lines;
+  logic                       cut_lost;
+  logic                       cut_both;
+
+  always_comb begin
+    uop_t                 uop;
+    logic                 cached;
+    logic [END_WIDTH-1:0] uop_end;
+    logic                 stop_wanted;
+    logic                 short_wanted;
+    int unsigned          closed_count;
+
+    cut_valid    = open_valid_q;
+    cut_line     = open_line_q;
+    cut_next_pc  = open_next_pc_q;
+    closed_valid = '0;
+    closed_lines = '0;
+    closed_count = 0;
+    cut_lost     = 1'b0;
+    cut_both     = 1'b0;
+    stop_wanted  = 1'b0;
+    short_wanted = 1'b0;
+    for (int unsigned lane = 0; lane < DECODE_WIDTH; lane++) begin
+      uop = fill_uop[lane].uop;
+      cached = !uop.trap && !fill_uop[lane].refetch && !fill_uop[lane].segment_end_only;
+      uop_end = END_WIDTH'(uop.pc[WINDOW_OFFSET_WIDTH-1:1]) +
+          (uop.compressed ? END_WIDTH'(1) : END_WIDTH'(2));
+      if (fill_valid[lane]) begin
+        // Close the open line before a uop that does not continue it
+        if (cut_valid && !(cached && uop.pc == cut_next_pc)) begin
+          if (!cached && cut_line.wanted) begin
+            cut_line.wanted = 1'b0;
+            cut_lost = 1'b1;
+          end
+          closed_valid[closed_count] = 1'b1;
+          closed_lines[closed_count] = cut_line;
+          closed_count++;
+          cut_valid = 1'b0;
+        end
+
+        // Open a line or add to it, and close it at its end
+        if (cached) begin
+          if (!cut_valid) begin
+            cut_valid = 1'b1;
+            cut_line = '0;
+            cut_line.pc = uop.pc;
+            stop_wanted = stop_mark_valid && (uop.pc == stop_mark_pc);
+            short_wanted = short_mark_valid[uop.ftq_index] &&
+                (uop.pc[WINDOW_OFFSET_WIDTH:1] == short_marks[uop.ftq_index].pc);
+            cut_line.wanted = stop_wanted || short_wanted;
+            cut_line.avoid = stop_wanted || (short_wanted && short_marks[uop.ftq_index].second);
+            cut_line.bank = stop_wanted ? stop_mark_bank : short_marks[uop.ftq_index].bank;
+            cut_line.short_only = short_wanted && !stop_wanted;
+            if (stop_wanted && short_wanted) cut_both = 1'b1;
+          end
+          cut_line.count = cut_line.count + 1'b1;
+          cut_line.end_halfword = uop_end;
+          cut_next_pc = uop.pc + (uop.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+          if (cut_line.count == COUNT_WIDTH'(LINE_UOPS) ||
+              uop_end >= END_WIDTH'(WINDOW_HALFWORDS) || (uop.last_in_block && uop.pred_taken)) begin
+            closed_valid[closed_count] = 1'b1;
+            closed_lines[closed_count] = cut_line;
+            closed_count++;
+            cut_valid = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+    end else if (ftq_squash.valid || be_ucache_flush_valid) begin
+      open_valid_q <= 1'b0;
+    end else begin
+      open_valid_q <= cut_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_line_q    <= cut_line;
+    open_next_pc_q <= cut_next_pc;
+  end
+
+  // First line closed, first wanted line closed, and whether a line closed ahead of that one
+  logic      closed_found;
+  cut_line_t closed_first;
+  logic      wanted_found;
+  cut_line_t wanted_first;
+  logic      closed_before_wanted;
+
+  always_comb begin
+    closed_found = 1'b0;
+    closed_first = '0;
+    wanted_found = 1'b0;
+    wanted_first = '0;
+    closed_before_wanted = 1'b0;
+    for (int unsigned index = 0; index < CLOSED_MAX; index++) begin
+      if (closed_valid[index] && !closed_found) begin
+        closed_found = 1'b1;
+        closed_first = closed_lines[index];
+      end
+      if (closed_valid[index] && closed_lines[index].wanted && !wanted_found) begin
+        wanted_found = 1'b1;
+        wanted_first = closed_lines[index];
+        closed_before_wanted = index != 0;
+      end
+    end
+  end
+
+  // Push the first wanted line closed in the cycle, with its mark, else the first line closed
+  a_fill_push_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found |->
+      fill_push_pc == wanted_first.pc && fill_push_end == wanted_first.end_halfword &&
+      fill_push_count == wanted_first.count && fill_push_wanted &&
+      fill_push_avoid == wanted_first.avoid &&
+      (!wanted_first.avoid || fill_push_bank == wanted_first.bank));
+
+  a_fill_push_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_push && !wanted_found |->
+      closed_found && fill_push_pc == closed_first.pc &&
+      fill_push_end == closed_first.end_halfword && fill_push_count == closed_first.count &&
+      !fill_push_wanted);
+
+  c_fill_push_wanted_behind_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && closed_before_wanted);
+
+  c_fill_push_short_wanted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && wanted_first.short_only);
+
+  c_fill_push_short_avoid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_push && wanted_found && wanted_first.short_only && wanted_first.avoid);
+
+  c_fill_wanted_cut_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_lost);
+
+  c_fill_wanted_by_both :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_both);
 
   // The hint of a line at the next window base is known with every result
   a_next_base_known :
