@@ -590,6 +590,9 @@ Known limits
   close, only the last one's line takes precedence. The others get it on later passes, once the
   marked lines are held and their blocks no longer stop. Short-line misses do not have this limit,
   because each FTQ entry keeps its own mark.
+- A line that continues two first lines held in different data banks is moved to the other bank by
+  each stop of the block whose first line shares its bank, so it moves back and forth while both
+  blocks run, and each stop decodes the rest of its block.
 - A present line is recognised by its tag entry and valid flops, without a code check. A line with a
   flipped bit in its data or in its tag's check bits is skipped like a clean one, and is refilled
   only after the next lookup of its set has reported and cleared it. A line skipped in the cycle
