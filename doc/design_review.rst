@@ -824,7 +824,7 @@ of ``20a12fd`` with the present testbench and at the testbench's commit ``e93a25
        from a line that another block needs, on every pass.
      - Medium
      - A line cut before a uop that is never cached loses its wanted flag when it closes.
-     - ``kh_uop_cache_checker`` (the push checks)
+     - ``kh_uop_cache_checker`` (``a_fill_push_first``) in ``cache_limit_trap_line_1``
    * - M7
      - A block that reaches decode without a result taken on the result port, such as one routed
        while delivery is halted in safe state, can meet a mark left in its FTQ entry by an older
@@ -842,7 +842,8 @@ of ``20a12fd`` with the present testbench and at the testbench's commit ``e93a25
      - Low
      - The checker asserts the mark that a taken short-line miss writes and the line that the fill
        pushes.
-     - ``kh_uop_cache_checker`` in the top-level tests
+     - ``kh_uop_cache_checker`` in the top-level tests; known issue ``ucache_checker_gaps`` for what
+       it does not judge
    * - M10
      - A line whose block misses because the line is absent or in error, and the rest of a block
        whose hit used two lines, get no mark.
