@@ -177,11 +177,25 @@ module kh_cache_limit_tests
     return 32'h0000_000b;
   endfunction
 
-  function automatic logic [PC_WIDTH-1:0] emit(logic [PC_WIDTH-1:0] pc, bit compressed);
+  // Place a drawn instruction of the loop, an ALU one when alu is set
+  function automatic logic [PC_WIDTH-1:0] emit(logic [PC_WIDTH-1:0] pc, bit compressed, bit alu);
     /*verilator no_inline_task*/
-    add_slot(pc, draw_plain(pc, compressed), SLOT_PLAIN);
+    add_slot(pc, alu ? draw_alu(pc, compressed) : draw_plain(pc, compressed), SLOT_PLAIN);
     loop_pcs.push_back(pc);
     return pc + (compressed ? 2 : 4);
+  endfunction
+
+  // Add the inner loop at pc, its BNE back to pc and the JAL back to the loop's start
+  function automatic void add_inner_loop(logic [PC_WIDTH-1:0] pc, bit alu);
+    /*verilator no_inline_task*/
+    short_pc = pc;
+    pc = emit(pc, 0, alu);
+    branch_pc = pc;
+    add_slot(pc, enc_b(int'(short_pc - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
+    loop_pcs.push_back(pc);
+    jump_pc = pc + 4;
+    add_slot(jump_pc, enc_j(int'(loop_start - jump_pc), 0), SLOT_PLAIN);
+    loop_pcs.push_back(jump_pc);
   endfunction
 
   function automatic void check_layout(logic [PC_WIDTH-1:0] pc, logic [PC_WIDTH-1:0] expected, string what);
@@ -205,24 +219,17 @@ module kh_cache_limit_tests
   function automatic void next_window_program();
     /*verilator no_inline_task*/
     logic [PC_WIDTH-1:0] window = LIMIT_BASE + 40'h100;
-    logic [PC_WIDTH-1:0] branch_pc, jump_pc, pc;
+    logic [PC_WIDTH-1:0] pc;
 
     // Lay out the head and its straddler
     loop_start = window + 24;
-    pc = emit(loop_start, 0);
-    pc = emit(pc, 1);
-    pc = emit(pc, 0);
+    pc = emit(loop_start, 0, 0);
+    pc = emit(pc, 1, 0);
+    pc = emit(pc, 0, 0);
     check_layout(pc, window + WINDOW_BYTES + 2, "the head and its straddler");
 
     // Add the inner loop and the jump back
-    short_pc = pc;
-    pc = emit(pc, 0);
-    branch_pc = pc;
-    add_slot(pc, enc_b(int'(short_pc - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
-    loop_pcs.push_back(pc);
-    jump_pc = pc + 4;
-    add_slot(jump_pc, enc_j(int'(loop_start - jump_pc), 0), SLOT_PLAIN);
-    loop_pcs.push_back(jump_pc);
+    add_inner_loop(pc, 0);
 
     // Build the committed path: inner trips through the init sweep, single passes that fill the
     // head line and the long line at the inner loop's start, inner trips that fill the short line
@@ -268,13 +275,13 @@ module kh_cache_limit_tests
     // Lay out both windows
     loop_start = window + 8;
     pc = loop_start;
-    repeat (HEAD_UOPS) pc = emit(pc, 0);
+    repeat (HEAD_UOPS) pc = emit(pc, 0, 0);
     trap_pc = pc;
     add_slot(pc, draw_illegal(pc), SLOT_PLAIN);
     loop_pcs.push_back(pc);
     pc += 4;
     check_layout(pc, window + WINDOW_BYTES, "window A");
-    repeat (TAIL_UOPS) pc = emit(pc, 0);
+    repeat (TAIL_UOPS) pc = emit(pc, 0, 0);
     check_layout(pc, window + 2 * WINDOW_BYTES - 4, "window B");
     add_slot(pc, enc_b(int'(loop_start - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
     loop_pcs.push_back(pc);
@@ -309,13 +316,6 @@ module kh_cache_limit_tests
     return 32'h0000_0013;
   endfunction
 
-  function automatic logic [PC_WIDTH-1:0] emit_alu(logic [PC_WIDTH-1:0] pc, bit compressed);
-    /*verilator no_inline_task*/
-    add_slot(pc, draw_alu(pc, compressed), SLOT_PLAIN);
-    loop_pcs.push_back(pc);
-    return pc + (compressed ? 2 : 4);
-  endfunction
-
   // The loop runs from a head in window W, whose last instruction straddles, through an ALU
   // instruction at halfword 1 of W+1, a BNE back to it (the inner loop) and a JAL back to the head.
   // The head starts at halfword 12 with three uops, or for the short first line at halfword 5 with
@@ -347,26 +347,19 @@ module kh_cache_limit_tests
     if (name == "cache_limit_first_line") begin
       loop_start = window + 10;
       pc = loop_start;
-      repeat (FIRST_HEAD_UOPS) pc = emit_alu(pc, 0);
+      repeat (FIRST_HEAD_UOPS) pc = emit(pc, 0, 1);
       head_uops = FIRST_HEAD_UOPS;
     end else begin
       loop_start = window + 24;
-      pc = emit_alu(loop_start, 0);
-      pc = emit_alu(pc, 1);
-      pc = emit_alu(pc, 0);
+      pc = emit(loop_start, 0, 1);
+      pc = emit(pc, 1, 1);
+      pc = emit(pc, 0, 1);
       head_uops = HEAD_LINE_UOPS;
     end
     check_layout(pc, window + WINDOW_BYTES + 2, "the head and its straddler");
 
     // Add the inner loop and the jump back
-    short_pc = pc;
-    pc = emit_alu(pc, 0);
-    branch_pc = pc;
-    add_slot(pc, enc_b(int'(short_pc - pc), pick(0, 15), pick(16, 31), 1), SLOT_PLAIN);
-    loop_pcs.push_back(pc);
-    jump_pc = pc + 4;
-    add_slot(jump_pc, enc_j(int'(loop_start - jump_pc), 0), SLOT_PLAIN);
-    loop_pcs.push_back(jump_pc);
+    add_inner_loop(pc, 1);
 
     // Start with passes of the loop, and extend the path as the test goes
     trace.delete();
