@@ -294,6 +294,7 @@ module kh_bpu
 
   bimodal_result_t [ BRANCH_SLOTS-1:0] bimodal_p1;
   btb_way_t        [BTB_READ_WAYS-1:0] btb_ways_p1;
+  logic            [BTB_READ_SETS-1:0] btb_read_p1;
   bpu_candidate_t                      first_branch_p1;
   bpu_candidate_t                      second_branch_p1;
   bpu_candidate_t                      transfer_p1;
@@ -375,6 +376,7 @@ module kh_bpu
   logic                                 second_followed_p2;
   logic             [BTB_READ_WAYS-1:0] btb_hit_p2;
   btb_entry_t       [BTB_READ_WAYS-1:0] btb_entries_p2;
+  logic             [BTB_READ_SETS-1:0] btb_read_p2;
   bimodal_counter_t [ BRANCH_SLOTS-1:0] bimodal_counters_p2;
 
   always_ff @(posedge clk) begin
@@ -398,6 +400,8 @@ module kh_bpu
       marked_p2               <= marked_p1;
       ignore_ways_p2          <= ignore_ways_p1;
       error_ways_p2           <= error_ways_p1;
+      // A block that launched no lookup read no set
+      btb_read_p2             <= btb_read_p1 & {BTB_READ_SETS{predict_p1}};
       for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
         btb_hit_p2[way]     <= btb_ways_p1[way].hit;
         btb_entries_p2[way] <= btb_ways_p1[way].entry;
@@ -466,7 +470,8 @@ module kh_bpu
   bpu_meta_t   meta_p3;
   logic        tagged_p3;
 
-  // Keep no way in error in the training metadata, so training never writes one back
+  // Keep no way in error and no way of a set that the lookup did not read in the training
+  // metadata, so training never writes one back
   always_ff @(posedge clk) begin
     if (pipeline_advance) begin
       formed_p3         <= formed_p2;
@@ -478,8 +483,10 @@ module kh_bpu
       meta_p3.ras       <= ras_checkpoint_p2;
       for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
         meta_p3.btb_hit[way]  <= btb_hit_p2[way] && !error_ways_p2[way];
-        meta_p3.btb_ways[way] <= error_ways_p2[way] ? '0 : btb_entries_p2[way];
+        meta_p3.btb_ways[way] <= error_ways_p2[way] || !btb_read_p2[way/BTB_WAYS] ? '0 :
+            btb_entries_p2[way];
       end
+      meta_p3.btb_read         <= btb_read_p2;
       meta_p3.bimodal_counters <= bimodal_counters_p2;
       meta_p3.tage_slots       <= tage_slots_p2;
       meta_p3.tage_directions  <= tage_direction_p2;
@@ -553,6 +560,7 @@ module kh_bpu
       .bpu_btb_lookup_pc_p0   (pc_p0),
       .bpu_btb_hold_p1        (hold_p1),
       .btb_bpu_ways_p1        (btb_ways_p1),
+      .btb_bpu_read_p1        (btb_read_p1),
       .bpu_btb_update_valid   (ftq_bpu_btb_update_valid),
       .bpu_btb_update         (ftq_bpu_btb_update),
       .btb_bpu_update_ready   (bpu_ftq_btb_update_ready)

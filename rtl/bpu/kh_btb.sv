@@ -19,6 +19,7 @@ module kh_btb
     input  logic     [     PC_WIDTH-1:0] bpu_btb_lookup_pc_p0,
     input  logic                         bpu_btb_hold_p1,
     output btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
+    output logic     [BTB_READ_SETS-1:0] btb_bpu_read_p1,
 
     // Training write
     input  logic        bpu_btb_update_valid,
@@ -26,7 +27,7 @@ module kh_btb
     output logic        btb_bpu_update_ready
 );
 
-  localparam int unsigned LOOKUP_SETS = 2;
+  localparam int unsigned LOOKUP_SETS = BTB_READ_SETS;
   localparam int unsigned ROW_BIT_WIDTH = $clog2(BTB_ROW_WIDTH);
 
   typedef logic [BTB_SET_WIDTH-1:0] btb_set_t;
@@ -346,6 +347,11 @@ module kh_btb
       if (reuse_row_enable[set]) reuse_row_q[set] <= reuse_row_next[set];
     end
   end
+
+  // A set is valid in the buffer exactly when its P1 row is its own, read from its bank or found in
+  // the buffer. Otherwise the row is one of another set, which every way takes as a miss and
+  // kh_bpu keeps out of the training record.
+  assign btb_bpu_read_p1 = reuse_valid_q;
 
   // Tag compare on the raw entry, with the code check beside it
   logic [LOOKUP_SETS-1:0][BTB_WAYS-1:0] parity_error_p1;

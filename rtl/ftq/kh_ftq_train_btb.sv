@@ -31,8 +31,10 @@ module kh_ftq_train_btb
     input logic                     train_event_taken,
     input logic      [PC_WIDTH-1:0] train_event_target,
 
-    // Ways read at prediction, and the retired ways that are never allocated
+    // Ways read at prediction, the sets that prediction read, and the retired ways that are never
+    // allocated
     input btb_entry_t [BTB_READ_WAYS-1:0] train_btb_ways,
+    input logic       [BTB_READ_SETS-1:0] train_btb_read,
     input logic       [     BTB_WAYS-1:0] train_btb_retired,
 
     // BTB writes
@@ -173,9 +175,10 @@ module kh_ftq_train_btb
   end
 
   // Form the row of each window: the youngest queued or recent copy of its set, or the row read at
-  // prediction
+  // prediction. A window has no row when prediction did not read its set and no copy is found.
   logic                                   event_window;
   btb_entry_t [WINDOWS-1:0][BTB_WAYS-1:0] window_row;
+  logic       [WINDOWS-1:0]               window_known;
 
   assign event_window = event_pc[WINDOW_OFFSET_WIDTH] ^ train_start_pc[WINDOW_OFFSET_WIDTH];
 
@@ -185,6 +188,7 @@ module kh_ftq_train_btb
         window_row[window][way] = btb_lookup_hit[window] ? btb_lookup_data[window].ways[way] :
             train_btb_ways[window*BTB_WAYS+way];
       end
+      window_known[window] = btb_lookup_hit[window] || train_btb_read[window];
     end
   end
 
@@ -201,6 +205,7 @@ module kh_ftq_train_btb
   logic                                                 btb_window_q;
   logic       [         WINDOWS-1:0][BTB_SET_WIDTH-1:0] btb_window_set_q;
   btb_entry_t [         WINDOWS-1:0][     BTB_WAYS-1:0] btb_rows_q;
+  logic       [         WINDOWS-1:0]                    btb_known_q;
   logic       [         WINDOWS-1:0]                    btb_follow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,6 +226,7 @@ module kh_ftq_train_btb
       btb_window_q           <= event_window;
       btb_window_set_q       <= window_set;
       btb_rows_q             <= window_row;
+      btb_known_q            <= window_known;
       btb_follow_q           <= window_follow;
     end
   end
@@ -230,6 +236,7 @@ module kh_ftq_train_btb
   btb_entry_t [BTB_WAYS-1:0] btb_row;
   logic                      btb_follow;
   btb_entry_t [BTB_WAYS-1:0] btb_base;
+  logic                      btb_base_known;
 
   always_comb begin
     for (int unsigned window = 0; window < WINDOWS; window++) begin
@@ -240,6 +247,10 @@ module kh_ftq_train_btb
   assign btb_row    = btb_window_q ? btb_rows_q[1] : btb_rows_q[0];
   assign btb_follow = btb_window_q ? btb_follow_q[1] : btb_follow_q[0];
   assign btb_base   = btb_follow && btb_push_valid ? btb_push_data.ways : btb_row;
+  // A write carries the whole row, so a set without a known row is not written, which keeps its
+  // own ways
+  assign btb_base_known = (btb_follow && btb_push_valid) ||
+      (btb_window_q ? btb_known_q[1] : btb_known_q[0]);
 
   // Find the event's way in the row trained on
   logic       [     BTB_WAYS-1:0] event_match;
@@ -326,11 +337,11 @@ module kh_ftq_train_btb
     // compared, field by field beside the tag match rather than over the whole row. A row formed
     // on the write ahead is written even unchanged when its queue dropped that write, because no
     // copy of it is left.
-    btb_write = btb_valid_q &&
+    btb_write = btb_valid_q && btb_base_known &&
         ((event_found ? (btb_event_cfi_q == CFI_NONE || found_changes) :
                         btb_event_allocates) ||
          (btb_follow && btb_push_valid && btb_push_dropped));
-    if (!btb_valid_q) btb_allocate = 1'b0;
+    if (!btb_valid_q || !btb_base_known) btb_allocate = 1'b0;
   end
 
   // Queue the BTB writes, merged and forwarded by set like the other rows

@@ -76,7 +76,8 @@ package kh_bpu_pkg;
   localparam int unsigned BTB_BANK_WIDTH = 2;
   localparam int unsigned BTB_BANK_ROWS = BTB_SETS / BTB_BANKS;
   localparam int unsigned BTB_BANK_ROW_WIDTH = BTB_SET_WIDTH - BTB_BANK_WIDTH;
-  localparam int unsigned BTB_READ_WAYS = 2 * BTB_WAYS;
+  localparam int unsigned BTB_READ_SETS = 2;
+  localparam int unsigned BTB_READ_WAYS = BTB_READ_SETS * BTB_WAYS;
   localparam int unsigned BTB_TAG_WIDTH = 12;
   localparam int unsigned BTB_TARGET_WIDTH = 36;
   localparam int unsigned BTB_CODE_WIDTH = 64;
@@ -238,6 +239,9 @@ package kh_bpu_pkg;
     ras_checkpoint_t                                     ras;
     logic [BTB_READ_WAYS-1:0]                            btb_hit;
     btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
+    // Sets whose row the lookup read from its bank or its reuse buffer; the ways of another set
+    // are zero
+    logic [BTB_READ_SETS-1:0]                            btb_read;
     bimodal_counter_t [BRANCH_SLOTS-1:0]                 bimodal_counters;
     tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_slots;
     tage_direction_t [BRANCH_SLOTS-1:0]                  tage_directions;
