@@ -70,9 +70,9 @@ the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
      - 45
      - ``ras`` of ``bpu_meta_t``
    * - Training rows
-     - 637
-     - ``btb_ways``, ``bimodal_counters``, ``tage_slots``, ``tage_directions`` and ``itc`` of
-       ``bpu_meta_t``. ``btb_hit`` is not kept, because training finds X's way by its tag
+     - 639
+     - ``btb_ways``, ``btb_read``, ``bimodal_counters``, ``tage_slots``, ``tage_directions`` and ``itc``
+       of ``bpu_meta_t``. ``btb_hit`` is not kept, because training finds X's way by its tag
    * - Cut record
      - 9
      - Set by a mispredict or decoder redirect in the entry: X's position, whether the back end sent
@@ -326,7 +326,10 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
        way holds takes the first invalid way that ``safety_ftq_retired_ways`` does not retire,
        else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
        counter then moves to the way after the one taken. While every way is retired, the transfer
-       is not allocated, the row is not written for it and the counter holds
+       is not allocated, the row is not written for it and the counter holds. When the block's
+       lookup did not read the window's set (``btb_read`` clear) and no queued or recent write of
+       the set is found, the transfer is not learned, nothing is written and the counter holds,
+       because the stored ways of that set are empty and a write of them would clear the set
    * - Bimodal
      - The stored counters, moved for each final slot whose provider was the bimodal table or whose
        alternate was the bimodal table and was used
@@ -383,7 +386,9 @@ The BTB row is formed one stage later, so its forwarding runs one stage later to
   registered set of the picked window, so the look-up, the follow compare and the write always
   agree on the set. The keys come from the registered start PC, so the search runs beside the end
   search. The found copy of each set, or else the stored ways of that window, is registered for
-  both windows, and stage 3 selects the window that the end search picked.
+  both windows with a bit that the window has a row (a copy was found or ``btb_read`` is set), and
+  stage 3 selects the window that the end search picked. Stage 3 writes nothing for a window
+  without a row unless it trains on the write of the entry ahead.
 - Stage 2 also compares both sets with the set of the entry now in stage 3. On a match for the
   picked window, and when that entry writes, stage 3 trains on its write from the queue's push
   register.

@@ -116,6 +116,11 @@ Ports
      - Valid in the cycle after the launch and in every following cycle until the next launch.
        ``hit`` is a valid entry with the tag of its window. ``error`` is a nonzero syndrome or a
        parity error, whatever ``hit`` is. ``entry`` is the raw stored entry
+   * - ``btb_bpu_read_p1``
+     - out
+     - Per set (A, B), with ``btb_bpu_ways_p1``: the row is the set's own, read from its bank or found
+       in the buffer (``reuse_valid_q``). When it is low, ``entry`` holds the buffer's row of another
+       set, and ``hit`` and ``error`` are low
    * - ``bpu_btb_hold_p1``
      - in
      - Not used by the logic, because a held P1 reads the buffer (see Known limits)

@@ -461,7 +461,9 @@ bits of the first pass. In its P1 those ways are taken as misses, which costs on
 on the hit path. A marked block is never cancelled. When it meets an error in a way that it did not
 mask, P2 forms the window-end block, as if the BTB had missed. The metadata of a block written into
 the FTQ shows every way in error as an empty way, so training cannot write a corrupt way back with new
-check bits. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
+check bits. A lookup set that lost its bank or hit an offline row gets the reuse buffer's row of
+another set in P1 (``btb_bpu_read_p1`` low). Its ways miss, and the metadata shows them as empty ways
+with ``btb_read`` clear for that set. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
 row's scrub is done, and then reads the repaired row.
 
 .. list-table:: BTB way (64 bits, SECDED (64,57))
@@ -538,6 +540,9 @@ figure (``README.rst``, section Measured results).
    * - ``btb_bpu_ways_p1``
      - out
      - Eight ``btb_way_t``: hit, error, raw entry
+   * - ``btb_bpu_read_p1``
+     - out
+     - Per set (A, B): the P1 row is the set's own, read from its bank or found in the buffer
    * - ``bpu_btb_update_valid``
      - in
      - Training write of one set
@@ -794,7 +799,12 @@ kept in flops. The rest is read only at training.
      - Hits of the eight ways read
    * - ``btb_ways``
      - 456
-     - Data of the eight ways read, in the order of ``btb_bpu_ways_p1``
+     - Data of the eight ways read, in the order of ``btb_bpu_ways_p1``. Ways of a set without
+       ``btb_read`` are zero
+   * - ``btb_read``
+     - 2
+     - Set A (bit 0) and set B (bit 1) were read from their bank or the reuse buffer. Clear for a
+       set that lost its bank or hit an offline row, and for a block formed without a lookup
    * - ``bimodal_counters``
      - 4
      - Bimodal counters of both slots
@@ -826,7 +836,13 @@ Training at commit
 The FTQ trains each committed entry once, in order, from a train pointer that follows the commit
 pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
 carries the whole row, merged from the row stored at prediction, so no array is read for training.
-A write whose row equals the stored row is skipped. Row indices and tags are recomputed from
+A write whose row equals the stored row is skipped.
+
+A BTB write is formed on the youngest queued or recent write of its set, or else on the row that the
+block's lookup read. When the lookup did not read the set (``btb_read`` clear) and no such write is
+found, training has no row of the set to merge into, so it writes nothing for the set, which keeps
+the set's own ways. The transfer is learned at a later commit of a block whose lookup reads the
+set. Row indices and tags are recomputed from
 ``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
 never writes an entry that the train pointer has not read (``make formal``, property
 ``ftq_write_to_free_entry``), so no training is lost to a reused entry.
