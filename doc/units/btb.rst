@@ -119,8 +119,9 @@ Ports
    * - ``btb_bpu_read_p1``
      - out
      - Per set (A, B), with ``btb_bpu_ways_p1``: the row is the set's own, read from its bank or found
-       in the buffer (``reuse_valid_q``). When it is low, ``entry`` holds the buffer's row of another
-       set, and ``hit`` and ``error`` are low
+       in the buffer (``reuse_valid_q``). When it is low, ``entry`` can hold the buffer's row of
+       another set, and ``hit`` and ``error`` are low. It also falls when the row of a held set goes
+       offline
    * - ``bpu_btb_hold_p1``
      - in
      - Not used by the logic, because a held P1 reads the buffer (see Known limits)

@@ -348,9 +348,10 @@ module kh_btb
     end
   end
 
-  // A set is valid in the buffer exactly when its P1 row is its own, read from its bank or found in
-  // the buffer. Otherwise the row is one of another set, which every way takes as a miss and
-  // kh_bpu keeps out of the training record.
+  // A set is valid in the buffer only while its P1 row is its own, read from its bank or found in
+  // the buffer. A set that lost its bank or hit an offline row shows the row of another set, which
+  // every way takes as a miss and kh_bpu keeps out of the training record. A held set whose row
+  // goes offline is dropped too, although its row is still its own.
   assign btb_bpu_read_p1 = reuse_valid_q;
 
   // Tag compare on the raw entry, with the code check beside it

@@ -162,8 +162,8 @@ module tb;
     repeat (4) @(posedge clk);
   endtask
 
-  // Write sequential one-window blocks with empty BTB ways and let the router take them. The
-  // source jump ends the block before X's.
+  // Write sequential one-window blocks whose lookups read empty BTB sets and let the router take
+  // them. The source jump ends the block before X's.
   task automatic run_round(timing_e timing);
     logic [PC_WIDTH-1:0] window;
     logic [PC_WIDTH-1:0] source_pc;
@@ -173,6 +173,7 @@ module tb;
     logic [FTQ_INDEX_WIDTH-1:0] source_entry;
     logic [FTQ_INDEX_WIDTH-1:0] x_entry;
     ftq_block_t block;
+    bpu_meta_t meta;
     int unsigned source_block;
     int unsigned waited;
 
@@ -189,9 +190,11 @@ module tb;
       block.end_pc = block.start_pc + PC_WIDTH'(WINDOW_BYTES);
       block.end_kind = END_WINDOW;
       block.next_pc = block.end_pc;
+      meta = '0;
+      meta.btb_read = '1;
       bpu_ftq_write_valid_p3 <= 1'b1;
       bpu_ftq_block_p3 <= block;
-      bpu_ftq_meta_p3 <= '0;
+      bpu_ftq_meta_p3 <= meta;
       @(posedge clk);
     end
     bpu_ftq_write_valid_p3 <= 1'b0;
