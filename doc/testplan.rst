@@ -70,6 +70,8 @@ later fetch.
        that lose a line to a code error
    * - ``dv/tb/kh_no_follow_tests.sv``
      - A loop with two stale micro-op cache lines behind straddlers
+   * - ``dv/tb/kh_btb_row_tests.sv``
+     - Random code under fast BIST slices, with every BTB row read and checked against the program
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -958,6 +960,23 @@ Test plan
        write dropped on a full BTB queue is required. Only the short chain fits the FTQ while commit
        is held, so that the loop runs through the whole burst. Each round uses new windows, so the
        relearning of a dropped allocation at the next redirect at its jump is not checked
+   * - BTB sets under BIST slices
+     - ``btb_set_ways_1`` to ``btb_set_ways_4``
+     - 6 KB of code at 0x00_8000_0000, 35 % of it compressed and one instruction in five a transfer:
+       loop branches of 2 to 5 trips, forward branches that are always, never or randomly taken,
+       forward jumps and calls, returns, indirect jumps and indirect calls. The other instructions
+       are legal and are neither system nor CSR instructions. Rename is always ready, commit comes 2
+       to 8 cycles after delivery and mispredict redirects 1 to 20 cycles after it. After the init
+       sweep ``SLICE_INTERVAL`` is written with 1,024, so that forced BIST operations take BTB banks
+       from lookups once the first slot at the reset interval has opened. Six rounds follow, each
+       9,000 cycles with BIST enabled and 3,000 with ``BIST_CONTROL.ENABLE`` clear, after which
+       ``STATUS.BIST_RUNNING`` must be low and every row of the four BTB banks is read by
+       ``peek``. Every way must hold a clean code, and every valid way must belong to its set: some
+       window of the code whose first-half or second-half set is the way's set must have the way's
+       tag and, at the way's halfword, a transfer of the way's length and of the kind that the
+       reference decode gives, with the way's target when the transfer is direct. The windows,
+       transfers and targets come from the generated program. Each read must find valid ways, and a
+       way that fails is printed with the transfer of another set that it matches, if any
    * - Every BTB way retired
      - ``retire_all_ways_401`` to ``retire_all_ways_403``
      - Random code with many taken branches and jumps, shaped by the seed. Periodic BIST is switched
