@@ -850,3 +850,75 @@ of ``20a12fd`` with the present testbench and at the testbench's commit ``e93a25
      - Low
      - Not changed. Such a line is written once it ends first in its cycle with room in the queue.
      - Known issue ``ucache_unmarked_lines``
+
+Review of the training of unread BTB sets
+-----------------------------------------
+
+The change that marks each BTB lookup set whose row P1 did not get from its bank or the reuse
+buffer, stores the mark in the FTQ metadata with the set's ways zeroed, and lets training write no
+row for a window without a known row, was reviewed from ``doc/units/btb.rst``,
+``doc/units/prediction.rst``, ``doc/units/bpu_ftq.rst``, ``doc/units/safety.rst`` and the diff of
+the change. The review opened no other RTL file. The built rules are in ``doc/units/prediction.rst``
+(Main BTB, Training at commit, ``bpu_meta_t``) and ``doc/units/bpu_ftq.rst`` (Training, Forwarding
+and merging).
+
+``btb_set_ways_1`` to ``btb_set_ways_4`` fail on the RTL from before the change (commit
+``37076a2``) on each of seeds 1 to 8, with one to five ways of another set's windows found in the
+last three of the six reads, and pass with the change on the same seeds (``make run-test`` of each,
+seeds 5 to 8 from a copy of the test list). The healthy quicksort run at seed 1 takes 6 decoder
+redirects with the change, where it took 1,586 with a way of another set in set 17.
+
+The review worked these cases through and found them right: a set lost at launch while P1 advances
+(R1) or holds (R3), a reuse hit on a set whose slice goes offline in the same cycle (R5), a block
+that launched no lookup, whose mark is cleared with ``predict_p1`` while a sequential block keeps
+its training (R7), override, cancel, replay and restart (R8), a BIST slice between a lookup and its
+training, after which training writes back the set's own ways from before the slice (R9), the write
+of the entry ahead, the rewrite of a dropped queue write and the round-robin counter, which holds
+for a write that is not made (R10), the cost of a write that is not made, which loses only the
+outcome of the block that did not read the set (R11), and the BTB queue's copies, each a row of its
+own set (R13). The faults and open points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2
+     - The FTQ's source-training unit test wrote its blocks with all-zero metadata, which now means
+       that no set was read, so no decoder-found jump was written and every round failed.
+     - Medium
+     - The testbench writes its blocks with ``btb_read`` set, as blocks whose lookups read empty
+       sets.
+     - ``make test-ftq_source_train``
+   * - R4
+     - A read set whose row goes offline while P1 holds is marked unread although its row is still
+       its own. The first comment and port text of the change said that the mark is low exactly
+       when the row is another set's.
+     - Low
+     - The comment in ``kh_btb`` and the port text in ``doc/units/btb.rst`` say that a held set
+       whose row goes offline reads as unread too. Training then writes nothing for it, which is
+       safe.
+     - No directed test
+   * - R6
+     - A training write to a set in the cycle in which a lookup takes the set from the reuse
+       buffer. The mark is right only if the buffer takes that write at the same edge, which the
+       change relies on and does not touch. Not checked by the review.
+     - Open
+     - Not changed.
+     - CHECKER_R6
+   * - R12
+     - The end search of a taken-end training does not clear a 4-byte claim that starts 2 bytes
+       before a 2-byte source. The change removes the way of another set that put such a claim in
+       quicksort, not the gap.
+     - Low
+     - Not changed.
+     - Known issue ``btb_claim_before_source``
+   * - R14
+     - The known-issue list and ``README.rst`` still described the fault as open.
+     - Low
+     - Both give the figures measured with the change.
+     - None
