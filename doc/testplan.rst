@@ -1919,6 +1919,13 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
      - The router pushes a decode segment marked ``cache_follows``
    * - ``c_btb_hit_double_error``
      - A BTB way hits in P1 while its SECDED check finds a double-bit error
+   * - ``c_btb_set_a_lost_offline``, ``c_btb_set_b_lost_offline``
+     - A lookup is launched while set A (or set B) lies in an offline row, so P1 gets no row of
+       that set and the training record keeps none of its ways
+   * - ``c_btb_train_window_unknown``
+     - A BTB training event reaches stage 3 while its window has no known row (prediction did not
+       read the set, and the queue has no queued or recent copy and no write ahead), so no row is
+       written for it
    * - ``c_safe_entry_ras_repair``
      - Safe state is entered in the cycle of a return-stack repair or the cycle after it
    * - ``c_safe_cause_request``, ``_pin``, ``_bist``, ``_error_limit``, ``_retire_limit``
@@ -1967,6 +1974,11 @@ What the testbench does not check
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.
+- No top-level test can lose a BTB lookup set to a forced request or to a scrub, because the
+  controller raises ``forced`` only while it holds P0 and holds P0 while a BTB scrub is queued or in
+  progress. These losses are cover properties of ``kh_btb_checker`` (``doc/units/btb.rst``, section
+  Checker), and only the loss to an offline row is a test-plan cover point. The BTB unit testbench
+  reaches the loss to a scrub, and no testbench reaches the loss to a forced request.
 - FTQ-full stalls are read from internal nets by the cycle accounting probe, not at the ports. The
   FTQ's training counters are reported, not compared with a limit.
 - The cycle classes charge a run of empty cycles to the uop that ends it. A run with two causes (an

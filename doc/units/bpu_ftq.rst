@@ -505,7 +505,12 @@ Checkers
        previous block's ``next_pc``, at the boot PC or at the restart PC, only the first block after
        a restart carries its ``retry`` and ``target_fault``, and its history is the previous block's
        history shifted by that block's slots, or the restored history after a restart. A BTB training
-       write keeps its set and data until it is taken
+       write keeps its set and data until it is taken. The checker follows each block from its
+       launch, so that in the training record of a written block a BTB set without ``btb_read``
+       has all its ways zero (``meta_unread_set_zero``), a block that launched no lookup has
+       ``btb_read`` clear (``meta_no_lookup_unread``), and ``btb_read`` equals the BTB's read
+       flags in the block's last P1 cycle (``meta_read_from_lookup``). The cover property
+       ``unread_set_written`` records a launched block written with a set it did not read
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
        at most 16 entries occupied, and no block is written when full.
@@ -523,7 +528,16 @@ Checkers
        channel holds its write until ``ready``, and ``force_write`` is set exactly after 16 cycles
        of waiting. A BTB training write leaves every retired way as it was in the row it was formed
        on unless it corrects the way that holds the transfer. Two cover properties record a BTB row
-       formed on the write of the entry ahead and one formed on a queued or recent copy. For safe
+       formed on the write of the entry ahead and one formed on a queued or recent copy. The
+       checker keeps its own record of each entry's ``btb_read`` and start PC from the prediction
+       port, and a model of the BTB copies for every set: a write formed by training counts as
+       queued until four writes have left the queue after it, and a write that the BTB takes
+       stays recent for every entry up to the enqueue pointer of that cycle plus 3. Every BTB
+       write that training forms names one of the trained entry's two sets, and that set was read
+       at prediction, has a queued or recent copy, or is written in the stage ahead
+       (``btb_write_from_known_row``). Every write at the head of the queue was formed by training
+       no more than four writes ago (``btb_head_was_formed``). The cover property
+       ``btb_unread_window_trained_seen`` records a write to a set that prediction did not read. For safe
        state: the restart outranks a decoder redirect and
        loses to a back-end redirect, carries the resume PC with ``sequential`` = 1, the target fault
        of the last back-end redirect while nothing has been delivered since (else none), and no

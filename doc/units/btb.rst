@@ -199,6 +199,37 @@ buffer holds the last lookup's two sets in that relation, and that the ways of a
 ways change them. It also stops elaboration if ``btb_entry_t`` does not fill the 57 data bits of the
 code.
 
+The checker keeps its own model of which lookup sets hold their own row, built from the bank ports
+(enable, write enable, address and data of each bank), the maintenance port and the lookup PC. A
+launched set has its own row when its bank was enabled for a read at the set's row and no taken
+maintenance read or scrub owned that bank, or when it names a held set that has its own row. A set
+in an offline row has none, and a held set loses its row in the cycle its row goes offline. The
+model keeps each such set's row as P1 shows it: the bank's read data in the cycle after the read,
+and after that the last row that a bank write to the set put in, or the row it was read with.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Rule
+   * - ``a_read_sets_match_model``
+     - ``btb_bpu_read_p1`` equals the model's sets with their own row in every cycle, held P1
+       cycles included
+   * - ``g_read_set[i].a_read_row_matches_model``
+     - While set *i* has its own row, the entries of its four P1 ways equal the model's row
+   * - ``g_read_set[i].a_unread_set_no_hit``
+     - A set without its own row shows no ``hit`` and no ``error`` on any of its ways
+
+The cover properties ``g_lost_set[i].c_lost_forced``, ``c_lost_scrub`` and ``c_lost_offline``
+record a launched set *i* (0 for set A, 1 for set B) that got no row of its own because a forced
+request took its bank, because a scrub took it (the scrub's request, the cycle it holds or its
+write), or because its row was offline. In ``kh_ifu`` a forced request and a queued BTB scrub both
+hold P0, so the top level reaches only the offline case, which is also a test-plan cover point
+(``doc/testplan.rst``, section Cover points). The unit testbench reaches the scrub and offline
+cases. It launches no lookup beside a forced request either, as the controller's contract
+requires, so no testbench reaches ``c_lost_forced`` (known issue ``btb_lost_forced_unreached``).
+
 Unit testbench
 --------------
 

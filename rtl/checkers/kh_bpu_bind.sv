@@ -45,5 +45,6 @@ bind kh_bpu kh_bpu_checker u_checker (
     .override_p2             (override_p2),
     .ras_update_p2           (ras_update_p2),
     .ras_push_p2             (ras_push_p2),
-    .ras_pop_p2              (ras_pop_p2)
+    .ras_pop_p2              (ras_pop_p2),
+    .btb_read_p1             (btb_read_p1)
 );

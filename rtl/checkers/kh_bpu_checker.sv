@@ -52,7 +52,8 @@ module kh_bpu_checker
     input logic                          override_p2,
     input logic                          ras_update_p2,
     input logic                          ras_push_p2,
-    input logic                          ras_pop_p2
+    input logic                          ras_pop_p2,
+    input logic     [BTB_READ_SETS-1:0]  btb_read_p1
 );
 
   default clocking checker_clock @(posedge clk);
@@ -391,6 +392,58 @@ module kh_bpu_checker
 
   write_only_after_start :
   assert property (bpu_ftq_write_valid_p3 |-> boot_seen);
+
+  // Follow from launch which blocks read which BTB sets, to check the training record
+  logic                     launched_p1;
+  logic                     launched_p2;
+  logic                     launched_p3;
+  logic [BTB_READ_SETS-1:0] read_sets_p2;
+  logic [BTB_READ_SETS-1:0] read_sets_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launched_p1 <= 1'b0;
+      launched_p2 <= 1'b0;
+      launched_p3 <= 1'b0;
+    end else begin
+      if (pipeline_advance && !hold_p0) launched_p1 <= lookup_valid_p0;
+      if (pipeline_advance) begin
+        launched_p2 <= launched_p1;
+        launched_p3 <= launched_p2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipeline_advance) begin
+      read_sets_p2 <= launched_p1 ? btb_read_p1 : '0;
+      read_sets_p3 <= read_sets_p2;
+    end
+  end
+
+  // Find a way of the record that holds a row the lookup did not read
+  logic meta_unread_way;
+
+  always_comb begin
+    meta_unread_way = 1'b0;
+    for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
+      if (!bpu_ftq_meta_p3.btb_read[way/BTB_WAYS] && bpu_ftq_meta_p3.btb_ways[way] != '0) begin
+        meta_unread_way = 1'b1;
+      end
+    end
+  end
+
+  meta_unread_set_zero :
+  assert property (bpu_ftq_write_valid_p3 |-> !meta_unread_way);
+
+  meta_no_lookup_unread :
+  assert property (bpu_ftq_write_valid_p3 && !launched_p3 |-> bpu_ftq_meta_p3.btb_read == '0);
+
+  meta_read_from_lookup :
+  assert property (bpu_ftq_write_valid_p3 |-> bpu_ftq_meta_p3.btb_read == read_sets_p3);
+
+  unread_set_written :
+  cover property (write_fire && launched_p3 && bpu_ftq_meta_p3.btb_read != '1);
 
   // Cover stalls, restarts, overrides and block kinds
   stall_seen :

@@ -17,6 +17,7 @@ module kh_btb_checker
     input logic     [     PC_WIDTH-1:0] bpu_btb_lookup_pc_p0,
     input logic                         bpu_btb_hold_p1,
     input btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
+    input logic     [BTB_READ_SETS-1:0] btb_bpu_read_p1,
 
     input logic        bpu_btb_update_valid,
     input btb_update_t bpu_btb_update,
@@ -34,6 +35,8 @@ module kh_btb_checker
     input logic [BTB_BANKS-1:0]                         bank_enable,
     input logic [BTB_BANKS-1:0]                         bank_write_enable,
     input logic [BTB_BANKS-1:0][BTB_BANK_ROW_WIDTH-1:0] bank_address,
+    input logic [BTB_BANKS-1:0][     BTB_ROW_WIDTH-1:0] bank_write_data,
+    input logic [BTB_BANKS-1:0][     BTB_ROW_WIDTH-1:0] bank_read_data,
     input logic [BTB_BANKS-1:0]                         maint_bank,
     input logic [BTB_BANKS-1:0]                         busy_bank,
     input logic [BTB_BANKS-1:0]                         scrub_write_bank,
@@ -277,6 +280,195 @@ module kh_btb_checker
   ) |-> $stable(
       btb_bpu_ways_p1
   ));
+
+
+  // Model of the read sets, kept from the bank ports, the maintenance port and the lookup PC
+  typedef logic [BTB_SET_WIDTH-1:0] model_set_t;
+  typedef logic [BTB_ROW_WIDTH-1:0] model_row_t;
+
+  function automatic logic [BTB_BANK_WIDTH-1:0] bank_of_set(model_set_t set);
+    return set[BTB_BANK_WIDTH-1:0];
+  endfunction
+
+  function automatic logic [BTB_BANK_ROW_WIDTH-1:0] row_of_set(model_set_t set);
+    return set[BTB_SET_WIDTH-1:BTB_BANK_WIDTH];
+  endfunction
+
+  model_set_t [BTB_READ_SETS-1:0] launch_set;
+  logic       [    BTB_BANKS-1:0] maint_reads_bank;
+  logic       [BTB_READ_SETS-1:0] launch_read;
+  logic       [BTB_READ_SETS-1:0] launch_served;
+  model_set_t [BTB_READ_SETS-1:0] model_set;
+  logic       [BTB_READ_SETS-1:0] model_valid;
+  model_row_t [BTB_READ_SETS-1:0] model_row;
+  logic       [BTB_READ_SETS-1:0] model_pending;
+  model_row_t [BTB_READ_SETS-1:0] model_visible;
+  model_set_t [BTB_READ_SETS-1:0] model_set_next;
+  logic       [BTB_READ_SETS-1:0] model_valid_next;
+  model_row_t [BTB_READ_SETS-1:0] model_row_next;
+  logic       [BTB_READ_SETS-1:0] model_pending_next;
+
+  assign launch_set[0] = btb_set(bpu_btb_lookup_pc_p0, bpu_btb_lookup_pc_p0);
+  assign launch_set[1] = btb_next_set(launch_set[0], bpu_btb_lookup_pc_p0[WINDOW_OFFSET_WIDTH-1]);
+
+  // A maintenance read or scrub that is taken owns the port of its bank, even at the lookup's row.
+  // A scrub of an offline row is taken without a read.
+  always_comb begin
+    for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
+      maint_reads_bank[bank] = request_taken &&
+          safety_btb_maint.request.op inside {MAINT_READ, MAINT_SCRUB} &&
+          safety_btb_maint.request.bank == MAINT_BANK_WIDTH'(bank) &&
+          !(safety_btb_maint.request.op == MAINT_SCRUB && row_offline(
+          offline,
+          BTB_BANK_WIDTH'(bank),
+          safety_btb_maint.request.row[BTB_BANK_ROW_WIDTH-1:0]
+      ));
+    end
+  end
+
+  // Row that P1 shows for each buffered set: the bank's read data in the cycle after the read,
+  // the kept row after that
+  always_comb begin
+    for (int unsigned set = 0; set < BTB_READ_SETS; set++) begin
+      model_visible[set] = model_pending[set] ? bank_read_data[bank_of_set(model_set[set])] :
+          model_row[set];
+    end
+  end
+
+  // Find how each launched set gets its row: its own bank read, or a held set that P1 shows
+  // with its own row
+  always_comb begin
+    for (int unsigned set = 0; set < BTB_READ_SETS; set++) begin
+      logic [BTB_BANK_WIDTH-1:0] bank;
+      bank = bank_of_set(launch_set[set]);
+      launch_read[set] = bpu_btb_lookup_valid_p0 && bank_enable[bank] &&
+          !bank_write_enable[bank] && !maint_reads_bank[bank] &&
+          bank_address[bank] == row_of_set(launch_set[set]);
+      launch_served[set] = 1'b0;
+      for (int unsigned held = 0; held < BTB_READ_SETS; held++) begin
+        if (model_valid[held] && model_set[held] == launch_set[set]) launch_served[set] = 1'b1;
+      end
+    end
+  end
+
+  // Step the model: a launch replaces both sets, an offline row drops its set, and a bank write to
+  // a kept set replaces its row
+  always_comb begin
+    for (int unsigned set = 0; set < BTB_READ_SETS; set++) begin
+      logic [BTB_BANK_WIDTH-1:0] bank;
+      model_set_next[set]     = model_set[set];
+      model_valid_next[set]   = model_valid[set];
+      model_row_next[set]     = model_visible[set];
+      model_pending_next[set] = 1'b0;
+      if (bpu_btb_lookup_valid_p0) begin
+        model_set_next[set]   = launch_set[set];
+        model_valid_next[set] = launch_read[set] || launch_served[set];
+        model_row_next[set]   = model_row[set];
+        if (launch_read[set]) begin
+          model_pending_next[set] = 1'b1;
+        end else begin
+          for (int unsigned held = 0; held < BTB_READ_SETS; held++) begin
+            if (model_valid[held] && model_set[held] == launch_set[set]) begin
+              model_row_next[set] = model_visible[held];
+            end
+          end
+        end
+      end
+      bank = bank_of_set(model_set_next[set]);
+      if (row_offline(offline, bank, row_of_set(model_set_next[set]))) begin
+        model_valid_next[set] = 1'b0;
+      end
+      if (bank_enable[bank] && bank_write_enable[bank] &&
+          bank_address[bank] == row_of_set(model_set_next[set])) begin
+        model_row_next[set]     = bank_write_data[bank];
+        model_pending_next[set] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_valid   <= '0;
+      model_pending <= '0;
+      model_set     <= '0;
+    end else begin
+      model_valid   <= model_valid_next;
+      model_pending <= model_pending_next;
+      model_set     <= model_set_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    model_row <= model_row_next;
+  end
+
+  // Compare the entries of P1 with the model's row of each set
+  logic [BTB_READ_SETS-1:0] model_row_matches;
+  logic [BTB_READ_SETS-1:0] unread_set_quiet;
+
+  always_comb begin
+    for (int unsigned set = 0; set < BTB_READ_SETS; set++) begin
+      model_row_matches[set] = 1'b1;
+      unread_set_quiet[set]  = 1'b1;
+      for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+        if (btb_bpu_ways_p1[set*BTB_WAYS+way].entry !==
+            btb_entry_t'(model_visible[set][way*BTB_CODE_WIDTH+:SECDED_DATA_WIDTH])) begin
+          model_row_matches[set] = 1'b0;
+        end
+        if (btb_bpu_ways_p1[set*BTB_WAYS+way].hit || btb_bpu_ways_p1[set*BTB_WAYS+way].error) begin
+          unread_set_quiet[set] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_read_sets_match_model :
+  assert property (@(posedge clk) disable iff (!rst_n) btb_bpu_read_p1 === model_valid);
+
+  for (genvar set = 0; set < BTB_READ_SETS; set++) begin : g_read_set
+    a_read_row_matches_model :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      model_valid[set] |-> model_row_matches[set]);
+
+    a_unread_set_no_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !model_valid[set] |-> unread_set_quiet[set]);
+  end
+
+  // Classify each launched set that gets no row of its own. The top level never meets the first
+  // two, because a forced request and a queued BTB scrub both hold P0, so the unit testbench
+  // covers them.
+  logic [BTB_READ_SETS-1:0] lost_forced;
+  logic [BTB_READ_SETS-1:0] lost_scrub;
+  logic [BTB_READ_SETS-1:0] lost_offline;
+
+  always_comb begin
+    for (int unsigned set = 0; set < BTB_READ_SETS; set++) begin
+      logic [BTB_BANK_WIDTH-1:0] bank;
+      logic                      lost;
+      bank = bank_of_set(launch_set[set]);
+      lost_offline[set] = bpu_btb_lookup_valid_p0 &&
+          row_offline(offline, bank, row_of_set(launch_set[set]));
+      lost = bpu_btb_lookup_valid_p0 && !launch_read[set] && !launch_served[set] &&
+          !lost_offline[set];
+      lost_forced[set] = lost && request_taken && safety_btb_maint.request.forced &&
+          maint_bank[bank];
+      lost_scrub[set] = lost && (scrub_write_bank[bank] ||
+          (busy_bank[bank] && !maint_bank[bank]) ||
+          (maint_bank[bank] && safety_btb_maint.request.op == MAINT_SCRUB));
+    end
+  end
+
+  for (genvar set = 0; set < BTB_READ_SETS; set++) begin : g_lost_set
+    c_lost_forced :
+    cover property (@(posedge clk) disable iff (!rst_n) lost_forced[set]);
+
+    c_lost_scrub :
+    cover property (@(posedge clk) disable iff (!rst_n) lost_scrub[set]);
+
+    c_lost_offline :
+    cover property (@(posedge clk) disable iff (!rst_n) lost_offline[set]);
+  end
 
   // Cover the maintenance operations
   c_scrub_taken :

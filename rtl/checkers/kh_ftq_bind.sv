@@ -56,6 +56,7 @@ bind kh_ftq kh_ftq_checker u_checker (
     .entry_ghist                      (entry_ghist),
     .entry_ras                        (entry_ras),
     .train_btb_write                  (u_train.u_btb.btb_write),
+    .train_btb_set                    (u_train.u_btb.btb_update.set),
     .train_btb_ways                   (u_train.u_btb.btb_update.ways),
     .train_btb_row                    (u_train.u_btb.btb_base),
     .train_btb_found                  (u_train.u_btb.event_found),

@@ -68,6 +68,7 @@ module kh_ftq_checker
 
     // BTB row formed by training, and where the row it was formed on came from
     input logic                           train_btb_write,
+    input logic       [BTB_SET_WIDTH-1:0] train_btb_set,
     input btb_entry_t [     BTB_WAYS-1:0] train_btb_ways,
     input btb_entry_t [     BTB_WAYS-1:0] train_btb_row,
     input logic                           train_btb_found,
@@ -594,6 +595,130 @@ module kh_ftq_checker
 
   btb_forward_seen :
   cover property (train_btb_lookup_hit != '0);
+
+  // Sets whose row BTB training may start from: a set that prediction read for the entry, or one
+  // with a write still queued or written recently. The model keeps every set with no limit, so it
+  // knows at least the copies that the queue's four slots and eight recent rows hold.
+  localparam longint unsigned BTB_QUEUE_SLOTS = 4;
+  localparam longint unsigned BTB_READ_LAG = 3;
+
+  typedef logic [BTB_SET_WIDTH-1:0] train_set_t;
+
+  logic            [BTB_READ_SETS-1:0] entry_btb_read         [FTQ_DEPTH];
+  logic            [     PC_WIDTH-1:0] entry_start_pc         [FTQ_DEPTH];
+  logic            [FTQ_INDEX_WIDTH:0] train_ptr_q;
+  longint unsigned                     train_base;
+  longint unsigned                     train_position;
+  longint unsigned                     enqueue_position;
+  longint unsigned                     btb_pops;
+  logic                                btb_pushed             [BTB_SETS];
+  longint unsigned                     btb_push_pops          [BTB_SETS];
+  longint unsigned                     btb_recent_until       [BTB_SETS];
+  logic                                btb_pop;
+
+  // Count pointer positions from reset, so that no compare wraps
+  assign train_position = train_base + longint'((FTQ_INDEX_WIDTH + 1)'(train_ptr - train_ptr_q));
+  assign enqueue_position = train_position + longint'((FTQ_INDEX_WIDTH + 1)'(enqueue_ptr - train_ptr));
+  assign btb_pop = ftq_bpu_btb_update_valid && bpu_ftq_btb_update_ready;
+
+  always_ff @(posedge clk) begin
+    if (write_fire) begin
+      entry_btb_read[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] <= bpu_ftq_meta_p3.btb_read;
+      entry_start_pc[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] <= bpu_ftq_block_p3.start_pc;
+    end
+  end
+
+  // Record each set's last write formed by training and its life after the BTB takes it. A write
+  // leaves the queue by the fourth pop after it, and its row stays recent for every entry up to the
+  // enqueue pointer of that pop plus 3, the blocks in P1 to P3 that read the old row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_ptr_q <= '0;
+      train_base  <= 0;
+      btb_pops    <= 0;
+      for (int unsigned set = 0; set < BTB_SETS; set++) begin
+        btb_pushed[set]       <= 1'b0;
+        btb_push_pops[set]    <= 0;
+        btb_recent_until[set] <= 0;
+      end
+    end else begin
+      train_ptr_q <= train_ptr;
+      train_base  <= train_position;
+      btb_pops    <= btb_pops + longint'(btb_pop);
+      if (btb_pop &&
+          btb_recent_until[ftq_bpu_btb_update.set] < enqueue_position + BTB_READ_LAG) begin
+        btb_recent_until[ftq_bpu_btb_update.set] <= enqueue_position + BTB_READ_LAG;
+      end
+      if (train_btb_write) begin
+        btb_pushed[train_btb_set]    <= 1'b1;
+        btb_push_pops[train_btb_set] <= btb_pops + longint'(btb_pop);
+      end
+    end
+  end
+
+  function automatic logic btb_copy_known(train_set_t set, longint unsigned position);
+    return (btb_pushed[set] && btb_pops - btb_push_pops[set] <= BTB_QUEUE_SLOTS) ||
+        position < btb_recent_until[set] || (train_btb_write && train_btb_set == set);
+  endfunction
+
+  // Follow the trained entry to the BTB stage with the sets it knows
+  logic                                  btb_stage2_valid;
+  logic            [BTB_READ_SETS-1:0]   btb_stage2_read;
+  logic            [     PC_WIDTH-1:0]   btb_stage2_start;
+  longint unsigned                       btb_stage2_position;
+  train_set_t      [BTB_READ_SETS-1:0]   btb_stage2_set;
+  logic            [BTB_READ_SETS-1:0]   btb_stage2_known;
+  logic                                  btb_stage3_valid;
+  train_set_t      [BTB_READ_SETS-1:0]   btb_stage3_set;
+  logic            [BTB_READ_SETS-1:0]   btb_stage3_known;
+  logic            [     PC_WIDTH-1:0]   btb_stage2_window_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      btb_stage2_valid <= 1'b0;
+      btb_stage3_valid <= 1'b0;
+    end else begin
+      btb_stage2_valid <= train_take;
+      btb_stage3_valid <= btb_stage2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_take) begin
+      btb_stage2_read     <= entry_btb_read[train_ptr[FTQ_INDEX_WIDTH-1:0]];
+      btb_stage2_start    <= entry_start_pc[train_ptr[FTQ_INDEX_WIDTH-1:0]];
+      btb_stage2_position <= train_position;
+    end
+    btb_stage3_set   <= btb_stage2_set;
+    btb_stage3_known <= btb_stage2_known;
+  end
+
+  assign btb_stage2_window_end = {
+    btb_stage2_start[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1, {WINDOW_OFFSET_WIDTH{1'b0}}
+  };
+  assign btb_stage2_set[0] = btb_set(btb_stage2_start, btb_stage2_start);
+  assign btb_stage2_set[1] = btb_set(btb_stage2_start, btb_stage2_window_end);
+
+  always_comb begin
+    for (int unsigned window = 0; window < BTB_READ_SETS; window++) begin
+      btb_stage2_known[window] = btb_stage2_read[window] ||
+          btb_copy_known(btb_stage2_set[window], btb_stage2_position);
+    end
+  end
+
+  btb_write_from_known_row :
+  assert property (train_btb_write |-> btb_stage3_valid &&
+                   ((train_btb_set == btb_stage3_set[0] && btb_stage3_known[0]) ||
+                    (train_btb_set == btb_stage3_set[1] && btb_stage3_known[1])));
+
+  btb_head_was_formed :
+  assert property (ftq_bpu_btb_update_valid |-> btb_pushed[ftq_bpu_btb_update.set] &&
+                   btb_pops - btb_push_pops[ftq_bpu_btb_update.set] <= BTB_QUEUE_SLOTS);
+
+  btb_unread_window_trained_seen :
+  cover property (train_btb_write && btb_stage3_valid &&
+                  ((train_btb_set == btb_stage3_set[0] && !$past(btb_stage2_read[0])) ||
+                   (train_btb_set == btb_stage3_set[1] && !$past(btb_stage2_read[1]))));
 
   // Check the training channels: known valids, and a write holds until taken
   training_valids_known :
