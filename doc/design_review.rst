@@ -891,7 +891,7 @@ own set (R13). The faults and open points:
      - The FTQ's source-training unit test wrote its blocks with all-zero metadata, which now means
        that no set was read, so no decoder-found jump was written and every round failed.
      - Medium
-     - The testbench writes its blocks with ``btb_read`` set, as blocks whose lookups read empty
+     - The testbench writes its blocks with ``btb_known`` set, as blocks whose lookups read empty
        sets.
      - ``make test-ftq_source_train``
    * - R4

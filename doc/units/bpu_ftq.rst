@@ -71,7 +71,7 @@ the cycle it arrives and the smallest RAM macro of the PDK has 32 rows.
      - ``ras`` of ``bpu_meta_t``
    * - Training rows
      - 639
-     - ``btb_ways``, ``btb_read``, ``bimodal_counters``, ``tage_slots``, ``tage_directions`` and ``itc``
+     - ``btb_ways``, ``btb_known``, ``bimodal_counters``, ``tage_slots``, ``tage_directions`` and ``itc``
        of ``bpu_meta_t``. ``btb_hit`` is not kept, because training finds X's way by its tag
    * - Cut record
      - 9
@@ -327,9 +327,10 @@ indices and tags come from the package's hash functions of ``start_pc`` and the 
        else the way named by a 2-bit round-robin counter, stepped forward past retired ways. The
        counter then moves to the way after the one taken. While every way is retired, the transfer
        is not allocated, the row is not written for it and the counter holds. When the block's
-       lookup did not read the window's set (``btb_read`` clear) and no queued or recent write of
-       the set is found, the transfer is not learned, nothing is written and the counter holds,
-       because the stored ways of that set are empty and a write of them would clear the set
+       lookup neither read the window's set nor found it offline (``btb_known`` clear) and no
+       queued or recent write of the set is found, the transfer is not learned, nothing is written
+       and the counter holds, because the stored ways of that set are empty and a write of them
+       would clear the set
    * - Bimodal
      - The stored counters, moved for each final slot whose provider was the bimodal table or whose
        alternate was the bimodal table and was used
@@ -386,7 +387,7 @@ The BTB row is formed one stage later, so its forwarding runs one stage later to
   registered set of the picked window, so the look-up, the follow compare and the write always
   agree on the set. The keys come from the registered start PC, so the search runs beside the end
   search. The found copy of each set, or else the stored ways of that window, is registered for
-  both windows with a bit that the window has a row (a copy was found or ``btb_read`` is set), and
+  both windows with a bit that the window has a row (a copy was found or ``btb_known`` is set), and
   stage 3 selects the window that the end search picked. Stage 3 writes nothing for a window
   without a row unless it trains on the write of the entry ahead.
 - Stage 2 also compares both sets with the set of the entry now in stage 3. On a match for the
@@ -511,11 +512,13 @@ Checkers
        a restart carries its ``retry`` and ``target_fault``, and its history is the previous block's
        history shifted by that block's slots, or the restored history after a restart. A BTB training
        write keeps its set and data until it is taken. The checker follows each block from its
-       launch, so that in the training record of a written block a BTB set without ``btb_read``
-       has all its ways zero (``meta_unread_set_zero``), a block that launched no lookup has
-       ``btb_read`` clear (``meta_no_lookup_unread``), and ``btb_read`` equals the BTB's read
-       flags in the block's last P1 cycle (``meta_read_from_lookup``). The cover property
-       ``unread_set_written`` records a launched block written with a set it did not read
+       launch, so that in the training record of a written block a BTB set that the BTB did not
+       report read in the block's last P1 cycle has all its ways zero (``meta_unread_set_zero``), a
+       block that launched no lookup has ``btb_known`` clear (``meta_no_lookup_unread``), and
+       ``btb_known`` equals the BTB's read or offline flags in that cycle
+       (``meta_known_from_lookup``). The cover properties ``unread_set_written`` and
+       ``unknown_set_written`` record a launched block written with a set it did not read and with
+       a set that is not known
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
        at most 16 entries occupied, and no block is written when full.
@@ -534,15 +537,15 @@ Checkers
        of waiting. A BTB training write leaves every retired way as it was in the row it was formed
        on unless it corrects the way that holds the transfer. Two cover properties record a BTB row
        formed on the write of the entry ahead and one formed on a queued or recent copy. The
-       checker keeps its own record of each entry's ``btb_read`` and start PC from the prediction
+       checker keeps its own record of each entry's ``btb_known`` and start PC from the prediction
        port, and a model of the BTB copies for every set: a write formed by training counts as
        queued until four writes have left the queue after it, and a write that the BTB takes
        stays recent for every entry up to the enqueue pointer of that cycle plus 3. Every BTB
-       write that training forms names one of the trained entry's two sets, and that set was read
+       write that training forms names one of the trained entry's two sets, and that set was known
        at prediction, has a queued or recent copy, or is written in the stage ahead
        (``btb_write_from_known_row``). Every write at the head of the queue was formed by training
        no more than four writes ago (``btb_head_was_formed``). The cover property
-       ``btb_unread_window_trained_seen`` records a write to a set that prediction did not read. For safe
+       ``btb_unknown_window_trained_seen`` records a write to a set that was not known at prediction. For safe
        state: the restart outranks a decoder redirect and
        loses to a back-end redirect, carries the resume PC with ``sequential`` = 1, the target fault
        of the last back-end redirect while nothing has been delivered since (else none), and no

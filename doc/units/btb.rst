@@ -122,6 +122,10 @@ Ports
        in the buffer (``reuse_valid_q``). When it is low, ``entry`` can hold the buffer's row of
        another set, and ``hit`` and ``error`` are low. It also falls when the row of a held set goes
        offline
+   * - ``btb_bpu_offline_p1``
+     - out
+     - Per set (A, B): the row was offline at the lookup or went offline while P1 held. BIST leaves
+       the row at zero when its slice ends, and writes to it are dropped until then
    * - ``bpu_btb_hold_p1``
      - in
      - Not used by the logic, because a held P1 reads the buffer (see Known limits)
@@ -222,6 +226,9 @@ and after that the last row that a bank write to the set put in, or the row it w
    * - ``a_read_sets_match_model``
      - ``btb_bpu_read_p1`` equals the model's sets with their own row in every cycle, held P1
        cycles included
+   * - ``a_offline_sets_match_model``
+     - ``btb_bpu_offline_p1`` equals the model's sets whose row was offline at the lookup or went
+       offline while P1 held
    * - ``g_read_set[i].a_read_row_matches_model``
      - While set *i* has its own row, the entries of its four P1 ways equal the model's row
    * - ``g_read_set[i].a_unread_set_no_hit``

@@ -462,8 +462,9 @@ on the hit path. A marked block is never cancelled. When it meets an error in a 
 mask, P2 forms the window-end block, as if the BTB had missed. The metadata of a block written into
 the FTQ shows every way in error as an empty way, so training cannot write a corrupt way back with new
 check bits. A lookup set that lost its bank or hit an offline row gets the reuse buffer's row of
-another set in P1 (``btb_bpu_read_p1`` low). Its ways miss, and the metadata shows them as empty ways
-with ``btb_read`` clear for that set. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
+another set in P1 (``btb_bpu_read_p1`` low). Its ways miss, and the metadata shows them as empty
+ways. ``btb_known`` of the metadata is set for a set that was read, and for an offline set
+(``btb_bpu_offline_p1``), whose row BIST leaves at zero, so that its empty ways are its row. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
 row's scrub is done, and then reads the repaired row.
 
 .. list-table:: BTB way (64 bits, SECDED (64,57))
@@ -543,6 +544,9 @@ figure (``README.rst``, section Measured results).
    * - ``btb_bpu_read_p1``
      - out
      - Per set (A, B): the P1 row is the set's own, read from its bank or found in the buffer
+   * - ``btb_bpu_offline_p1``
+     - out
+     - Per set (A, B): the row was offline at the lookup or went offline while P1 held
    * - ``bpu_btb_update_valid``
      - in
      - Training write of one set
@@ -799,12 +803,13 @@ kept in flops. The rest is read only at training.
      - Hits of the eight ways read
    * - ``btb_ways``
      - 456
-     - Data of the eight ways read, in the order of ``btb_bpu_ways_p1``. Ways of a set without
-       ``btb_read`` are zero
-   * - ``btb_read``
+     - Data of the eight ways read, in the order of ``btb_bpu_ways_p1``. Ways of a set that was
+       not read are zero
+   * - ``btb_known``
      - 2
-     - Set A (bit 0) and set B (bit 1) were read from their bank or the reuse buffer. Clear for a
-       set that lost its bank or hit an offline row, and for a block formed without a lookup
+     - Set A (bit 0) and set B (bit 1) hold their row in ``btb_ways``: read from their bank or the
+       reuse buffer, or offline, so that BIST leaves the row at zero. Clear for a set that lost its
+       bank to another user and for a block formed without a lookup
    * - ``bimodal_counters``
      - 4
      - Bimodal counters of both slots
@@ -839,10 +844,13 @@ carries the whole row, merged from the row stored at prediction, so no array is 
 A write whose row equals the stored row is skipped.
 
 A BTB write is formed on the youngest queued or recent write of its set, or else on the row that the
-block's lookup read. When the lookup did not read the set (``btb_read`` clear) and no such write is
-found, training has no row of the set to merge into, so it writes nothing for the set, which keeps
-the set's own ways. The transfer is learned at a later commit of a block whose lookup reads the
-set. Row indices and tags are recomputed from
+block's lookup read. A set whose row was offline at the lookup counts as an empty row, because
+writes to it are dropped while it is offline and BIST leaves it at zero when the slice ends. When
+the lookup's set lost its bank to another user (``btb_known`` clear) and no such write is found,
+training has no row of the set to merge into, so it writes nothing for the set, which keeps the
+set's own ways. The transfer is learned at a later commit of a block whose lookup reads the set.
+A BIST run cut short by a new pass can leave rows that March C- has not reached with their ways,
+and a write formed on the empty row of such a set drops them. Row indices and tags are recomputed from
 ``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
 never writes an entry that the train pointer has not read (``make formal``, property
 ``ftq_write_to_free_entry``), so no training is lost to a reused entry.

@@ -295,6 +295,7 @@ module kh_bpu
   bimodal_result_t [ BRANCH_SLOTS-1:0] bimodal_p1;
   btb_way_t        [BTB_READ_WAYS-1:0] btb_ways_p1;
   logic            [BTB_READ_SETS-1:0] btb_read_p1;
+  logic            [BTB_READ_SETS-1:0] btb_offline_p1;
   bpu_candidate_t                      first_branch_p1;
   bpu_candidate_t                      second_branch_p1;
   bpu_candidate_t                      transfer_p1;
@@ -377,6 +378,7 @@ module kh_bpu
   logic             [BTB_READ_WAYS-1:0] btb_hit_p2;
   btb_entry_t       [BTB_READ_WAYS-1:0] btb_entries_p2;
   logic             [BTB_READ_SETS-1:0] btb_read_p2;
+  logic             [BTB_READ_SETS-1:0] btb_known_p2;
   bimodal_counter_t [ BRANCH_SLOTS-1:0] bimodal_counters_p2;
 
   always_ff @(posedge clk) begin
@@ -402,6 +404,7 @@ module kh_bpu
       error_ways_p2           <= error_ways_p1;
       // A block that launched no lookup read no set
       btb_read_p2             <= btb_read_p1 & {BTB_READ_SETS{predict_p1}};
+      btb_known_p2            <= (btb_read_p1 | btb_offline_p1) & {BTB_READ_SETS{predict_p1}};
       for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
         btb_hit_p2[way]     <= btb_ways_p1[way].hit;
         btb_entries_p2[way] <= btb_ways_p1[way].entry;
@@ -486,7 +489,7 @@ module kh_bpu
         meta_p3.btb_ways[way] <= error_ways_p2[way] || !btb_read_p2[way/BTB_WAYS] ? '0 :
             btb_entries_p2[way];
       end
-      meta_p3.btb_read         <= btb_read_p2;
+      meta_p3.btb_known        <= btb_known_p2;
       meta_p3.bimodal_counters <= bimodal_counters_p2;
       meta_p3.tage_slots       <= tage_slots_p2;
       meta_p3.tage_directions  <= tage_direction_p2;
@@ -561,6 +564,7 @@ module kh_bpu
       .bpu_btb_hold_p1        (hold_p1),
       .btb_bpu_ways_p1        (btb_ways_p1),
       .btb_bpu_read_p1        (btb_read_p1),
+      .btb_bpu_offline_p1     (btb_offline_p1),
       .bpu_btb_update_valid   (ftq_bpu_btb_update_valid),
       .bpu_btb_update         (ftq_bpu_btb_update),
       .btb_bpu_update_ready   (bpu_ftq_btb_update_ready)

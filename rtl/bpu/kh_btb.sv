@@ -20,6 +20,7 @@ module kh_btb
     input  logic                         bpu_btb_hold_p1,
     output btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
     output logic     [BTB_READ_SETS-1:0] btb_bpu_read_p1,
+    output logic     [BTB_READ_SETS-1:0] btb_bpu_offline_p1,
 
     // Training write
     input  logic        bpu_btb_update_valid,
@@ -88,6 +89,8 @@ module kh_btb
   // Reuse buffer: the two sets of the last launched lookup, each valid on its own
 
   logic       [LOOKUP_SETS-1:0]                  reuse_valid_q;
+  // Sets offline at the lookup or since, whose rows BIST leaves at zero
+  logic       [LOOKUP_SETS-1:0]                  offline_q;
   btb_set_t   [LOOKUP_SETS-1:0]                  reuse_set_q;
   // Start half of the last lookup, reported with set A
   logic                                          lookup_half_q;
@@ -294,6 +297,8 @@ module kh_btb
   btb_row_t [LOOKUP_SETS-1:0] reuse_row_next;
   logic     [LOOKUP_SETS-1:0] reuse_row_enable;
   logic     [LOOKUP_SETS-1:0] write_hit;
+  logic     [LOOKUP_SETS-1:0] set_offline;
+  logic     [LOOKUP_SETS-1:0] offline_next;
 
   assign reuse_set_next = bpu_btb_lookup_valid_p0 ? lookup_set_p0 : reuse_set_q;
 
@@ -305,11 +310,11 @@ module kh_btb
           bank_address[bank] == set_row(reuse_set_next[set]);
 
       // Keep a set that was reused or read, and drop one that lost its bank or went offline
+      set_offline[set] = row_offline(offline, bank, set_row(reuse_set_next[set]));
       reuse_valid_next[set] = bpu_btb_lookup_valid_p0 ?
           reuse_p0[set] || read_bank_p0[set] != '0 : reuse_valid_q[set];
-      if (row_offline(offline, bank, set_row(reuse_set_next[set]))) begin
-        reuse_valid_next[set] = 1'b0;
-      end
+      if (set_offline[set]) reuse_valid_next[set] = 1'b0;
+      offline_next[set] = set_offline[set] || (!bpu_btb_lookup_valid_p0 && offline_q[set]);
 
       if (bpu_btb_lookup_valid_p0) begin
         reuse_row_next[set]   = reuse_hit_p0[set][0] ? row_p1[0] : row_p1[1];
@@ -325,11 +330,13 @@ module kh_btb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reuse_valid_q <= '0;
+      offline_q     <= '0;
       reuse_set_q   <= '0;
       lookup_half_q <= 1'b0;
       read_bank_p1  <= '0;
     end else begin
       reuse_valid_q <= reuse_valid_next;
+      offline_q     <= offline_next;
       if (bpu_btb_lookup_valid_p0) begin
         reuse_set_q   <= lookup_set_p0;
         lookup_half_q <= bpu_btb_lookup_pc_p0[WINDOW_OFFSET_WIDTH-1];
@@ -351,8 +358,10 @@ module kh_btb
   // A set is valid in the buffer only while its P1 row is its own, read from its bank or found in
   // the buffer. A set that lost its bank or hit an offline row shows the row of another set, which
   // every way takes as a miss and kh_bpu keeps out of the training record. A held set whose row
-  // goes offline is dropped too, although its row is still its own.
-  assign btb_bpu_read_p1 = reuse_valid_q;
+  // goes offline is dropped too, although its row is still its own. An offline set is reported
+  // apart, because BIST leaves its row at zero, so training can merge into an empty row.
+  assign btb_bpu_read_p1    = reuse_valid_q;
+  assign btb_bpu_offline_p1 = offline_q;
 
   // Tag compare on the raw entry, with the code check beside it
   logic [LOOKUP_SETS-1:0][BTB_WAYS-1:0] parity_error_p1;

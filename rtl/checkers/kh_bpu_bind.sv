@@ -46,5 +46,6 @@ bind kh_bpu kh_bpu_checker u_checker (
     .ras_update_p2           (ras_update_p2),
     .ras_push_p2             (ras_push_p2),
     .ras_pop_p2              (ras_pop_p2),
-    .btb_read_p1             (btb_read_p1)
+    .btb_read_p1             (btb_read_p1),
+    .btb_offline_p1          (btb_offline_p1)
 );

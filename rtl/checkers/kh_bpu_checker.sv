@@ -53,7 +53,8 @@ module kh_bpu_checker
     input logic                          ras_update_p2,
     input logic                          ras_push_p2,
     input logic                          ras_pop_p2,
-    input logic     [BTB_READ_SETS-1:0]  btb_read_p1
+    input logic     [BTB_READ_SETS-1:0]  btb_read_p1,
+    input logic     [BTB_READ_SETS-1:0]  btb_offline_p1
 );
 
   default clocking checker_clock @(posedge clk);
@@ -399,6 +400,8 @@ module kh_bpu_checker
   logic                     launched_p3;
   logic [BTB_READ_SETS-1:0] read_sets_p2;
   logic [BTB_READ_SETS-1:0] read_sets_p3;
+  logic [BTB_READ_SETS-1:0] known_sets_p2;
+  logic [BTB_READ_SETS-1:0] known_sets_p3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,8 +419,10 @@ module kh_bpu_checker
 
   always_ff @(posedge clk) begin
     if (pipeline_advance) begin
-      read_sets_p2 <= launched_p1 ? btb_read_p1 : '0;
-      read_sets_p3 <= read_sets_p2;
+      read_sets_p2  <= launched_p1 ? btb_read_p1 : '0;
+      read_sets_p3  <= read_sets_p2;
+      known_sets_p2 <= launched_p1 ? btb_read_p1 | btb_offline_p1 : '0;
+      known_sets_p3 <= known_sets_p2;
     end
   end
 
@@ -427,7 +432,7 @@ module kh_bpu_checker
   always_comb begin
     meta_unread_way = 1'b0;
     for (int unsigned way = 0; way < BTB_READ_WAYS; way++) begin
-      if (!bpu_ftq_meta_p3.btb_read[way/BTB_WAYS] && bpu_ftq_meta_p3.btb_ways[way] != '0) begin
+      if (!read_sets_p3[way/BTB_WAYS] && bpu_ftq_meta_p3.btb_ways[way] != '0) begin
         meta_unread_way = 1'b1;
       end
     end
@@ -437,13 +442,16 @@ module kh_bpu_checker
   assert property (bpu_ftq_write_valid_p3 |-> !meta_unread_way);
 
   meta_no_lookup_unread :
-  assert property (bpu_ftq_write_valid_p3 && !launched_p3 |-> bpu_ftq_meta_p3.btb_read == '0);
+  assert property (bpu_ftq_write_valid_p3 && !launched_p3 |-> bpu_ftq_meta_p3.btb_known == '0);
 
-  meta_read_from_lookup :
-  assert property (bpu_ftq_write_valid_p3 |-> bpu_ftq_meta_p3.btb_read == read_sets_p3);
+  meta_known_from_lookup :
+  assert property (bpu_ftq_write_valid_p3 |-> bpu_ftq_meta_p3.btb_known == known_sets_p3);
 
   unread_set_written :
-  cover property (write_fire && launched_p3 && bpu_ftq_meta_p3.btb_read != '1);
+  cover property (write_fire && launched_p3 && read_sets_p3 != '1);
+
+  unknown_set_written :
+  cover property (write_fire && launched_p3 && bpu_ftq_meta_p3.btb_known != '1);
 
   // Cover stalls, restarts, overrides and block kinds
   stall_seen :

@@ -11,6 +11,7 @@ bind kh_btb kh_btb_checker u_checker (
     .bpu_btb_hold_p1        (bpu_btb_hold_p1),
     .btb_bpu_ways_p1        (btb_bpu_ways_p1),
     .btb_bpu_read_p1        (btb_bpu_read_p1),
+    .btb_bpu_offline_p1     (btb_bpu_offline_p1),
     .bpu_btb_update_valid   (bpu_btb_update_valid),
     .bpu_btb_update         (bpu_btb_update),
     .btb_bpu_update_ready   (btb_bpu_update_ready),

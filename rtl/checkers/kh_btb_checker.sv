@@ -18,6 +18,7 @@ module kh_btb_checker
     input logic                         bpu_btb_hold_p1,
     input btb_way_t [BTB_READ_WAYS-1:0] btb_bpu_ways_p1,
     input logic     [BTB_READ_SETS-1:0] btb_bpu_read_p1,
+    input logic     [BTB_READ_SETS-1:0] btb_bpu_offline_p1,
 
     input logic        bpu_btb_update_valid,
     input btb_update_t bpu_btb_update,
@@ -307,6 +308,8 @@ module kh_btb_checker
   logic       [BTB_READ_SETS-1:0] model_valid_next;
   model_row_t [BTB_READ_SETS-1:0] model_row_next;
   logic       [BTB_READ_SETS-1:0] model_pending_next;
+  logic       [BTB_READ_SETS-1:0] model_offline;
+  logic       [BTB_READ_SETS-1:0] model_offline_next;
 
   assign launch_set[0] = btb_set(bpu_btb_lookup_pc_p0, bpu_btb_lookup_pc_p0);
   assign launch_set[1] = btb_next_set(launch_set[0], bpu_btb_lookup_pc_p0[WINDOW_OFFSET_WIDTH-1]);
@@ -360,6 +363,7 @@ module kh_btb_checker
       model_valid_next[set]   = model_valid[set];
       model_row_next[set]     = model_visible[set];
       model_pending_next[set] = 1'b0;
+      model_offline_next[set] = model_offline[set] && !bpu_btb_lookup_valid_p0;
       if (bpu_btb_lookup_valid_p0) begin
         model_set_next[set]   = launch_set[set];
         model_valid_next[set] = launch_read[set] || launch_served[set];
@@ -376,7 +380,8 @@ module kh_btb_checker
       end
       bank = bank_of_set(model_set_next[set]);
       if (row_offline(offline, bank, row_of_set(model_set_next[set]))) begin
-        model_valid_next[set] = 1'b0;
+        model_valid_next[set]   = 1'b0;
+        model_offline_next[set] = 1'b1;
       end
       if (bank_enable[bank] && bank_write_enable[bank] &&
           bank_address[bank] == row_of_set(model_set_next[set])) begin
@@ -390,10 +395,12 @@ module kh_btb_checker
     if (!rst_n) begin
       model_valid   <= '0;
       model_pending <= '0;
+      model_offline <= '0;
       model_set     <= '0;
     end else begin
       model_valid   <= model_valid_next;
       model_pending <= model_pending_next;
+      model_offline <= model_offline_next;
       model_set     <= model_set_next;
     end
   end
@@ -424,6 +431,10 @@ module kh_btb_checker
 
   a_read_sets_match_model :
   assert property (@(posedge clk) disable iff (!rst_n) btb_bpu_read_p1 === model_valid);
+
+  // A set is reported offline when its row was offline at the lookup or went offline since
+  a_offline_sets_match_model :
+  assert property (@(posedge clk) disable iff (!rst_n) btb_bpu_offline_p1 === model_offline);
 
   for (genvar set = 0; set < BTB_READ_SETS; set++) begin : g_read_set
     a_read_row_matches_model :

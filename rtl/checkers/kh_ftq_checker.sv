@@ -604,7 +604,7 @@ module kh_ftq_checker
 
   typedef logic [BTB_SET_WIDTH-1:0] train_set_t;
 
-  logic            [BTB_READ_SETS-1:0] entry_btb_read         [FTQ_DEPTH];
+  logic            [BTB_READ_SETS-1:0] entry_btb_known        [FTQ_DEPTH];
   logic            [     PC_WIDTH-1:0] entry_start_pc         [FTQ_DEPTH];
   logic            [FTQ_INDEX_WIDTH:0] train_ptr_q;
   longint unsigned                     train_base;
@@ -623,7 +623,7 @@ module kh_ftq_checker
 
   always_ff @(posedge clk) begin
     if (write_fire) begin
-      entry_btb_read[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] <= bpu_ftq_meta_p3.btb_read;
+      entry_btb_known[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] <= bpu_ftq_meta_p3.btb_known;
       entry_start_pc[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] <= bpu_ftq_block_p3.start_pc;
     end
   end
@@ -663,7 +663,7 @@ module kh_ftq_checker
 
   // Follow the trained entry to the BTB stage with the sets it knows
   logic                                  btb_stage2_valid;
-  logic            [BTB_READ_SETS-1:0]   btb_stage2_read;
+  logic            [BTB_READ_SETS-1:0]   btb_stage2_entry_known;
   logic            [     PC_WIDTH-1:0]   btb_stage2_start;
   longint unsigned                       btb_stage2_position;
   train_set_t      [BTB_READ_SETS-1:0]   btb_stage2_set;
@@ -685,9 +685,9 @@ module kh_ftq_checker
 
   always_ff @(posedge clk) begin
     if (train_take) begin
-      btb_stage2_read     <= entry_btb_read[train_ptr[FTQ_INDEX_WIDTH-1:0]];
-      btb_stage2_start    <= entry_start_pc[train_ptr[FTQ_INDEX_WIDTH-1:0]];
-      btb_stage2_position <= train_position;
+      btb_stage2_entry_known <= entry_btb_known[train_ptr[FTQ_INDEX_WIDTH-1:0]];
+      btb_stage2_start       <= entry_start_pc[train_ptr[FTQ_INDEX_WIDTH-1:0]];
+      btb_stage2_position    <= train_position;
     end
     btb_stage3_set   <= btb_stage2_set;
     btb_stage3_known <= btb_stage2_known;
@@ -701,7 +701,7 @@ module kh_ftq_checker
 
   always_comb begin
     for (int unsigned window = 0; window < BTB_READ_SETS; window++) begin
-      btb_stage2_known[window] = btb_stage2_read[window] ||
+      btb_stage2_known[window] = btb_stage2_entry_known[window] ||
           btb_copy_known(btb_stage2_set[window], btb_stage2_position);
     end
   end
@@ -715,10 +715,10 @@ module kh_ftq_checker
   assert property (ftq_bpu_btb_update_valid |-> btb_pushed[ftq_bpu_btb_update.set] &&
                    btb_pops - btb_push_pops[ftq_bpu_btb_update.set] <= BTB_QUEUE_SLOTS);
 
-  btb_unread_window_trained_seen :
+  btb_unknown_window_trained_seen :
   cover property (train_btb_write && btb_stage3_valid &&
-                  ((train_btb_set == btb_stage3_set[0] && !$past(btb_stage2_read[0])) ||
-                   (train_btb_set == btb_stage3_set[1] && !$past(btb_stage2_read[1]))));
+                  ((train_btb_set == btb_stage3_set[0] && !$past(btb_stage2_entry_known[0])) ||
+                   (train_btb_set == btb_stage3_set[1] && !$past(btb_stage2_entry_known[1]))));
 
   // Check the training channels: known valids, and a write holds until taken
   training_valids_known :

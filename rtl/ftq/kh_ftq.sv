@@ -81,7 +81,7 @@ module kh_ftq
   // Rows read at prediction that training merges into
   typedef struct packed {
     btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
-    logic [BTB_READ_SETS-1:0]                            btb_read;
+    logic [BTB_READ_SETS-1:0]                            btb_known;
     bimodal_counter_t [BRANCH_SLOTS-1:0]                 bimodal_counters;
     tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_slots;
     tage_direction_t [BRANCH_SLOTS-1:0]                  tage_directions;
@@ -576,7 +576,7 @@ module kh_ftq
         entry_ghist[entry]                 <= bpu_ftq_meta_p3.ghist;
         entry_ras[entry]                   <= bpu_ftq_meta_p3.ras;
         entry_meta[entry].btb_ways         <= bpu_ftq_meta_p3.btb_ways;
-        entry_meta[entry].btb_read         <= bpu_ftq_meta_p3.btb_read;
+        entry_meta[entry].btb_known        <= bpu_ftq_meta_p3.btb_known;
         entry_meta[entry].bimodal_counters <= bpu_ftq_meta_p3.bimodal_counters;
         entry_meta[entry].tage_slots       <= bpu_ftq_meta_p3.tage_slots;
         entry_meta[entry].tage_directions  <= bpu_ftq_meta_p3.tage_directions;
@@ -650,7 +650,7 @@ module kh_ftq
       .train_event_taken         (train_event.taken),
       .train_event_target        (train_event.target),
       .train_btb_ways            (train_meta.btb_ways),
-      .train_btb_read            (train_meta.btb_read),
+      .train_btb_known           (train_meta.btb_known),
       .train_bimodal_counters    (train_meta.bimodal_counters),
       .train_tage_slots          (train_meta.tage_slots),
       .train_tage_directions     (train_meta.tage_directions),

@@ -44,7 +44,7 @@ module kh_ftq_train
 
     // Rows read at prediction
     input btb_entry_t       [BTB_READ_WAYS-1:0]                   train_btb_ways,
-    input logic             [BTB_READ_SETS-1:0]                   train_btb_read,
+    input logic             [BTB_READ_SETS-1:0]                   train_btb_known,
     input bimodal_counter_t [ BRANCH_SLOTS-1:0]                   train_bimodal_counters,
     input tage_slot_data_t  [  TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] train_tage_slots,
     input tage_direction_t  [ BRANCH_SLOTS-1:0]                   train_tage_directions,
@@ -430,7 +430,7 @@ module kh_ftq_train
       .train_event_taken     (train_event_taken),
       .train_event_target    (train_event_target),
       .train_btb_ways        (train_btb_ways),
-      .train_btb_read        (train_btb_read),
+      .train_btb_known       (train_btb_known),
       .train_btb_retired     (train_btb_retired),
       .train_btb_update_valid(train_btb_update_valid),
       .train_btb_update      (train_btb_update),

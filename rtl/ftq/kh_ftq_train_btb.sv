@@ -31,10 +31,10 @@ module kh_ftq_train_btb
     input logic                     train_event_taken,
     input logic      [PC_WIDTH-1:0] train_event_target,
 
-    // Ways read at prediction, the sets that prediction read, and the retired ways that are never
-    // allocated
+    // Ways read at prediction, the sets whose rows training may merge into, and the retired ways
+    // that are never allocated
     input btb_entry_t [BTB_READ_WAYS-1:0] train_btb_ways,
-    input logic       [BTB_READ_SETS-1:0] train_btb_read,
+    input logic       [BTB_READ_SETS-1:0] train_btb_known,
     input logic       [     BTB_WAYS-1:0] train_btb_retired,
 
     // BTB writes
@@ -175,7 +175,8 @@ module kh_ftq_train_btb
   end
 
   // Form the row of each window: the youngest queued or recent copy of its set, or the row read at
-  // prediction. A window has no row when prediction did not read its set and no copy is found.
+  // prediction. A window has no row when its set was neither read nor offline at prediction and
+  // no copy is found.
   logic                                   event_window;
   btb_entry_t [WINDOWS-1:0][BTB_WAYS-1:0] window_row;
   logic       [WINDOWS-1:0]               window_known;
@@ -188,7 +189,7 @@ module kh_ftq_train_btb
         window_row[window][way] = btb_lookup_hit[window] ? btb_lookup_data[window].ways[way] :
             train_btb_ways[window*BTB_WAYS+way];
       end
-      window_known[window] = btb_lookup_hit[window] || train_btb_read[window];
+      window_known[window] = btb_lookup_hit[window] || train_btb_known[window];
     end
   end
 

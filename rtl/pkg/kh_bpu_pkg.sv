@@ -239,9 +239,9 @@ package kh_bpu_pkg;
     ras_checkpoint_t                                     ras;
     logic [BTB_READ_WAYS-1:0]                            btb_hit;
     btb_entry_t [BTB_READ_WAYS-1:0]                      btb_ways;
-    // Sets whose row the lookup read from its bank or its reuse buffer; the ways of another set
-    // are zero
-    logic [BTB_READ_SETS-1:0]                            btb_read;
+    // Sets that training may merge into: read from the bank or the reuse buffer, or offline, which
+    // BIST leaves at zero. The ways of a set that was not read are zero.
+    logic [BTB_READ_SETS-1:0]                            btb_known;
     bimodal_counter_t [BRANCH_SLOTS-1:0]                 bimodal_counters;
     tage_slot_data_t [TAGE_TABLES-1:0][BRANCH_SLOTS-1:0] tage_slots;
     tage_direction_t [BRANCH_SLOTS-1:0]                  tage_directions;

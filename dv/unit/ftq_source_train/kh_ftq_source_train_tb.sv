@@ -191,7 +191,7 @@ module tb;
       block.end_kind = END_WINDOW;
       block.next_pc = block.end_pc;
       meta = '0;
-      meta.btb_read = '1;
+      meta.btb_known = '1;
       bpu_ftq_write_valid_p3 <= 1'b1;
       bpu_ftq_block_p3 <= block;
       bpu_ftq_meta_p3 <= meta;
