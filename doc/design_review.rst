@@ -922,3 +922,50 @@ own set (R13). The faults and open points:
      - Low
      - Both give the figures measured with the change.
      - None
+
+Dropping the training of every unread set also dropped that of sets that were offline during a BIST
+slice, which cost the healthy quicksort runs at seeds 4 and 5 about 0.4% against the design before
+the change. The change was therefore extended: a set whose row was offline at the lookup, or went
+offline while P1 held, is known as an empty row, because writes to an offline row are dropped and
+BIST leaves the row at zero. A second review worked this extension from the same documents and its
+diff (K1 to K12). It found these cases right: training during the slice and from its copy after the
+slice (K1), an older block that writes the set after the slice has ended but before the block's
+enqueue, which the block always finds as a live copy (K2), a held set that goes offline, read or
+lost before (K3, K4), a rerun, a retired way, BIST switched off and a late run (K6), safe state
+(K7), the edges of the offline flag (K8), and no new path for a way of another window (K9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K5
+     - The first text of the extension listed a cost for a run cut short by a new pass, whose rows
+       that March C- has not reached keep their ways. A new pass comes only with a safe-state entry,
+       and the exit waits for a clean pass over every row, so the cost cannot arise.
+     - Low
+     - ``doc/units/prediction.rst`` (Training at commit) states this premise instead.
+     - None
+   * - K10
+     - No assertion checks that a write formed on the empty row of an offline set meets a row that
+       is offline or zero, the BTB checker's offline model restates the RTL rule, and the cover
+       properties for a set lost to another user are no longer reached at the top level.
+     - Low
+     - Not changed. The cover point for such a set's training was replaced by
+       ``c_btb_offline_set_recorded``.
+     - Known issue ``btb_offline_base_unchecked``
+   * - K11
+     - Offline sets now always form writes, which can replace live copies of other sets in the
+       recent-write file of eight rows.
+     - Low
+     - Not changed. It costs relearning only.
+     - Not measured
+   * - K12
+     - The extension came without a review entry and without the measured recovery.
+     - Low
+     - This entry, and the figures in ``README.rst`` (Measured results).
+     - None

@@ -1941,10 +1941,9 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
    * - ``c_btb_set_a_lost_offline``, ``c_btb_set_b_lost_offline``
      - A lookup is launched while set A (or set B) lies in an offline row, so P1 gets no row of
        that set and the training record keeps none of its ways
-   * - ``c_btb_train_window_unknown``
-     - A BTB training event reaches stage 3 while its window has no known row (prediction did not
-       read the set, and the queue has no queued or recent copy and no write ahead), so no row is
-       written for it
+   * - ``c_btb_offline_set_recorded``
+     - A block moves into P3 with a BTB set that is known only because its row was offline, so its
+       training record holds that set as an empty row
    * - ``c_safe_entry_ras_repair``
      - Safe state is entered in the cycle of a return-stack repair or the cycle after it
    * - ``c_safe_cause_request``, ``_pin``, ``_bist``, ``_error_limit``, ``_retire_limit``

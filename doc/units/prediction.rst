@@ -849,8 +849,9 @@ writes to it are dropped while it is offline and BIST leaves it at zero when the
 the lookup's set lost its bank to another user (``btb_known`` clear) and no such write is found,
 training has no row of the set to merge into, so it writes nothing for the set, which keeps the
 set's own ways. The transfer is learned at a later commit of a block whose lookup reads the set.
-A BIST run cut short by a new pass can leave rows that March C- has not reached with their ways,
-and a write formed on the empty row of such a set drops them. Row indices and tags are recomputed from
+Only a run of a slice that ends normally leaves its rows at zero. A run is cut short only by the new
+pass of a safe-state entry, and the exit waits for a clean pass that runs March C- over every row,
+so a row that the cut run did not reach is cleared before prediction uses the BTB again. Row indices and tags are recomputed from
 ``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
 never writes an entry that the train pointer has not read (``make formal``, property
 ``ftq_write_to_free_entry``), so no training is lost to a reused entry.

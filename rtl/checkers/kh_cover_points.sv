@@ -56,8 +56,8 @@ module kh_cover_points
     input logic                     btb_lookup_valid_p0,
     input logic [BTB_READ_SETS-1:0] btb_lookup_offline_p0,
 
-    // BTB training event whose window has no known row
-    input logic btb_train_unknown,
+    // Block recorded with a BTB set known only because its row was offline
+    input logic btb_offline_recorded,
 
     // Return-stack repair
     input logic bpu_ras_repair_valid,
@@ -152,15 +152,15 @@ module kh_cover_points
   `KH_COVER_POINT(c_btb_hit_double_error,
       btb_double_hit_p1)
 
-  // BTB lookup sets lost to an offline row, and training that finds no row of its window
+  // BTB lookup sets lost to an offline row, and a block that records such a set as empty
   `KH_COVER_POINT(c_btb_set_a_lost_offline,
       btb_lookup_valid_p0 && btb_lookup_offline_p0[0])
 
   `KH_COVER_POINT(c_btb_set_b_lost_offline,
       btb_lookup_valid_p0 && btb_lookup_offline_p0[1])
 
-  `KH_COVER_POINT(c_btb_train_window_unknown,
-      btb_train_unknown)
+  `KH_COVER_POINT(c_btb_offline_set_recorded,
+      btb_offline_recorded)
 
   `KH_COVER_POINT(c_safe_entry_ras_repair,
       safety_entry_start && (bpu_ras_repair_valid || ras_repair_q))

@@ -27,7 +27,8 @@ bind kh_ifu kh_cover_points u_cover_points (
     .btb_syndrome_error_p1      (u_bpu.u_btb.syndrome_error_p1),
     .btb_lookup_valid_p0        (u_bpu.u_btb.bpu_btb_lookup_valid_p0),
     .btb_lookup_offline_p0      (u_bpu.u_btb.lookup_offline_p0),
-    .btb_train_unknown          (u_ftq.u_train.u_btb.btb_valid_q && !u_ftq.u_train.u_btb.btb_base_known),
+    .btb_offline_recorded       (u_bpu.valid_p2 && u_bpu.pipeline_advance &&
+                                 (u_bpu.btb_known_p2 & ~u_bpu.btb_read_p2) != '0),
     .bpu_ras_repair_valid       (u_bpu.u_ras.bpu_ras_repair_valid),
     .safety_entry_start         (u_safety.entry_start),
     .safety_cause_request       (u_safety.cause_request),
