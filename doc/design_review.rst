@@ -909,7 +909,8 @@ own set (R13). The faults and open points:
        change relies on and does not touch. Not checked by the review.
      - Open
      - Not changed.
-     - CHECKER_R6
+     - ``kh_btb_checker`` (``a_read_sets_match_model``,
+       ``a_read_row_matches_model``) in the top-level tests
    * - R12
      - The end search of a taken-end training does not clear a 4-byte claim that starts 2 bytes
        before a 2-byte source. The change removes the way of another set that put such a claim in
