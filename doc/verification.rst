@@ -249,7 +249,7 @@ The control-output check also runs through the whole kernel test. ``make netlist
 shows that the check can fail: ``scripts/netlist_plant.py`` writes a copy of the netlist in which
 the register behind ``ifu_sm_fault_pending`` has no reset and holds its power-up value (a
 deliberate test bug, never applied to the product), and the target passes only if
-``netlist_reset_known`` fails on that copy with the unknown output. At commit ``eb348a6`` both tests
+``netlist_reset_known`` fails on that copy with the unknown output. At commit ``88f33eb`` both tests
 pass, the kernel test with 37,158 uops checked in 9,968 cycles (``make netlist-sim``).
 
 Test verdicts and known failures
