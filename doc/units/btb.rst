@@ -215,7 +215,9 @@ launched set has its own row when its bank was enabled for a read at the set's r
 maintenance read or scrub owned that bank, or when it names a held set that has its own row. A set
 in an offline row has none, and a held set loses its row in the cycle its row goes offline. The
 model keeps each such set's row as P1 shows it: the bank's read data in the cycle after the read,
-and after that the last row that a bank write to the set put in, or the row it was read with.
+and after that the last row that a bank write to the set put in, or the row it was read with. A
+launched set in an offline row, and a held set whose row goes offline, count as offline sets until
+the next launch.
 
 .. list-table::
    :header-rows: 1

@@ -461,11 +461,13 @@ bits of the first pass. In its P1 those ways are taken as misses, which costs on
 on the hit path. A marked block is never cancelled. When it meets an error in a way that it did not
 mask, P2 forms the window-end block, as if the BTB had missed. The metadata of a block written into
 the FTQ shows every way in error as an empty way, so training cannot write a corrupt way back with new
-check bits. A lookup set that lost its bank or hit an offline row gets the reuse buffer's row of
-another set in P1 (``btb_bpu_read_p1`` low). Its ways miss, and the metadata shows them as empty
-ways. ``btb_known`` of the metadata is set for a set that was read, and for an offline set
-(``btb_bpu_offline_p1``), whose row BIST leaves at zero, so that its empty ways are its row. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
+check bits. With the safety controller, the replay waits in P0 on ``safety_bpu_hold_p0`` until the
 row's scrub is done, and then reads the repaired row.
+
+A lookup set that lost its bank or hit an offline row gets the reuse buffer's row of another set in
+P1 (``btb_bpu_read_p1`` low). Its ways miss, and the metadata shows them as empty ways.
+``btb_known`` of the metadata is set for a set that was read, and for an offline set
+(``btb_bpu_offline_p1``), whose row BIST leaves at zero, so that its empty ways are its row.
 
 .. list-table:: BTB way (64 bits, SECDED (64,57))
    :header-rows: 1
@@ -841,7 +843,10 @@ Training at commit
 The FTQ trains each committed entry once, in order, from a train pointer that follows the commit
 pointer. It uses the final block, after any truncation, and the entry's outcome record. Every write
 carries the whole row, merged from the row stored at prediction, so no array is read for training.
-A write whose row equals the stored row is skipped.
+A write whose row equals the stored row is skipped. Row indices and tags are recomputed from
+``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
+never writes an entry that the train pointer has not read (``make formal``, property
+``ftq_write_to_free_entry``), so no training is lost to a reused entry.
 
 A BTB write is formed on the youngest queued or recent write of its set, or else on the row that the
 block's lookup read. A set whose row was offline at the lookup counts as an empty row, because
@@ -851,10 +856,7 @@ training has no row of the set to merge into, so it writes nothing for the set, 
 set's own ways. The transfer is learned at a later commit of a block whose lookup reads the set.
 Only a run of a slice that ends normally leaves its rows at zero. A run is cut short only by the new
 pass of a safe-state entry, and the exit waits for a clean pass that runs March C- over every row,
-so a row that the cut run did not reach is cleared before prediction uses the BTB again. Row indices and tags are recomputed from
-``start_pc`` and ``ghist`` with the package's hash functions. Training never holds an entry, and P3
-never writes an entry that the train pointer has not read (``make formal``, property
-``ftq_write_to_free_entry``), so no training is lost to a reused entry.
+so a row that the cut run did not reach is cleared before prediction uses the BTB again.
 
 .. list-table::
    :header-rows: 1
