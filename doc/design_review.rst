@@ -850,3 +850,123 @@ of ``20a12fd`` with the present testbench and at the testbench's commit ``e93a25
      - Low
      - Not changed. Such a line is written once it ends first in its cycle with room in the queue.
      - Known issue ``ucache_unmarked_lines``
+
+Review of the training of unread BTB sets
+-----------------------------------------
+
+The change that marks each BTB lookup set whose row P1 did not get from its bank or the reuse
+buffer, stores the mark in the FTQ metadata with the set's ways zeroed, and lets training write no
+row for a window without a known row, was reviewed from ``doc/units/btb.rst``,
+``doc/units/prediction.rst``, ``doc/units/bpu_ftq.rst``, ``doc/units/safety.rst`` and the diff of
+the change. The review opened no other RTL file. The built rules are in ``doc/units/prediction.rst``
+(Main BTB, Training at commit, ``bpu_meta_t``) and ``doc/units/bpu_ftq.rst`` (Training, Forwarding
+and merging).
+
+``btb_set_ways_1`` to ``btb_set_ways_4`` fail on the RTL from before the change (commit
+``37076a2``) on each of seeds 1 to 8, with one to five ways of another set's windows found in the
+last three of the six reads, and pass with the change on the same seeds (``make run-test`` of each,
+seeds 5 to 8 from a copy of the test list). The healthy quicksort run at seed 1 takes 6 decoder
+redirects with the change, where it took 1,586 with a way of another set in set 17.
+
+The review worked these cases through and found them right: a set lost at launch while P1 advances
+(R1) or holds (R3), a reuse hit on a set whose slice goes offline in the same cycle (R5), a block
+that launched no lookup, whose mark is cleared with ``predict_p1`` while a sequential block keeps
+its training (R7), override, cancel, replay and restart (R8), a BIST slice between a lookup and its
+training, after which training writes back the set's own ways from before the slice (R9), the write
+of the entry ahead, the rewrite of a dropped queue write and the round-robin counter, which holds
+for a write that is not made (R10), the cost of a write that is not made, which loses only the
+outcome of the block that did not read the set (R11), and the BTB queue's copies, each a row of its
+own set (R13). The faults and open points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2
+     - The FTQ's source-training unit test wrote its blocks with all-zero metadata, which now means
+       that no set was read, so no decoder-found jump was written and every round failed.
+     - Medium
+     - The testbench writes its blocks with ``btb_known`` set, as blocks whose lookups read empty
+       sets.
+     - ``make test-ftq_source_train``
+   * - R4
+     - A read set whose row goes offline while P1 holds is marked unread although its row is still
+       its own. The first comment and port text of the change said that the mark is low exactly
+       when the row is another set's.
+     - Low
+     - The comment in ``kh_btb`` and the port text in ``doc/units/btb.rst`` say that a held set
+       whose row goes offline reads as unread too. Training then writes nothing for it, which is
+       safe.
+     - No directed test
+   * - R6
+     - A training write to a set in the cycle in which a lookup takes the set from the reuse
+       buffer. The mark is right only if the buffer takes that write at the same edge, which the
+       change relies on and does not touch. Not checked by the review.
+     - Open
+     - Not changed.
+     - ``kh_btb_checker`` (``a_read_sets_match_model``,
+       ``a_read_row_matches_model``) in the top-level tests
+   * - R12
+     - The end search of a taken-end training does not clear a 4-byte claim that starts 2 bytes
+       before a 2-byte source. The change removes the way of another set that put such a claim in
+       quicksort, not the gap.
+     - Low
+     - Not changed.
+     - Known issue ``btb_claim_before_source``
+   * - R14
+     - The known-issue list and ``README.rst`` still described the fault as open.
+     - Low
+     - Both give the figures measured with the change.
+     - None
+
+Dropping the training of every unread set also dropped that of sets that were offline during a BIST
+slice, which cost the healthy quicksort runs at seeds 4 and 5 about 0.4% against the design before
+the change. The change was therefore extended: a set whose row was offline at the lookup, or went
+offline while P1 held, is known as an empty row, because writes to an offline row are dropped and
+BIST leaves the row at zero. A second review worked this extension from the same documents and its
+diff (K1 to K12). It found these cases right: training during the slice and from its copy after the
+slice (K1), an older block that writes the set after the slice has ended but before the block's
+enqueue, which the block always finds as a live copy (K2), a held set that goes offline, read or
+lost before (K3, K4), a rerun, a retired way, BIST switched off and a late run (K6), safe state
+(K7), the edges of the offline flag (K8), and no new path for a way of another window (K9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K5
+     - The first text of the extension listed a cost for a run cut short by a new pass, whose rows
+       that March C- has not reached keep their ways. A new pass comes only with a safe-state entry,
+       and the exit waits for a clean pass over every row, so the cost cannot arise.
+     - Low
+     - ``doc/units/prediction.rst`` (Training at commit) states this premise instead.
+     - None
+   * - K10
+     - No assertion checks that a write formed on the empty row of an offline set meets a row that
+       is offline or zero, the BTB checker's offline model restates the RTL rule, and the cover
+       properties for a set lost to another user are no longer reached at the top level.
+     - Low
+     - Not changed. The cover point for such a set's training was replaced by
+       ``c_btb_offline_set_recorded``.
+     - Known issue ``btb_offline_base_unchecked``
+   * - K11
+     - Offline sets now always form writes, which can replace live copies of other sets in the
+       recent-write file of eight rows.
+     - Low
+     - Not changed. It costs relearning only.
+     - Not measured
+   * - K12
+     - The extension came without a review entry and without the measured recovery.
+     - Low
+     - This entry, and the figures in ``README.rst`` (Measured results).
+     - None

@@ -70,6 +70,8 @@ later fetch.
        that lose a line to a code error
    * - ``dv/tb/kh_no_follow_tests.sv``
      - A loop with two stale micro-op cache lines behind straddlers
+   * - ``dv/tb/kh_btb_row_tests.sv``
+     - Random code under fast BIST slices, with every BTB row read and checked against the program
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -958,6 +960,23 @@ Test plan
        write dropped on a full BTB queue is required. Only the short chain fits the FTQ while commit
        is held, so that the loop runs through the whole burst. Each round uses new windows, so the
        relearning of a dropped allocation at the next redirect at its jump is not checked
+   * - BTB sets under BIST slices
+     - ``btb_set_ways_1`` to ``btb_set_ways_4``
+     - 6 KB of code at 0x00_8000_0000, 35 % of it compressed and one instruction in five a transfer:
+       loop branches of 2 to 5 trips, forward branches that are always, never or randomly taken,
+       forward jumps and calls, returns, indirect jumps and indirect calls. The other instructions
+       are legal and are neither system nor CSR instructions. Rename is always ready, commit comes 2
+       to 8 cycles after delivery and mispredict redirects 1 to 20 cycles after it. After the init
+       sweep ``SLICE_INTERVAL`` is written with 1,024, so that forced BIST operations take BTB banks
+       from lookups once the first slot at the reset interval has opened. Six rounds follow, each
+       9,000 cycles with BIST enabled and 3,000 with ``BIST_CONTROL.ENABLE`` clear, after which
+       ``STATUS.BIST_RUNNING`` must be low and every row of the four BTB banks is read by
+       ``peek``. Every way must hold a clean code, and every valid way must belong to its set: some
+       window of the code whose first-half or second-half set is the way's set must have the way's
+       tag and, at the way's halfword, a transfer of the way's length and of the kind that the
+       reference decode gives, with the way's target when the transfer is direct. The windows,
+       transfers and targets come from the generated program. Each read must find valid ways, and a
+       way that fails is printed with the transfer of another set that it matches, if any
    * - Every BTB way retired
      - ``retire_all_ways_401`` to ``retire_all_ways_403``
      - Random code with many taken branches and jumps, shaped by the seed. Periodic BIST is switched
@@ -1919,6 +1938,12 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
      - The router pushes a decode segment marked ``cache_follows``
    * - ``c_btb_hit_double_error``
      - A BTB way hits in P1 while its SECDED check finds a double-bit error
+   * - ``c_btb_set_a_lost_offline``, ``c_btb_set_b_lost_offline``
+     - A lookup is launched while set A (or set B) lies in an offline row, so P1 gets no row of
+       that set and the training record keeps none of its ways
+   * - ``c_btb_offline_set_recorded``
+     - A block moves into P3 with a BTB set that is known only because its row was offline, so its
+       training record holds that set as an empty row
    * - ``c_safe_entry_ras_repair``
      - Safe state is entered in the cycle of a return-stack repair or the cycle after it
    * - ``c_safe_cause_request``, ``_pin``, ``_bist``, ``_error_limit``, ``_retire_limit``
@@ -1967,6 +1992,11 @@ What the testbench does not check
 - Transient poison and transient window access faults are not injected, because the reference model
   cannot tell which fetch uses them up.
 - Wrong-path uops are checked for continuity only, not against the reference decode.
+- No top-level test can lose a BTB lookup set to a forced request or to a scrub, because the
+  controller raises ``forced`` only while it holds P0 and holds P0 while a BTB scrub is queued or in
+  progress. These losses are cover properties of ``kh_btb_checker`` (``doc/units/btb.rst``, section
+  Checker), and only the loss to an offline row is a test-plan cover point. The BTB unit testbench
+  reaches the loss to a scrub, and no testbench reaches the loss to a forced request.
 - FTQ-full stalls are read from internal nets by the cycle accounting probe, not at the ports. The
   FTQ's training counters are reported, not compared with a limit.
 - The cycle classes charge a run of empty cycles to the uop that ends it. A run with two causes (an

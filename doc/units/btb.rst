@@ -116,6 +116,16 @@ Ports
      - Valid in the cycle after the launch and in every following cycle until the next launch.
        ``hit`` is a valid entry with the tag of its window. ``error`` is a nonzero syndrome or a
        parity error, whatever ``hit`` is. ``entry`` is the raw stored entry
+   * - ``btb_bpu_read_p1``
+     - out
+     - Per set (A, B), with ``btb_bpu_ways_p1``: the row is the set's own, read from its bank or found
+       in the buffer (``reuse_valid_q``). When it is low, ``entry`` can hold the buffer's row of
+       another set, and ``hit`` and ``error`` are low. It also falls when the row of a held set goes
+       offline
+   * - ``btb_bpu_offline_p1``
+     - out
+     - Per set (A, B): the row was offline at the lookup or went offline while P1 held. BIST leaves
+       the row at zero when its slice ends, and writes to it are dropped until then
    * - ``bpu_btb_hold_p1``
      - in
      - Not used by the logic, because a held P1 reads the buffer (see Known limits)
@@ -198,6 +208,42 @@ half added to its top bit, that set B is ``btb_next_set`` of set A and the start
 buffer holds the last lookup's two sets in that relation, and that the ways of a held P1 stay stable unless a write, an offline slice or the retired
 ways change them. It also stops elaboration if ``btb_entry_t`` does not fill the 57 data bits of the
 code.
+
+The checker keeps its own model of which lookup sets hold their own row, built from the bank ports
+(enable, write enable, address and data of each bank), the maintenance port and the lookup PC. A
+launched set has its own row when its bank was enabled for a read at the set's row and no taken
+maintenance read or scrub owned that bank, or when it names a held set that has its own row. A set
+in an offline row has none, and a held set loses its row in the cycle its row goes offline. The
+model keeps each such set's row as P1 shows it: the bank's read data in the cycle after the read,
+and after that the last row that a bank write to the set put in, or the row it was read with. A
+launched set in an offline row, and a held set whose row goes offline, count as offline sets until
+the next launch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Rule
+   * - ``a_read_sets_match_model``
+     - ``btb_bpu_read_p1`` equals the model's sets with their own row in every cycle, held P1
+       cycles included
+   * - ``a_offline_sets_match_model``
+     - ``btb_bpu_offline_p1`` equals the model's sets whose row was offline at the lookup or went
+       offline while P1 held
+   * - ``g_read_set[i].a_read_row_matches_model``
+     - While set *i* has its own row, the entries of its four P1 ways equal the model's row
+   * - ``g_read_set[i].a_unread_set_no_hit``
+     - A set without its own row shows no ``hit`` and no ``error`` on any of its ways
+
+The cover properties ``g_lost_set[i].c_lost_forced``, ``c_lost_scrub`` and ``c_lost_offline``
+record a launched set *i* (0 for set A, 1 for set B) that got no row of its own because a forced
+request took its bank, because a scrub took it (the scrub's request, the cycle it holds or its
+write), or because its row was offline. In ``kh_ifu`` a forced request and a queued BTB scrub both
+hold P0, so the top level reaches only the offline case, which is also a test-plan cover point
+(``doc/testplan.rst``, section Cover points). The unit testbench reaches the scrub and offline
+cases. It launches no lookup beside a forced request either, as the controller's contract
+requires, so no testbench reaches ``c_lost_forced`` (known issue ``btb_lost_forced_unreached``).
 
 Unit testbench
 --------------
