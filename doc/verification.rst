@@ -836,12 +836,12 @@ branch figure below 90 %, a cover point that is never hit and not listed, a fail
 matches, a missing data or time file and a line that the report cannot parse each fail CI. The
 specification aims at half an hour for the whole of CI.
 
-A whole run of ``.ci/run`` in a fresh clone of commit ``8923bc8``, with an empty HOME and no other
-jobs on the 8-core machine, passed in 1,974 s, 174 s over that aim (``dv/tests/known_issues.txt``,
+A whole run of ``.ci/run`` in a fresh clone of commit ``bf96212``, with an empty HOME and no other
+jobs on the 8-core machine, passed in 2,809 s, 1,009 s over that aim (``dv/tests/known_issues.txt``,
 ``ci_duration``). The long top-level runs start first (``COV_LONG_RUNS`` in
 ``dv/coverage/coverage.mk``), so that none of them is left running alone at the end.
 
-.. list-table:: The run of ``.ci/run`` on commit ``8923bc8``
+.. list-table:: The run of ``.ci/run`` on commit ``bf96212``
    :header-rows: 1
    :widths: 52 24 24
 
@@ -849,19 +849,19 @@ jobs on the 8-core machine, passed in 1,974 s, 174 s over that aim (``dv/tests/k
      - Wall time
      - CPU time
    * - Package check, verdict and budget checks, kernels, ``make mutants-ci`` and ``make formal``
-     - 244 s
+     - 370 s
      - not measured
    * - ``make -j8 coverage lint elab test``
-     - 1,730 s
+     - 2,439 s
      - not measured
    * - Verilator builds (17), first start to last end
-     - 462 s
-     - 1,236 s
-   * - Verilator runs (194), first start to last end
-     - 1,597 s
-     - 8,480 s
+     - 652 s
+     - 1,723 s
+   * - Verilator runs (198), first start to last end
+     - 2,260 s
+     - 10,689 s
    * - Whole run
-     - 1,974 s
+     - 2,809 s
      - not measured
 
 The build and run rows come from the build and run time files that the coverage report reads
