@@ -10,6 +10,8 @@ module kh_port_monitor
     input logic                          itlb_req_ready,
     input logic [      PC_WIDTH-1:0]     itlb_req_vaddr,
     input logic [FETCH_ID_WIDTH-1:0]     itlb_req_id,
+    input logic                          itlb_resp_valid,
+    input logic [FETCH_ID_WIDTH-1:0]     itlb_resp_id,
     input logic                          l1i_req_valid,
     input logic                          l1i_req_ready,
     input logic [      PA_WIDTH-1:0]     l1i_req_paddr,
@@ -19,6 +21,7 @@ module kh_port_monitor
     input uop_t [  RENAME_WIDTH-1:0]     rename_uop,
     input logic                          rename_ready,
     input logic                          redirect_valid,
+    input backend_redirect_t             redirect,
     input logic                          apb_pready,
     input logic                          sm_fault_valid,
     input logic                          sm_fault_ready,
@@ -42,6 +45,28 @@ module kh_port_monitor
   uop_t [RENAME_WIDTH-1:0] rename_uop_held;
   int unsigned rename_hold_checks;
 
+  // Back-end redirect of the previous cycle, and the first lane presented after the last one
+  bit redirect_last;
+  longint unsigned cycle;
+  longint unsigned redirect_cycle;
+  bit first_lane_pending;
+  logic [PC_WIDTH-1:0] first_lane_target;
+  int unsigned empty_after_redirect;
+  int unsigned first_lanes_checked;
+
+  // Fetch stopped behind a target fault
+  bit fault_stop;
+  logic [PC_WIDTH-1:0] fault_target;
+  longint unsigned fault_cycle;
+  int unsigned fault_stops;
+
+  // Translations outstanding at a back-end redirect, whose responses the block drops
+  bit itlb_outstanding[1 << FETCH_ID_WIDTH];
+  bit itlb_old[1 << FETCH_ID_WIDTH];
+  bit itlb_dropped[1 << FETCH_ID_WIDTH];
+  bit itlb_held_old;
+  int unsigned dropped_translations;
+
   function automatic void check_quiet(string when);
     /*verilator no_inline_task*/
     if (itlb_req_valid !== 1'b0) fail($sformatf("%s: ifu_itlb_req_valid is %b", when, itlb_req_valid));
@@ -50,6 +75,73 @@ module kh_port_monitor
     if (rename_valid !== '0) fail($sformatf("%s: ifu_rename_valid is %b", when, rename_valid));
     if (apb_pready !== 1'b0) fail($sformatf("%s: ifu_apb_pready is %b", when, apb_pready));
     if (sm_fault_valid !== 1'b0) fail($sformatf("%s: ifu_sm_fault_valid is %b", when, sm_fault_valid));
+  endfunction
+
+  // Port rules around a back-end redirect, one cycle at a time. A request that stayed valid from the
+  // cycle before is a held request, not a new one.
+  function automatic void redirect_rules(bit itlb_new, bit l1i_new);
+    /*verilator no_inline_task*/
+    bit redirect_now = redirect_valid === 1'b1;
+
+    // Lanes come from flops, so none is left in the cycle after a redirect
+    if (redirect_last && rename_valid !== '0)
+      fail($sformatf("cycle %0d: rename lanes %b valid in the cycle after the back-end redirect of cycle %0d", cycle,
+                     rename_valid, redirect_cycle));
+    else if (redirect_last) empty_after_redirect++;
+
+    // First lane presented after a redirect is at its target
+    if (first_lane_pending && rename_valid[0] === 1'b1) begin
+      first_lane_pending = 0;
+      first_lanes_checked++;
+      if (rename_uop[0].pc !== first_lane_target)
+        fail($sformatf("cycle %0d: first lane presented after the back-end redirect of cycle %0d is at %h, expected the target %h",
+                       cycle, redirect_cycle, rename_uop[0].pc, first_lane_target));
+    end
+
+    // No new request from a target-fault redirect to the next one, except an iTLB request for the next target
+    if (fault_stop && itlb_new && !(redirect_now && itlb_req_vaddr == window_base(redirect.target)))
+      fail($sformatf("cycle %0d: iTLB request for %h after the target-fault redirect to %h in cycle %0d", cycle,
+                     itlb_req_vaddr, fault_target, fault_cycle));
+    if (fault_stop && l1i_new)
+      fail($sformatf("cycle %0d: L1I request for %h after the target-fault redirect to %h in cycle %0d", cycle,
+                     l1i_req_paddr, fault_target, fault_cycle));
+
+    // Responses of translations outstanding at a redirect lead to no L1I request
+    if (itlb_resp_valid === 1'b1) begin
+      if (itlb_old[itlb_resp_id]) begin
+        itlb_dropped[itlb_resp_id] = 1;
+        dropped_translations++;
+      end
+      itlb_old[itlb_resp_id] = 0;
+      itlb_outstanding[itlb_resp_id] = 0;
+    end
+    if (l1i_new && itlb_dropped[l1i_req_id])
+      fail($sformatf("cycle %0d: L1I request for %h with ID %0d, whose translation was outstanding at a back-end redirect",
+                     cycle, l1i_req_paddr, l1i_req_id));
+    if (itlb_req_valid === 1'b1 && itlb_req_ready === 1'b1) begin
+      itlb_old[itlb_req_id] = itlb_held_old;
+      itlb_held_old = 0;
+      itlb_dropped[itlb_req_id] = 0;
+      itlb_outstanding[itlb_req_id] = 1;
+    end
+
+    // This cycle's redirect
+    if (redirect_now) begin
+      redirect_cycle = cycle;
+      first_lane_pending = 1;
+      first_lane_target = redirect.target;
+      fault_stop = redirect.target_fault != TARGET_FAULT_NONE;
+      if (fault_stop) begin
+        fault_target = redirect.target;
+        fault_cycle = cycle;
+        fault_stops++;
+      end
+      foreach (itlb_outstanding[id]) if (itlb_outstanding[id]) itlb_old[id] = 1;
+      if (itlb_resp_valid === 1'b1) itlb_dropped[itlb_resp_id] = 1;
+      if (itlb_req_valid === 1'b1 && itlb_req_ready !== 1'b1) itlb_held_old = 1;
+    end
+    redirect_last = redirect_now;
+    cycle++;
   endfunction
 
   // Outputs fall with the asynchronous reset
@@ -65,9 +157,22 @@ module kh_port_monitor
       l1i_waiting = 0;
       sm_waiting = 0;
       rename_waiting = 0;
+      redirect_last = 0;
+      first_lane_pending = 0;
+      fault_stop = 0;
+      itlb_held_old = 0;
+      itlb_outstanding = '{default: 0};
+      itlb_old = '{default: 0};
+      itlb_dropped = '{default: 0};
+      cycle = 0;
     end else begin
+      bit itlb_new;
+      bit l1i_new;
       if ($isunknown({itlb_req_valid, l1i_req_valid, evict_ready, rename_valid, apb_pready, sm_fault_valid}))
         fail("valid or ready output unknown out of reset");
+      itlb_new = itlb_req_valid && !itlb_waiting;
+      l1i_new = l1i_req_valid && !l1i_waiting;
+      redirect_rules(itlb_new, l1i_new);
 
       // Requests hold valid and payload until ready
       if (itlb_waiting && (itlb_req_valid !== 1'b1 || itlb_req_vaddr !== itlb_vaddr_held || itlb_req_id !== itlb_id_held))

@@ -198,6 +198,8 @@ module tb;
       .itlb_req_ready(itlb_ifu_req_ready),
       .itlb_req_vaddr(ifu_itlb_req_vaddr),
       .itlb_req_id   (ifu_itlb_req_id),
+      .itlb_resp_valid(itlb_ifu_resp_valid),
+      .itlb_resp_id  (itlb_ifu_resp_id),
       .l1i_req_valid (ifu_l1i_req_valid),
       .l1i_req_ready (l1i_ifu_req_ready),
       .l1i_req_paddr (ifu_l1i_req_paddr),
@@ -207,6 +209,7 @@ module tb;
       .rename_uop    (ifu_rename_uop),
       .rename_ready  (rename_ifu_ready),
       .redirect_valid(be_ifu_redirect_valid),
+      .redirect      (be_ifu_redirect),
       .apb_pready    (ifu_apb_pready),
       .sm_fault_valid(ifu_sm_fault_valid),
       .sm_fault_ready(sm_ifu_fault_ready),
@@ -768,6 +771,9 @@ module tb;
              (probe.decode_count + probe.cache_count) > 0 ?
                  real'(probe.cache_count) / (real'(probe.decode_count) + real'(probe.cache_count)) : 0.0);
     $display("detected micro-op cache errors: %0d", probe.detected_errors);
+    $display("port monitor: %0d cycles after a back-end redirect without lanes, %0d first lanes at their targets, %0d target-fault stops, %0d translations dropped at a redirect",
+             monitor.empty_after_redirect, monitor.first_lanes_checked, monitor.fault_stops,
+             monitor.dropped_translations);
     cache_tests.report();
     predict_tests.report();
     quality_tests.report();
