@@ -57,9 +57,15 @@ module kh_backend_bfm
   logic [PC_WIDTH-1:0] fault_target;
   trap_cause_e fault_cause;
 
-  // Second flush of a pair
+  // Second flush of a pair, with the decoy flushes still to come before it in a longer chain
   bit second_flush_pending;
   int second_flush_position;
+  int unsigned decoy_flushes_left;
+
+  // Rename ready and commit updates that a test plans, one entry a cycle from the next cycle on
+  bit rename_plan[$];
+  commit_plan_t commit_plan[$];
+  int unsigned planned_commits;
 
   // Commit index state
   bit have_previous;
@@ -448,6 +454,16 @@ module kh_backend_bfm
       choose_flush(trace[$urandom_range(trace.size() - 1, 0)], 1'b0);
       return 1;
     end
+    if (flush_triple_permille != 0 && $urandom_range(999, 0) < flush_triple_permille) begin
+      commit_queue.delete();
+      mode = MODE_SETTLING;
+      mispredict_pending = 0;
+      second_flush_pending = 1;
+      decoy_flushes_left = 1;
+      second_flush_position = youngest.position + 1;
+      choose_flush(trace[$urandom_range(trace.size() - 1, 0)], 1'b0);
+      return 1;
+    end
     if ($urandom_range(999, 0) < target_fault_permille) begin
       commit_queue.delete();
       resume_position = youngest.position + 1;
@@ -501,6 +517,9 @@ module kh_backend_bfm
       have_sent_index = 0;
       have_last = 0;
       second_flush_pending = 0;
+      decoy_flushes_left = 0;
+      rename_plan.delete();
+      commit_plan.delete();
       stall_left = 0;
       done = 0;
       restart_at(0);
@@ -530,7 +549,10 @@ module kh_backend_bfm
       end
 
       // Second flush of a pair
-      if (second_flush_pending) begin
+      if (second_flush_pending && decoy_flushes_left > 0) begin
+        decoy_flushes_left--;
+        choose_flush(trace[$urandom_range(trace.size() - 1, 0)], 1'b0);
+      end else if (second_flush_pending) begin
         second_flush_pending = 0;
         restart_at(second_flush_position);
         choose_flush(restart_target(), 1'b0);
@@ -587,10 +609,21 @@ module kh_backend_bfm
         have_sent_index = 1;
         last_sent_index = index;
       end
+      // A planned update replaces this cycle's own, which a later update covers
+      if (commit_plan.size() > 0) begin
+        commit_plan_t planned = commit_plan.pop_front();
+        if (planned.replace) begin
+          index_valid = planned.valid;
+          index = planned.index;
+          planned_commits++;
+        end
+      end
       if (verbose && index_valid) $display("cycle %0d: commit index %0d", cycle, index);
       commit_valid <= index_valid;
       commit_ftq_index <= index_valid ? index : FTQ_INDEX_WIDTH'($urandom);
-      if (stall_left > 0) begin
+      if (rename_plan.size() > 0) begin
+        rename_ready <= rename_plan.pop_front();
+      end else if (stall_left > 0) begin
         stall_left--;
         rename_ready <= 1'b0;
       end else if ($urandom_range(99, 0) < rename_stall_percent) begin

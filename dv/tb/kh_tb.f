@@ -36,4 +36,5 @@ dv/tb/kh_cache_review_tests.sv
 dv/tb/kh_cache_limit_tests.sv
 dv/tb/kh_no_follow_tests.sv
 dv/tb/kh_btb_row_tests.sv
+dv/tb/kh_redirect_tests.sv
 dv/tb/tb.sv

@@ -17,6 +17,7 @@ package kh_tb_pkg;
   int unsigned mispredict_max_delay = 20;
   int unsigned flush_permille = 0;
   int unsigned flush_pair_permille = 0;
+  int unsigned flush_triple_permille = 0;
   int unsigned target_fault_permille = 0;
   int unsigned apb_permille = 0;
   int unsigned safe_pin_permille = 0;
@@ -103,6 +104,13 @@ package kh_tb_pkg;
   uop_t stale_uop[logic [PC_WIDTH-1:0]][$];
   bit stale_armed;
 
+  // Commit update that a test plans for one cycle; without replace the back end's own is sent
+  typedef struct {
+    bit                         replace;
+    bit                         valid;
+    logic [FTQ_INDEX_WIDTH-1:0] index;
+  } commit_plan_t;
+
   // Report a failure
   function automatic void fail(string message);
     /*verilator no_inline_task*/
@@ -178,6 +186,7 @@ package kh_tb_pkg;
     void'($value$plusargs("mispredict_max_delay=%d", mispredict_max_delay));
     void'($value$plusargs("flush_permille=%d", flush_permille));
     void'($value$plusargs("flush_pair_permille=%d", flush_pair_permille));
+    void'($value$plusargs("flush_triple_permille=%d", flush_triple_permille));
     void'($value$plusargs("target_fault_permille=%d", target_fault_permille));
     void'($value$plusargs("apb_permille=%d", apb_permille));
     void'($value$plusargs("safe_pin_permille=%d", safe_pin_permille));
@@ -204,8 +213,8 @@ package kh_tb_pkg;
              l1i_min_latency, l1i_max_latency, l1i_ready_percent, itlb_min_latency, itlb_max_latency,
              itlb_ready_percent,
              rename_stall_percent, rename_burst_percent);
-    $display("knobs: commit latency %0d, mispredict delay 1..%0d, flush %0d/1000, flush pair %0d/1000, target fault %0d/1000",
-             commit_latency, mispredict_max_delay, flush_permille, flush_pair_permille,
+    $display("knobs: commit latency %0d, mispredict delay 1..%0d, flush %0d/1000, flush pair %0d/1000, flush triple %0d/1000, target fault %0d/1000",
+             commit_latency, mispredict_max_delay, flush_permille, flush_pair_permille, flush_triple_permille,
              target_fault_permille);
     $display("knobs: evict %0d%%, apb %0d/1000, safe pin %0d/1000, watchdog %0d cycles",
              evict_percent, apb_permille, safe_pin_permille, watchdog_cycles);
