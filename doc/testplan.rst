@@ -72,6 +72,9 @@ later fetch.
      - A loop with two stale micro-op cache lines behind straddlers
    * - ``dv/tb/kh_btb_row_tests.sv``
      - Random code under fast BIST slices, with every BTB row read and checked against the program
+   * - ``dv/tb/kh_redirect_tests.sv``
+     - Back-end redirects placed from one cycle before to two cycles after another event, and runs
+       of redirects in consecutive cycles
    * - ``dv/tb/kh_cycle_probe.sv``
      - Cycle accounting at the rename port for the throughput report
    * - ``dv/tb/kh_ram_registry.sv``
@@ -149,6 +152,9 @@ returned in one privilege mode with translation off, which the interface specifi
 Random flushes follow any committed uop, so their targets fall at every offset: a single flush to the next trace PC, a pair of flushes in consecutive cycles whose second one
 decides the restart PC, or a flush with a target fault to a random PC (non-canonical for a page fault),
 after which exactly one trap uop at that PC is expected before the handler flushes back to the trace.
+A triple sends two flushes to random trace PCs before the one to the next trace PC, in three
+consecutive cycles. A test can also plan ``rename_ifu_ready`` and the commit port cycle by cycle. A
+planned commit update replaces the model's own update of that cycle, which the next update covers.
 
 ``rename_ifu_ready`` is low in a given percentage of cycles, optionally in bursts of 5 to 40 cycles. A
 cycle watchdog fails a test in which nothing commits for ``+watchdog_cycles`` cycles (20000 by default),
@@ -221,6 +227,23 @@ lane must stay valid with its uop unchanged in the next cycle. More lanes may be
 back-end redirect releases the lanes from the next cycle on. The models check that request addresses are window
 aligned.
 
+Around every back-end redirect the monitor checks four more rules in every cycle:
+
+- No rename lane is valid in the cycle after the redirect. The lanes come from flops, and a uop of the
+  new path cannot be in them one cycle after its target was given.
+- The first lane 0 presented after the redirect, whether rename takes it or not, is at the
+  redirect's target. A later redirect replaces the target, so in a run of redirects the last one
+  decides.
+- After a redirect with a target fault, no iTLB or L1I request starts until the next back-end
+  redirect, except an iTLB request for the next target's window in that redirect's own cycle. A
+  request that was valid and not taken before the redirect may stay.
+- A translation outstanding at the redirect, taken in its cycle or held valid across it, leads to no
+  L1I request. From its response on, an L1I request with its ID fails until the iTLB takes a new
+  request with that ID. A response in the redirect's own cycle counts as dropped from the next
+  cycle on.
+
+The log gives the number of each of these that the monitor checked.
+
 Knobs
 ~~~~~
 
@@ -255,9 +278,10 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
    * - ``+mispredict_max_delay``
      - 20
      - Longest delay of a mispredict after the wrong successor
-   * - ``+flush_permille``, ``+flush_pair_permille``, ``+target_fault_permille``
-     - 0, 0, 0
-     - Chance per committed uop of a flush, a flush pair or a target-fault flush
+   * - ``+flush_permille``, ``+flush_pair_permille``, ``+flush_triple_permille``,
+       ``+target_fault_permille``
+     - 0, 0, 0, 0
+     - Chance per committed uop of a flush, a flush pair, a flush triple or a target-fault flush
    * - ``+apb_permille``, ``+safe_pin_permille``
      - 0, 0
      - Chance per cycle of an APB access and of a safe-state pin toggle
@@ -1712,9 +1736,9 @@ top-level test checks.
      - ``target_fault``, ``restart_target_fault``
      - Both kinds, cause 1 or 12, tval equal to the target
    * - ``target_fault``: no request at or after the target
-     - ``target_fault_stop``, ``target_fault_no_l1i``; every test for the target's window
-     - No new iTLB request (``target_fault_stop``) and no new L1I request (``target_fault_no_l1i``)
-       until the next redirect
+     - Every test, ``target_fault_stop``, ``target_fault_no_l1i``
+     - No new iTLB or L1I request until the next redirect (port monitor), and none for the target's
+       window
    * - Commit port and its ignored updates
      - Every test, ``reset_first_cycle``, ``meet_commit_younger``
      - The model sends the documented updates, repeated indices included; a random index in the
@@ -1817,33 +1841,39 @@ top-level test checks.
      - ``reset_first_cycle``, ``meet_first_cycle``
      - As above
    * - Meet: back-end redirect and a decoder redirect
-     - ``meet_decoder_redirect``
-     - Three or more in one cycle, found by a probe; the stream after them
+     - ``meet_decoder_redirect``, ``redirect_decoder_meet``
+     - Three or more in one cycle, found by a probe; the stream after them. Flushes at T-1 to T+2
+       (``redirect_decoder_meet``)
    * - Meet: two back-end redirects in consecutive cycles
-     - ``redirect_offsets``, ``random_*``
-     - Flush pairs; the first uop after them is at the second target
+     - ``redirect_chains``, ``redirect_offsets``, ``random_*``
+     - Flush pairs; the first uop after them is at the second target. Runs of two and three,
+       mispredicts followed by flushes, the first lane at the last target (``redirect_chains``)
    * - Meet: back-end redirect and an iTLB or L1I response
-     - ``meet_redirect_response``, ``random_*``, ``redirect_offsets``
-     - Responses in the redirect's cycle, found by a probe: no L1I request for a dropped translation,
-       the first uop after the redirect at its target; an L1I response is seen only through the
-       uop stream, where it gives no uop (scoreboard)
+     - ``meet_redirect_response``, ``redirect_response_meet``, every test
+     - Responses in the redirect's cycle, found by a probe, and at T-1 to T+2
+       (``redirect_response_meet``): no L1I request for a translation outstanding at the redirect
+       (port monitor), the first uop after the redirect at its target; an L1I response is seen only
+       through the uop stream, where it gives no uop (scoreboard)
    * - Meet: back-end redirect and a request not yet taken
      - Every test
      - The request stays valid and unchanged (port monitor, checker)
    * - Meet: back-end redirect and rename ready with valid lanes
-     - Every test
-     - The lanes are taken and dropped by the model; any old-path uop afterwards fails
+     - Every test, ``redirect_rename_meet``
+     - The lanes are taken and dropped by the model; any old-path uop afterwards fails. No lane in
+       the next cycle (port monitor). Ready falling and rising at T-1 to T+2
+       (``redirect_rename_meet``)
    * - Meet: mispredict and a commit update
-     - Every test with mispredicts, ``meet_commit_younger``
+     - Every test with mispredicts, ``meet_commit_younger``, ``redirect_commit_meet``
      - Both in one cycle; an update naming the entry after X's in every mispredict cycle
-       (``meet_commit_younger``)
+       (``meet_commit_younger``), and younger entries at T to T+2 (``redirect_commit_meet``)
    * - Meet: flush and a commit update
      - ``random_*``
      - The stream after the flush
    * - Meet: ``cache_flush`` and a fill
-     - ``ucache_flush_during_fill``
+     - ``ucache_flush_during_fill``, ``redirect_fill_meet``
      - Flushes 0 to 3 cycles after a window was delivered, cover point ``c_fence_during_fill``; no
-       old uop after the flush
+       old uop after the flush. Flushes at T-1 to T+2 of a fill write, none written in the flush's
+       cycle (``redirect_fill_meet``)
    * - Meet: eviction notice and a lookup of that line
      - ``meet_evict_lookup``
      - As in the table above
@@ -1854,7 +1884,8 @@ top-level test checks.
      - ``ucache_evict_during_fill``, ``ucache_random_*``
      - A flush 0 to 30 cycles after the notice; the same cycle is not required
    * - Meet: back-end redirect and a safe-state entry or exit
-     - ``meet_redirect_entry``, ``safe_r3_redirect``, ``meet_redirect_exit``
+     - ``meet_redirect_entry``, ``safe_r3_redirect``, ``meet_redirect_exit``,
+       ``redirect_entry_meet``
      - Entry: the request 3 cycles before to 20 after the redirect, and the first request after it
        at the target's window for 3 to 0 cycles before. Exit: the first request after the redirect
        at the target's window for an exit one cycle before, in and one cycle after it
@@ -1903,6 +1934,216 @@ top-level test checks.
    * - Meet: ``sm_ifu_fault_ready`` and a new fault
      - ``meet_event_clear``
      - Both events taken once, the new one from cycle 4 after its pulse
+
+Redirect timing tests
+---------------------
+
+A back-end redirect takes effect at the end of its cycle, and the rules of the interface
+specification that surround it must hold whichever event the redirect meets in the cycles around
+it. The tests of ``dv/tb/kh_redirect_tests.sv`` place a back-end redirect from one cycle before
+(T-1) to two cycles after (T+2) another event in cycle T, and send runs of two and three
+redirects. Each runs with seed 1, and the scoreboard and the port monitor check every cycle
+throughout.
+
+Three of the tests place their flush against an event that the ports do not show. A first run from
+reset records the event's cycles, with iTLB latency 1, L1I latency 2, both always ready, rename
+always ready and mispredicts one cycle after their uop, so that every later run from reset repeats
+it exactly. Up to three events between cycles 150 and 950 are chosen, at least 60 cycles apart and
+with no back-end redirect within 4 cycles of them. Each is then met four times, each time from
+reset, by a flush with ``cache_flush`` to the oldest uncommitted instruction in cycle T-1, T, T+1
+or T+2. A flush that does not come in its cycle, or an event that moves although the flush comes
+after it, is reported as not placed, and the test requires every offset to be placed for every
+event. After each flush the first iTLB request that starts after the flush's cycle must be for the
+target's window, because the micro-op cache is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``redirect_decoder_meet``
+     - A random program with 20 % control transfers, whose jumps the decoder redirects during the
+       init sweep. The event is a decoder redirect at the FTQ's input
+       (``u_ftq.deliver_ftq_redirect_valid``)
+   * - ``redirect_entry_meet``
+     - The same program with a ``SAFE_CONTROL.REQUEST`` whose access phase falls in cycle 300, 410,
+       520, 640, 760 or 880 of a run, until three runs have a placeable event. The event is the
+       safe-state restart (``u_ftq.safety_ftq_restart_valid``). After each flush
+       ``ifu_sm_safe_state`` must be high, and the first safe-state iTLB request must come within
+       64 cycles of the request
+   * - ``redirect_fill_meet``
+     - Eight dense loops of one or two windows, each run 4 to 12 times in turn. The event is a line
+       written by the micro-op cache's fill (``u_uop_cache.fill_write``). Each flush rewrites half
+       of the loops' instructions, so a line built from uops of before the flush shows as a wrong
+       uop. No line may be written in the cycle of the flush, so the event is required to stay only
+       for the flushes at T+1 and T+2
+   * - ``redirect_response_meet``
+     - A random program with iTLB and L1I latencies up to 12 cycles, mispredicts, flushes, flush pairs
+       and rename stalls. At least 20 iTLB and 20 L1I responses must meet a back-end redirect at each
+       offset from T-1 to T+2, and the monitor must have dropped a translation
+   * - ``redirect_chains``
+     - A random program with flush pairs and triples, rename stalls, and one or two flushes asked
+       for in the cycle of 30 % of the mispredicts, so that they follow it in the next cycles. At
+       least 20 runs of two and 20 of three redirects are required, and 10 of each that a mispredict
+       leads
+   * - ``redirect_rename_meet``
+     - A random program. Every 30 cycles or more, a flush is asked for in cycle T while
+       ``rename_ifu_ready`` falls or rises at T-1, T, T+1 or T+2 and keeps its new level to T+5, the
+       eight cases in turn. Each case must be met at least 5 times with lanes valid in cycle T
+   * - ``redirect_commit_meet``
+     - A random program with commit latency 2 and mispredicts 1 to 3 cycles after their uop. The
+       back end's own commit update in the cycle before a mispredict is counted, and in turn the
+       update in the mispredict's cycle names X's entry plus one, the update one cycle later X's
+       entry plus one and the update two cycles later X's entry plus two. Each is still free or not
+       yet handed to fetch, because the FTQ takes at most one block a cycle, so the block must
+       ignore it. At least 20 of each are required. The scoreboard, the FTQ's checkers and the
+       watchdog judge the outcome, because an ignored update shows nothing at the ports
+
+Rules around a redirect
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists, for each rule of the interface specification that holds around a back-end
+redirect, the tests that check it and how. "Port, every cycle" is a check at the ports in every
+cycle of every top-level test. "Placed" is a check in the cycles that a test sets up. "Stream" means
+that the rule is seen only through the uops that the scoreboard compares with the reference model,
+so a breach that changes no uop passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - Rule
+     - Tests
+     - How it is checked
+   * - A back-end redirect removes the lanes from the next cycle on
+     - Every test, ``redirect_rename_meet``
+     - Port, every cycle: no lane valid in the cycle after the redirect (port monitor). Placed:
+       ``rename_ifu_ready`` falling or rising at T-1 to T+2
+   * - Lanes taken in the redirect's cycle belong to the old path
+     - Every test, ``redirect_rename_meet``
+     - Stream: the scoreboard drops them, and any old-path uop after them fails. Placed: ready high
+       and low in cycle T with lanes valid
+   * - While rename is not ready, the lanes stay valid and unchanged, until a redirect
+     - Every test, ``rename_backpressure``
+     - Port, every cycle (port monitor and bound checker)
+   * - From the next cycle on no uop of the old path is presented, and the first uop delivered is the
+       one at the target or the target's trap uop
+     - Every test, the tests of ``dv/tb/kh_interface_more_tests.sv``
+     - Port, every cycle: the first lane presented after the redirect is at the target (port
+       monitor). Stream: the first uop taken is at the target, or the trap uop with cause 1 or 12
+       and tval equal to the target (scoreboard)
+   * - A valid request stays valid and unchanged until taken, also across a redirect
+     - Every test
+     - Port, every cycle (port monitor and bound checker)
+   * - Responses of requests outstanding at a redirect are dropped
+     - Every test, ``meet_redirect_response``, ``redirect_response_meet``
+     - Port, every cycle: no L1I request for a translation outstanding at the redirect (port
+       monitor). An L1I response is seen only through the stream. Placed: responses at T-1 to T+2
+   * - No iTLB or L1I request after a faulting target until the next redirect
+     - Every test, ``target_fault``, ``target_fault_stop``, ``target_fault_no_l1i``, ``random_*``
+     - Port, every cycle: no new iTLB or L1I request (port monitor) and none for the target's
+       window (``tb.sv``)
+   * - Back-end redirect and a decoder redirect
+     - ``meet_decoder_redirect``, ``redirect_decoder_meet``
+     - Stream, for meets in one cycle found by a probe. Placed: T-1 to T+2, first iTLB request at
+       the back-end target's window
+   * - Two back-end redirects in consecutive cycles
+     - ``redirect_chains``, ``redirect_offsets``, ``random_*``
+     - Port, every cycle: the first lane after the run at the last target. Stream: the first uop
+       taken at the last target. Placed: runs of two and three, flushes and mispredicts
+   * - Back-end redirect and an iTLB or L1I response
+     - ``meet_redirect_response``, ``redirect_response_meet``
+     - Placed: responses at T-1 to T+2. Port, every cycle, as for dropped responses above
+   * - Back-end redirect and ``rename_ifu_ready``
+     - ``redirect_rename_meet``, every test
+     - As for the lanes above
+   * - Mispredict and a commit update naming an entry younger than X's
+     - ``meet_commit_younger``, ``redirect_commit_meet``
+     - Placed: X's entry plus one at T, plus one at T+1, plus two at T+2, and the back end's own
+       update at T-1. Stream, FTQ checkers and watchdog only, because an ignored update changes
+       nothing at the ports
+   * - Flush and a commit update
+     - ``random_*``, every test with flushes
+     - Stream
+   * - Redirect with ``cache_flush`` and a micro-op cache fill
+     - ``ucache_flush_during_fill``, ``redirect_fill_meet``
+     - Stream with rewritten code: no uop from a line built before the flush. Placed: T-1 to T+2
+       of a fill write, and no fill write in the flush's cycle (from ``u_uop_cache.fill_write``)
+   * - Eviction notice and a back-end redirect
+     - ``ucache_evict_during_fill``, ``ucache_random_*``
+     - Stream; the notice and the redirect are 0 to 30 cycles apart, and one cycle is not required
+   * - Back-end redirect and a safe-state entry or exit
+     - ``meet_redirect_entry``, ``safe_r3_redirect``, ``meet_redirect_exit``,
+       ``redirect_entry_meet``
+     - Placed: the request 3 cycles before to 20 after a mispredict, the exit one cycle before to
+       one after, and a flush at T-1 to T+2 of the entry's restart. The first iTLB request after
+       the redirect at the target's window
+   * - Back-end redirect and a BIST slice start or forced operation
+     - ``bist_slice_redirect``, ``meet_forced_redirect``
+     - Placed: flushes 3 cycles before to 3 after a slice start, and in the cycle of a forced
+       operation. Stream, BIST status and the first iTLB request
+   * - One window in flight in safe state
+     - The tests of section Safety controller and register tests
+     - Port, every cycle in safe state, in these tests only (port observer of ``kh_safety_tests``)
+   * - Safe-state entry within 64 cycles
+     - ``safe_pin``, ``safe_request``, ``safe_r3_redirect``, ``safe_r10_full``,
+       ``safe_ftq_all_entries``, ``meet_redirect_entry``, ``redirect_entry_meet``
+     - Placed: the request or pin to the first safe-state iTLB request
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each new check was shown to fail on a copy of the testbench with one deliberate test bug, run with
+``make run-test`` in a copy of the work tree outside it. None of these bugs is in the product. The
+first two copies present the design with a fault that the planned change of the squash timing
+could bring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Bug in the copy
+     - Test
+     - First failure printed
+   * - The port monitor sees the rename lanes of a redirect's cycle again in the next cycle, as a
+       design whose delivery queue is squashed one cycle late would show them
+     - ``redirect_rename_meet``
+     - ``cycle 273: rename lanes 011111 valid in the cycle after the back-end redirect of cycle
+       272``
+   * - The monitor keeps the first target of a run of redirects, as a design in which the first of
+       two redirects decides the restart PC would fetch
+     - ``redirect_chains``
+     - ``cycle 98: first lane presented after the back-end redirect of cycle 78 is at 0080000460,
+       expected the target 0080000002``
+   * - The monitor takes every back-end redirect as one with a target fault
+     - ``redirect_offsets``
+     - ``cycle 47: iTLB request for 0080000060 after the target-fault redirect to 008000006a in
+       cycle 41``
+   * - The monitor takes the first translation requested after a redirect as outstanding at it
+     - ``redirect_response_meet``
+     - ``cycle 59: L1I request for 0080000440 with ID 18, whose translation was outstanding at a
+       back-end redirect``
+   * - The placement waits one cycle too long before it asks for the flush
+     - ``redirect_decoder_meet``
+     - ``requirement not met: 3 flushes placed at offset -1 from an event (0)``
+   * - The fill check looks at the cycle before the flush instead of its own
+     - ``redirect_fill_meet``
+     - ``event in cycle 181, flush at T+1: the micro-op cache wrote a line in the cycle of the
+       redirect with cache_flush``
+   * - The scoreboard takes the lanes that rename takes in a redirect's cycle
+     - ``redirect_rename_meet``
+     - ``cycle 29 lane 0: first uop after the redirect to 008000044a is at 008000002c (old-path or
+       stray uop)``, at the first natural redirect, before the placed ones
+   * - The back end leaves out the planned commit updates
+     - ``redirect_commit_meet``
+     - ``requirement not met: 20 mispredicts with a commit update at offset 0 (0)``
+
+No copy was made for ``redirect_entry_meet``, which shares the placement of
+``redirect_decoder_meet``. The FTQ's handling of an ignored commit update is judged only by the
+bound checkers, which were not given a planted fault. A design that took the update at T+1 as a
+commit would move its commit pointer past its enqueue pointer, which ``ftq_pointers_never_cross``
+asserts against.
 
 Cover points
 ------------
@@ -1979,9 +2220,9 @@ Verilator runs (``doc/verification.rst``, section Coverage). A cover point that 
 What the testbench does not check
 ---------------------------------
 
-- After a redirect with a target fault, every test refuses requests for the target's own window,
-  and only ``target_fault_stop`` refuses every new iTLB request up to the next redirect. L1I
-  requests after such a redirect are not checked.
+- The rules of the port monitor around a redirect see the ports only. A design that keeps an
+  old-path uop inside and drops it before it reaches a lane, or uses an old L1I response for a
+  line that it never delivers, passes them.
 - Between a directed eviction notice and the back end's next redirect, the old uop of a rewritten
   instruction is accepted whichever path delivers it, so a stale micro-op cache hit in that interval
   passes. It is caught only if the stale line still hits after the redirect.
