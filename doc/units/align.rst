@@ -47,7 +47,7 @@ Ports
    * - ``align_decode_valid``
      - out
      - 4
-     - Valid lanes, contiguous from lane 0
+     - Valid lanes, contiguous from lane 0, straight from the output register
    * - ``align_decode_inst``
      - out
      - 4 x ``align_inst_t``
@@ -210,9 +210,12 @@ A block whose last instruction straddles is closed when the held half is joined 
 Squash and reset
 ----------------
 
-In a cycle with ``ftq_squash.valid`` the aligner pops nothing, shows no valid lane, and at the clock
-edge clears the held half, the window position and the output register. The fetch unit drops the
-head window on the same squash. While ``rst_n`` is low no lane is valid.
+In a cycle with ``ftq_squash.valid`` the aligner pops nothing and at the clock edge clears the held
+half, the window position and the output register. The fetch unit drops the head window on the same
+squash. The lanes of the output register stay on ``align_decode_valid`` in the squash cycle, because
+the squash does not gate the port. Decode drops them at its capture, so no lane of the old path
+enters decode, and the aligner counts none of them as taken. While ``rst_n`` is low no lane is
+valid.
 
 Checker
 -------
@@ -232,7 +235,8 @@ Checker
      - A pop only with a presented window and never in a squash cycle, the window held until it
        is popped, ``end_halfword`` in 1 to 16, a continuing window starting at halfword 0
    * - Decode handshake
-     - Lanes contiguous from lane 0, none in a squash cycle, held until taken
+     - Lanes contiguous from lane 0, none in the cycle after a squash, held until taken, and none
+       counted as taken in a squash cycle
    * - Lane contents
      - PC steps by the instruction length between lanes of one block, ``compressed`` matching the
        length bits, ``fault_pc`` inside the instruction, ``segment_last`` equal to

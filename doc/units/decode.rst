@@ -33,7 +33,8 @@ Ports
    * - ``ftq_squash``
      - in
      - ``squash_t``
-     - Only ``valid`` is used. It empties the output register at the clock edge
+     - Only ``valid`` is used. It empties the output register at the clock edge and drops the
+       aligner's lanes of the same cycle
    * - ``align_decode_valid``
      - in
      - 4
@@ -65,6 +66,8 @@ Pipeline
 The decode and the address adders share one stage. The output register holds the group until
 delivery takes it, so ``decode_align_ready`` is high whenever the register is empty or
 ``deliver_decode_ready`` is high. With delivery always ready, the unit takes a group every cycle.
+The empty state is kept in a flop of its own (``group_empty_d1``), so ``deliver_decode_ready``
+reaches ``decode_align_ready`` through a single OR gate.
 
 .. list-table::
    :header-rows: 1
@@ -76,13 +79,18 @@ delivery takes it, so ``decode_align_ready`` is high whenever the register is em
    * - ``group_valid_d1``
      - 0
      - Valid lanes of the held group, cleared by a squash
+   * - ``group_empty_d1``
+     - 1
+     - No lane of the held group is valid, set by a squash
    * - ``group_uop_d1``
      - none
      - The held ``decode_uop_t`` of each lane, loaded only for valid lanes
 
 A squash clears the valid lanes at the clock edge and the group presented by the aligner in that
-cycle is dropped. The held group stays on ``decode_deliver_valid`` during the squash cycle, and
-delivery drops it there. While ``rst_n`` is low no lane is valid.
+cycle is dropped. The aligner does not gate its lanes with the squash, so this capture is what keeps
+the old path out of decode. The payload register may still load those lanes, but their valid bits
+stay clear. The held group stays on ``decode_deliver_valid`` during the squash cycle, and delivery
+drops it there. While ``rst_n`` is low no lane is valid.
 
 Lane processing
 ---------------
@@ -237,8 +245,9 @@ Checker
 - the output lanes are contiguous from lane 0
 - a held group keeps its lanes and contents until delivery takes it, unless a squash drops it
 - ``decode_align_ready`` is high whenever the output register is empty or being emptied
-- a group taken from the aligner appears in the next cycle with the same lanes, PCs, FTQ indices,
-  ``last_in_block`` flags and segment flags, and nothing appears otherwise
+- a group taken from the aligner (valid lanes and ``decode_align_ready`` outside a squash cycle)
+  appears in the next cycle with the same lanes, PCs, FTQ indices, ``last_in_block`` flags and
+  segment flags, and nothing appears otherwise
 - a squash leaves no lane valid in the next cycle
 - a trap uop has ``op`` = ``OP_TRAP``, a nonzero cause, no prediction and a zero ``next_pc``, and an
   ``OP_TRAP`` uop has ``trap`` set

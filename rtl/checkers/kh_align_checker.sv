@@ -40,8 +40,9 @@ module kh_align_checker
   logic transfer;
   logic pop;
 
+  // Lanes shown in a squash cycle are dropped by decode and never count as taken
   assign squash   = ftq_squash.valid;
-  assign transfer = (|align_decode_valid) && decode_align_ready;
+  assign transfer = (|align_decode_valid) && decode_align_ready && !squash;
   assign pop      = fetch_align_valid && align_fetch_ready;
 
   // Reset and unknowns
@@ -86,8 +87,8 @@ module kh_align_checker
   lanes_contiguous :
   assert property (((align_decode_valid + 1'b1) & align_decode_valid) == '0);
 
-  nothing_in_squash :
-  assert property (squash |-> align_decode_valid == '0);
+  nothing_after_squash :
+  assert property (squash |=> align_decode_valid == '0);
 
   lanes_held_until_ready :
   assert property ((|align_decode_valid) && !decode_align_ready && !squash |=> squash || ($stable(

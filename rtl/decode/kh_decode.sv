@@ -270,19 +270,27 @@ module kh_decode
 
   // Output register
   logic        [DECODE_WIDTH-1:0] group_valid_d1;
+  logic                           group_empty_d1;
   decode_uop_t [DECODE_WIDTH-1:0] group_uop_d1;
   logic        [DECODE_WIDTH-1:0] lane_load_d0;
 
-  assign decode_align_ready = !(|group_valid_d1) || deliver_decode_ready;
+  // Pass the ready from delivery through one gate
+  // The empty flag is a register of its own, so that no OR over the valid lanes sits on the path.
+  assign decode_align_ready = group_empty_d1 || deliver_decode_ready;
   assign lane_load_d0 = align_decode_valid & {DECODE_WIDTH{decode_align_ready}};
 
+  // Take the group, or drop it in a squash cycle
+  // The aligner's lanes are not gated by the squash, so this capture is what keeps the old path out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_valid_d1 <= '0;
+      group_empty_d1 <= 1'b1;
     end else if (ftq_squash.valid) begin
       group_valid_d1 <= '0;
+      group_empty_d1 <= 1'b1;
     end else if (decode_align_ready) begin
       group_valid_d1 <= align_decode_valid;
+      group_empty_d1 <= align_decode_valid == '0;
     end
   end
 

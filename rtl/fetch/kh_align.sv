@@ -573,8 +573,9 @@ module kh_align
     end
   end
 
-  // Nothing of the old path leaves in a squash cycle
-  assign align_decode_valid = lane_valid_a1 & {DECODE_WIDTH{~squash_a0}};
+  // Drive the lanes from the output register
+  // Decode drops the lanes of a squash cycle at its capture, which keeps the squash off this port.
+  assign align_decode_valid = lane_valid_a1;
   assign align_decode_inst  = lane_inst_a1;
 
 endmodule
