@@ -139,9 +139,6 @@ module kh_ifu
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_cache_count;
 
-  // Safe-state request pin
-  logic                                                sync_safety_safe_request;
-
   // Safety controller
   array_maint_t             [              ARRAYS-1:0] safety_array_maint;
   array_report_t            [              ARRAYS-1:0] array_safety_report;
@@ -389,17 +386,6 @@ module kh_ifu
       .rename_ifu_ready                 (rename_ifu_ready)
   );
 
-  // Synchronize the safe-state pin
-  kh_sync #(
-      .STAGES     (2),
-      .RESET_VALUE(1'b0)
-  ) u_safe_request_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .async_in(sm_ifu_safe_request_async),
-      .sync_out(sync_safety_safe_request)
-  );
-
   // Safety controller and register block
   kh_safety u_safety (
       .clk                      (clk),
@@ -414,7 +400,7 @@ module kh_ifu
       .ifu_apb_prdata           (ifu_apb_prdata),
       .ifu_apb_pready           (ifu_apb_pready),
       .ifu_apb_pslverr          (ifu_apb_pslverr),
-      .sync_safety_safe_request (sync_safety_safe_request),
+      .sm_ifu_safe_request_async(sm_ifu_safe_request_async),
       .ifu_sm_fault_valid       (ifu_sm_fault_valid),
       .sm_ifu_fault_ready       (sm_ifu_fault_ready),
       .ifu_sm_fault             (ifu_sm_fault),

@@ -8,10 +8,11 @@ queues (a ``kh_safety_scrub`` for each RAM array of the prediction pipeline), th
 and the safe-state sequence, and sends fault events to the safety manager. ``kh_bist`` runs the init
 sweep after reset and the BIST slices, whose March C- operations ``kh_bist_march`` steps.
 ``kh_regs`` is the APB register block (``doc/registers.rst``). ``kh_ifu`` instantiates
-``kh_safety``, which instantiates ``kh_bist`` and ``kh_regs``. ``kh_ifu`` also passes the safe-state
-pin through a two-flop synchronizer (``kh_sync``, reset to 0). The modules are in ``rtl/safety/`` and
-``rtl/regs/``, and the types in ``rtl/pkg/kh_safety_pkg.sv`` (package ``kh_safety_pkg``,
-compiled after ``kh_bpu_pkg``).
+``kh_safety``, which instantiates ``kh_bist`` and ``kh_regs``. ``kh_safety`` takes the safe-state pin
+``sm_ifu_safe_request_async`` as it comes from the safety manager and passes it through a two-flop
+synchronizer (``u_safe_request_sync``, a ``kh_sync`` reset to 0). The modules are in
+``rtl/safety/`` and ``rtl/regs/``, and the types in ``rtl/pkg/kh_safety_pkg.sv`` (package
+``kh_safety_pkg``, compiled after ``kh_bpu_pkg``).
 
 ``kh_regs`` holds every register field, the counters, the sticky bits, the records and the retirement
 mask among them. ``kh_safety`` sends it the increments, the bits to set and the records of each cycle
@@ -703,7 +704,11 @@ lost.
 
 ``safety_bpu_enable`` is high out of safe state once ``STATUS.INIT_DONE`` and
 ``CONTROL.PREDICT_ENABLE`` are set, and ``safety_ucache_enable`` out of safe state while
-``CONTROL.UCACHE_ENABLE`` is set. Both are ANDs of flops.
+``CONTROL.UCACHE_ENABLE`` is set. ``safety_ucache_enable`` is an AND of flops.
+``safety_bpu_enable`` leaves the unit from a flop of its own, which is loaded in every cycle with the
+values that the three terms take at the clock edge, so it shows the same value as their AND in
+every cycle. ``kh_bist`` gives the next value of its flag as ``bist_safety_init_done_next``, and
+``kh_regs`` gives that of the field as ``predict_enable_next`` of ``regs_control_t``.
 
 Fault reporting
 ---------------
@@ -827,8 +832,9 @@ back-end flush uses.
 Top level
 ~~~~~~~~~
 
-``kh_ifu`` instantiates ``kh_safety`` with the APB port, the safety-manager port and the synchronized
-pin, and connects the array vectors (entries 0 to 8 to ``kh_bpu``, 9 and 10 to ``kh_uop_cache``).
+``kh_ifu`` instantiates ``kh_safety`` with the APB port and the safety-manager port, the asynchronous
+safe-state pin among them, and connects the array vectors (entries 0 to 8 to ``kh_bpu``, 9 and 10 to
+``kh_uop_cache``).
 
 Tests
 -----

@@ -190,7 +190,7 @@ module kh_review_tests
 
       if (tb.dut.ftq_bpu_ready === 1'b0) ftq_full_cycle = cycle;
 
-      sync_pin = tb.dut.u_safety.sync_safety_safe_request === 1'b1;
+      sync_pin = tb.dut.u_safety.pin_request === 1'b1;
       if (sync_pin && !last_sync_pin) sync_pin_rise_cycle = cycle;
       last_sync_pin = sync_pin;
     end

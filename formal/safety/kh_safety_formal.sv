@@ -18,7 +18,7 @@ module kh_safety_formal
     input logic [APB_DATA_WIDTH/8-1:0] apb_ifu_pstrb,
     input logic [                 2:0] apb_ifu_pprot,
 
-    input logic                               sync_safety_safe_request,
+    input logic                               sm_ifu_safe_request_async,
     input logic                               sm_ifu_fault_ready,
     input array_report_t [ARRAYS-1:0]         array_safety_report,
     input resume_point_t                      deliver_safety_resume,
@@ -55,7 +55,7 @@ module kh_safety_formal
       .ifu_apb_prdata           (ifu_apb_prdata),
       .ifu_apb_pready           (ifu_apb_pready),
       .ifu_apb_pslverr          (ifu_apb_pslverr),
-      .sync_safety_safe_request (sync_safety_safe_request),
+      .sm_ifu_safe_request_async(sm_ifu_safe_request_async),
       .ifu_sm_fault_valid       (ifu_sm_fault_valid),
       .sm_ifu_fault_ready       (sm_ifu_fault_ready),
       .ifu_sm_fault             (ifu_sm_fault),

@@ -20,7 +20,9 @@ module kh_safety_checker
     input logic                       safety_ucache_flush_valid,
     input logic                       safety_safe_state,
     input logic                       safety_ftq_restart_valid,
-    input logic                       sync_safety_safe_request,
+    input logic                       pin_request,
+    input logic                       bist_init_done,
+    input logic                       predict_enable,
 
     // Internal state
     input array_maint_t  [ARRAYS-1:0] bist_maint,
@@ -67,13 +69,17 @@ module kh_safety_checker
   modes_off_in_safe_state :
   assert property (safety_safe_state |-> !safety_bpu_enable && !safety_ucache_enable);
 
+  // The prediction enable, a flop of its own, shows the AND of its terms in every cycle
+  bpu_enable_of_terms :
+  assert property (safety_bpu_enable == (!safety_safe_state && bist_init_done && predict_enable));
+
   // Entry only for a cause, exit only after a clean pass and a re-enable with the pin low
   entry_has_cause :
   assert property ($rose(safety_safe_state) |-> $past(cause_any));
 
   exit_allowed :
   assert property ($fell(safety_safe_state) |->
-                   $past(clean_pass_q && reenable_q && !sync_safety_safe_request));
+                   $past(clean_pass_q && reenable_q && !pin_request));
 
   // Restart, new pass and flush come only with a change of mode
   restart_at_change :

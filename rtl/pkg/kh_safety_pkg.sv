@@ -221,9 +221,11 @@ package kh_safety_pkg;
   localparam logic [APB_DATA_WIDTH-1:0] REG_ID_VALUE = 32'h4B48_0100;
 
   // Register values seen by the controller. The fields safe_request, reenable and error_clear
-  // are the strobes of a write in its access phase.
+  // are the strobes of a write in its access phase, and predict_enable_next is the value that
+  // predict_enable takes at the next clock edge.
   typedef struct packed {
     logic                                        predict_enable;
+    logic                                        predict_enable_next;
     logic                                        ucache_enable;
     severity_mask_t                              event_enable;
     severity_mask_t                              pending_enable;

@@ -461,26 +461,27 @@ module kh_regs
 
   // Show the values to the controller
   always_comb begin
-    regs_safety_control                    = '0;
-    regs_safety_control.predict_enable     = predict_enable_q;
-    regs_safety_control.ucache_enable      = ucache_enable_q;
-    regs_safety_control.event_enable       = event_enable_q;
-    regs_safety_control.pending_enable     = pending_enable_q;
-    regs_safety_control.safe_request       = write_safe_control && write_data[0];
-    regs_safety_control.reenable           = write_safe_control && write_data[1];
-    regs_safety_control.slice_interval     = slice_interval_q;
-    regs_safety_control.bist_enable        = bist_enable_q;
-    regs_safety_control.error_status       = error_status_q;
-    regs_safety_control.error_clear        = error_clear;
-    regs_safety_control.corrected_count    = corrected_count_q;
-    regs_safety_control.detected_count     = detected_count_q;
-    regs_safety_control.corrected_limit    = corrected_limit_q;
-    regs_safety_control.detected_limit     = detected_limit_q;
-    regs_safety_control.way_count          = way_count_q;
-    regs_safety_control.way_limit          = way_limit_q;
-    regs_safety_control.retired_ways       = retire_q;
-    regs_safety_control.retire_limit       = retire_limit_q;
-    regs_safety_control.last_uncorrectable = uncorrectable_q;
+    regs_safety_control                     = '0;
+    regs_safety_control.predict_enable      = predict_enable_q;
+    regs_safety_control.predict_enable_next = write_control ? write_data[0] : predict_enable_q;
+    regs_safety_control.ucache_enable       = ucache_enable_q;
+    regs_safety_control.event_enable        = event_enable_q;
+    regs_safety_control.pending_enable      = pending_enable_q;
+    regs_safety_control.safe_request        = write_safe_control && write_data[0];
+    regs_safety_control.reenable            = write_safe_control && write_data[1];
+    regs_safety_control.slice_interval      = slice_interval_q;
+    regs_safety_control.bist_enable         = bist_enable_q;
+    regs_safety_control.error_status        = error_status_q;
+    regs_safety_control.error_clear         = error_clear;
+    regs_safety_control.corrected_count     = corrected_count_q;
+    regs_safety_control.detected_count      = detected_count_q;
+    regs_safety_control.corrected_limit     = corrected_limit_q;
+    regs_safety_control.detected_limit      = detected_limit_q;
+    regs_safety_control.way_count           = way_count_q;
+    regs_safety_control.way_limit           = way_limit_q;
+    regs_safety_control.retired_ways        = retire_q;
+    regs_safety_control.retire_limit        = retire_limit_q;
+    regs_safety_control.last_uncorrectable  = uncorrectable_q;
   end
 
   // PPROT is ignored, and PSTRB matters only on a write

@@ -28,6 +28,7 @@ module kh_bist
     // State
     output logic bist_safety_hold_p0,
     output logic bist_safety_init_done,
+    output logic bist_safety_init_done_next,
     output logic bist_safety_running,
 
     // Outcomes of runs
@@ -592,6 +593,7 @@ module kh_bist
   assign bist_safety_slice.slice     = run_slice_q.slice;
   assign bist_safety_hold_p0         = run_offer && forced;
   assign bist_safety_init_done       = init_done_q;
+  assign bist_safety_init_done_next  = init_done_q || sweep_end;
   assign bist_safety_running         = run_offline;
   assign bist_safety_transient_valid = transient_valid_q;
   assign bist_safety_transient_array = transient_array_q;

@@ -19,8 +19,8 @@ module kh_safety
     output logic                        ifu_apb_pready,
     output logic                        ifu_apb_pslverr,
 
-    // Safety manager
-    input  logic         sync_safety_safe_request,
+    // Safety manager, the safe-state pin asynchronous
+    input  logic         sm_ifu_safe_request_async,
     output logic         ifu_sm_fault_valid,
     input  logic         sm_ifu_fault_ready,
     output fault_event_t ifu_sm_fault,
@@ -88,6 +88,19 @@ module kh_safety
     return bits;
   endfunction
 
+  // Synchronize the safe-state pin
+  logic pin_request;
+
+  kh_sync #(
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_safe_request_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(sm_ifu_safe_request_async),
+      .sync_out(pin_request)
+  );
+
   // Register block and BIST
   regs_control_t control;
   regs_status_t  status;
@@ -121,6 +134,7 @@ module kh_safety
   maint_offline_t                         bist_slice;
   logic                                   bist_hold_p0;
   logic                                   bist_init_done;
+  logic                                   bist_init_done_next;
   logic                                   bist_running;
   logic                                   bist_transient_valid;
   array_id_e                              bist_transient_array;
@@ -152,6 +166,7 @@ module kh_safety
       .safety_bist_slice_clear    (bist_slice_clear),
       .bist_safety_hold_p0        (bist_hold_p0),
       .bist_safety_init_done      (bist_init_done),
+      .bist_safety_init_done_next (bist_init_done_next),
       .bist_safety_running        (bist_running),
       .bist_safety_transient_valid(bist_transient_valid),
       .bist_safety_transient_array(bist_transient_array),
@@ -390,7 +405,7 @@ module kh_safety
   assign cause_bist    = bist_fault_valid && !bist_fault_retire;
   assign cause_retire  = |retire_refuse;
   assign cause_limit   = corrected_limit_hit || detected_limit_hit;
-  assign cause_pin     = sync_safety_safe_request && !pin_q;
+  assign cause_pin     = pin_request && !pin_q;
   assign cause_request = control.safe_request;
   assign cause_any     = cause_bist || cause_retire || cause_limit || cause_pin || cause_request;
 
@@ -419,8 +434,23 @@ module kh_safety
   logic          reenable_q;
 
   assign entry_start = cause_any && !safe_q;
-  assign exit_start = safe_q && clean_pass_q && reenable_q && !sync_safety_safe_request &&
-      !cause_any;
+  assign exit_start = safe_q && clean_pass_q && reenable_q && !pin_request && !cause_any;
+
+  // Load the prediction enable with the value of the next cycle
+  // The enable leaves the unit straight from this flop, because the AND of its terms after
+  // init_done_q missed the output share.
+  logic safe_next;
+  logic bpu_enable_q;
+
+  assign safe_next = entry_start || (safe_q && !exit_start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bpu_enable_q <= 1'b0;
+    end else begin
+      bpu_enable_q <= !safe_next && bist_init_done_next && control.predict_enable_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,7 +464,7 @@ module kh_safety
       clean_pass_q   <= 1'b0;
       reenable_q     <= 1'b0;
     end else begin
-      pin_q      <= sync_safety_safe_request;
+      pin_q      <= pin_request;
       restart_q  <= (entry_start || exit_start) && !deliver_safety_resume.halted;
       flush_q    <= exit_start;
       new_pass_q <= entry_start;
@@ -470,7 +500,7 @@ module kh_safety
   assign ifu_sm_safe_state         = safe_q;
   assign safety_ftq_restart_valid  = restart_q;
   assign safety_ucache_flush_valid = flush_q;
-  assign safety_bpu_enable         = !safe_q && bist_init_done && control.predict_enable;
+  assign safety_bpu_enable         = bpu_enable_q;
   assign safety_ucache_enable      = !safe_q && control.ucache_enable;
   assign safety_retired_ways       = control.retired_ways;
 
@@ -572,7 +602,7 @@ module kh_safety
     status.safe_state           = safe_q;
     status.bist_running         = bist_running;
     status.fault_pending        = pending_q;
-    status.pin                  = sync_safety_safe_request;
+    status.pin                  = pin_request;
     status.event_queued         = fault_valid_q || |event_q;
     status.clean_pass           = clean_pass_q;
     status.reenable_latched     = reenable_q;
@@ -595,8 +625,9 @@ module kh_safety
     status.late_record          = bist_late_valid;
   end
 
+  // The enable flop reads PREDICT_ENABLE of the next cycle and not its stored value
   logic unused_inputs;
   assign unused_inputs = ^{deliver_safety_resume.entry_valid, deliver_safety_resume.entry,
-                           deliver_safety_resume.pc};
+                           deliver_safety_resume.pc, control.predict_enable};
 
 endmodule

@@ -265,6 +265,8 @@ module tb;
     taken = model_ready && in.psel && in.penable && in.pwrite && !model_refused(in);
     control = '0;
     control.predict_enable = get("CONTROL", "PREDICT_ENABLE");
+    control.predict_enable_next = taken && in.paddr == offset_of("CONTROL") ? in.pwdata[0]
+                                                                           : control.predict_enable;
     control.ucache_enable = get("CONTROL", "UCACHE_ENABLE");
     control.event_enable = get("CONTROL", "EVENT_ENABLE");
     control.pending_enable = get("CONTROL", "PENDING_ENABLE");

@@ -1,7 +1,8 @@
 // Stand-in for kh_bist in the safety unit testbench
 //
 // The ports are those of the contract. Every output comes from a variable that the testbench
-// writes through the hierarchy, so the testbench plays the BIST scheduler.
+// writes through the hierarchy, so the testbench plays the BIST scheduler. The testbench writes the
+// init flag of the next cycle, because the contract shows that value a cycle ahead.
 
 /* verilator lint_off DECLFILENAME */
 module kh_bist
@@ -28,6 +29,7 @@ module kh_bist
 
     output logic         bist_safety_hold_p0,
     output logic         bist_safety_init_done,
+    output logic         bist_safety_init_done_next,
     output logic         bist_safety_running,
     output logic         bist_safety_transient_valid,
     output array_id_e    bist_safety_transient_array,
@@ -76,7 +78,7 @@ module kh_bist
   assign bist_safety_slice_array     = drive.slice_array;
   assign bist_safety_slice           = drive.slice;
   assign bist_safety_hold_p0         = drive.hold_p0;
-  assign bist_safety_init_done       = drive.init_done;
+  assign bist_safety_init_done_next  = drive.init_done;
   assign bist_safety_running         = drive.running;
   assign bist_safety_transient_valid = drive.transient_valid;
   assign bist_safety_transient_array = drive.transient_array;
@@ -90,8 +92,21 @@ module kh_bist
   assign bist_safety_slice_index     = drive.slice_index;
   assign bist_safety_rerun           = drive.rerun;
 
+  // Show the init flag a cycle after the testbench wrote it
+  logic init_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= drive.init_done;
+    end
+  end
+
+  assign bist_safety_init_done = init_done_q;
+
   logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, safety_bist_enable, safety_bist_safe_state,
+  assign unused_inputs = ^{safety_bist_enable, safety_bist_safe_state,
                            safety_bist_new_pass, safety_bist_interval, safety_bist_retired_ways,
                            safety_bist_report, safety_bist_slice_clear,
                            safety_bist_retire_refused};

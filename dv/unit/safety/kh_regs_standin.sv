@@ -151,27 +151,28 @@ module kh_regs
 
   // Values seen by the controller
   always_comb begin
-    regs_safety_control                    = '0;
-    regs_safety_control.predict_enable     = predict_enable_q;
-    regs_safety_control.ucache_enable      = ucache_enable_q;
-    regs_safety_control.event_enable       = event_enable_q;
-    regs_safety_control.pending_enable     = pending_enable_q;
-    regs_safety_control.safe_request       = written(REG_SAFE_CONTROL) && wdata[0];
-    regs_safety_control.reenable           = written(REG_SAFE_CONTROL) && wdata[1];
-    regs_safety_control.slice_interval     = interval_q;
-    regs_safety_control.bist_enable        = bist_enable_q;
-    regs_safety_control.error_status       = error_status_q;
-    regs_safety_control.error_clear[31:0]  = written(REG_ERROR_STATUS_0) ? wdata : '0;
-    regs_safety_control.error_clear[63:32] = written(REG_ERROR_STATUS_1) ? wdata : '0;
-    regs_safety_control.corrected_count    = corrected_q;
-    regs_safety_control.detected_count     = detected_q;
-    regs_safety_control.corrected_limit    = corrected_limit_q;
-    regs_safety_control.detected_limit     = detected_limit_q;
-    regs_safety_control.way_count          = way_count_q;
-    regs_safety_control.way_limit          = way_limit_q;
-    regs_safety_control.retired_ways       = retired_q;
-    regs_safety_control.retire_limit       = retire_limit_q;
-    regs_safety_control.last_uncorrectable = record_q;
+    regs_safety_control                     = '0;
+    regs_safety_control.predict_enable      = predict_enable_q;
+    regs_safety_control.predict_enable_next = written(REG_CONTROL) ? wdata[0] : predict_enable_q;
+    regs_safety_control.ucache_enable       = ucache_enable_q;
+    regs_safety_control.event_enable        = event_enable_q;
+    regs_safety_control.pending_enable      = pending_enable_q;
+    regs_safety_control.safe_request        = written(REG_SAFE_CONTROL) && wdata[0];
+    regs_safety_control.reenable            = written(REG_SAFE_CONTROL) && wdata[1];
+    regs_safety_control.slice_interval      = interval_q;
+    regs_safety_control.bist_enable         = bist_enable_q;
+    regs_safety_control.error_status        = error_status_q;
+    regs_safety_control.error_clear[31:0]   = written(REG_ERROR_STATUS_0) ? wdata : '0;
+    regs_safety_control.error_clear[63:32]  = written(REG_ERROR_STATUS_1) ? wdata : '0;
+    regs_safety_control.corrected_count     = corrected_q;
+    regs_safety_control.detected_count      = detected_q;
+    regs_safety_control.corrected_limit     = corrected_limit_q;
+    regs_safety_control.detected_limit      = detected_limit_q;
+    regs_safety_control.way_count           = way_count_q;
+    regs_safety_control.way_limit           = way_limit_q;
+    regs_safety_control.retired_ways        = retired_q;
+    regs_safety_control.retire_limit        = retire_limit_q;
+    regs_safety_control.last_uncorrectable  = record_q;
   end
 
   // Writes, and the hardware updates of the same cycle

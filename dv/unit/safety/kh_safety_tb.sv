@@ -4,7 +4,8 @@
 // of doc/registers.rst). A reference model written from doc/units/safety.rst and doc/registers.rst
 // predicts every output of kh_safety, the requests and gated reports seen by kh_bist and the APB
 // read data in every cycle. Random traffic runs beside directed phases for the scrub queues,
-// events, sticky bits, retirement, every safe-state cause and the exit.
+// events, sticky bits, retirement, every safe-state cause and the exit. The safe-state pin is
+// driven on the asynchronous input, and the model sees it two cycles later, after the synchronizer.
 
 module tb;
   import kh_pkg::*;
@@ -39,7 +40,9 @@ module tb;
   logic [APB_DATA_WIDTH-1:0] apb_prdata;
   logic apb_pready;
   logic apb_pslverr;
+  logic pin_async;
   logic pin;
+  logic [1:0] pin_stages;
   logic fault_valid;
   logic fault_ready;
   fault_event_t fault;
@@ -71,7 +74,7 @@ module tb;
       .ifu_apb_prdata           (apb_prdata),
       .ifu_apb_pready           (apb_pready),
       .ifu_apb_pslverr          (apb_pslverr),
-      .sync_safety_safe_request (pin),
+      .sm_ifu_safe_request_async(pin_async),
       .ifu_sm_fault_valid       (fault_valid),
       .sm_ifu_fault_ready       (fault_ready),
       .ifu_sm_fault             (fault),
@@ -301,7 +304,7 @@ module tb;
       12'h004: value = {16'b0, r_pending_enable, r_event_enable, 6'b0, r_ucache, r_predict};
       12'h008: begin
         value = {26'b0, m_fault_valid || m_event != '0, pin, m_pending,
-                 u_dut.u_bist.drive.running, m_safe, u_dut.u_bist.drive.init_done};
+                 u_dut.u_bist.drive.running, m_safe, u_dut.u_bist.bist_safety_init_done};
         read_only = 1'b1;
       end
       12'h00C: value = {30'b0, m_reenable, 1'b0};
@@ -473,7 +476,7 @@ module tb;
     expect_value("safety_bist_new_pass", u_dut.u_bist.safety_bist_new_pass, m_new_pass);
     expect_value("safety_bist_safe_state", u_dut.u_bist.safety_bist_safe_state, m_safe);
     expect_value("safety_bpu_enable", bpu_enable,
-                 !m_safe && u_dut.u_bist.drive.init_done && r_predict);
+                 !m_safe && u_dut.u_bist.bist_safety_init_done && r_predict);
     expect_value("safety_ucache_enable", ucache_enable, !m_safe && r_ucache);
     expect_value("safety_retired_ways", retired_ways, r_retired);
     expect_value("safety_bist_retired_ways", u_dut.u_bist.safety_bist_retired_ways, r_retired);
@@ -929,6 +932,7 @@ module tb;
   logic [7:0]   armed_setup_detected;
   bit           armed_after_pass_start;
   bit           armed_access_pin;
+  bit           armed_pin_raised;
   bit           armed_access_fault;
   bist_fault_t  armed_access_fault_value;
   bit           armed_access_transient;
@@ -992,6 +996,16 @@ module tb;
     return e;
   endfunction
 
+  // Raise an armed pin a cycle before the setup phase, which holds the transaction back for that
+  // cycle, so that the pin leaves the synchronizer in the access phase
+  function automatic bit raise_armed_pin();
+    /*verilator no_inline_task*/
+    if (!armed_access_pin || armed_pin_raised) return 1'b0;
+    pin_level = 1'b1;
+    armed_pin_raised = 1'b1;
+    return 1'b1;
+  endfunction
+
   // Drive the inputs of one cycle at the falling edge
   function automatic void drive_cycle();
     /*verilator no_inline_task*/
@@ -1011,7 +1025,7 @@ module tb;
     case (apb_phase)
       0: begin
         if (apb_queue.size() == 0) random_apb();
-        if (apb_queue.size() > 0) begin
+        if (apb_queue.size() > 0 && !raise_armed_pin()) begin
           apb_now = apb_queue.pop_front();
           apb_phase = 1;
         end
@@ -1023,7 +1037,7 @@ module tb;
         if (armed_after_pass_start) dir_pass_start = 1'b1;
         armed_after_pass_start = 1'b0;
         if (apb_queue.size() == 0) random_apb();
-        if (apb_queue.size() > 0) begin
+        if (apb_queue.size() > 0 && !raise_armed_pin()) begin
           apb_now = apb_queue.pop_front();
           apb_phase = 1;
         end
@@ -1044,7 +1058,6 @@ module tb;
       armed_setup_btb = 1'b0;
     end
     if (apb_phase == 2) begin
-      if (armed_access_pin) pin_level = 1'b1;
       if (armed_access_fault) begin
         dir_fault = 1'b1;
         dir_fault_value = armed_access_fault_value;
@@ -1055,6 +1068,7 @@ module tb;
         forced_transient_array = armed_access_transient_array;
       end
       armed_access_pin = 1'b0;
+      armed_pin_raised = 1'b0;
       armed_access_fault = 1'b0;
       armed_access_transient = 1'b0;
     end
@@ -1206,7 +1220,9 @@ module tb;
     resume.halted = dir_halted || chance(halted_rate);
     resume.pc = 40'h80_0000_1000;
     if (chance(pin_rate)) pin_level = !pin_level;
-    pin = pin_level;
+    pin_async = pin_level;
+    pin = pin_stages[1];
+    pin_stages = {pin_stages[0], pin_level};
 
   endfunction
 
@@ -1370,7 +1386,9 @@ module tb;
     apb_paddr = '0;
     apb_pwdata = '0;
     apb_pstrb = '0;
+    pin_async = 1'b0;
     pin = 1'b0;
+    pin_stages = '0;
     pin_level = 1'b0;
     fault_ready = 1'b1;
     resume = '0;
@@ -1863,12 +1881,14 @@ module tb;
     apb_write(REG_SAFE_CONTROL, 32'h2);
     step(5);
     expect_model("still in safe state without a clean pass", m_safe, 1);
-    // A clean pass, then a hard fault voids it and the permission
+    // A clean pass, then a hard fault voids it and the permission. The pin rises two cycles early
+    // so that it leaves the synchronizer in the cycle after the pass end.
     dir_pass_start = 1'b1;
-    step(4);
+    step(3);
+    pin_level = 1'b1;
+    step();
     dir_pass_end = 1'b1;
     step();
-    pin_level = 1'b1;
     step(2);
     expect_model("clean pass", m_clean, 1);
     expect_model("held by the pin", m_safe, 1);
@@ -1888,7 +1908,7 @@ module tb;
     step(3);
     expect_model("held by the pin with permission", m_safe, 1);
     pin_level = 1'b0;
-    step(3);
+    step(5);
     expect_model("left safe state", m_safe, 0);
     expect_model("exits", m_exits_seen, 1);
     // Entry and exit while delivery is halted: the modes change without a restart
@@ -1961,6 +1981,7 @@ module tb;
     armed_setup_btb = 1'b0;
     armed_after_pass_start = 1'b0;
     armed_access_pin = 1'b0;
+    armed_pin_raised = 1'b0;
     armed_access_fault = 1'b0;
     armed_access_transient = 1'b0;
     dir_offline_valid = 1'b0;

@@ -4,6 +4,7 @@ rtl/pkg/kh_bpu_pkg.sv
 rtl/pkg/kh_safety_pkg.sv
 dv/unit/safety/kh_bist_standin.sv
 dv/unit/safety/kh_regs_standin.sv
+rtl/shared/kh_sync.sv
 rtl/safety/kh_safety_scrub.sv
 rtl/safety/kh_safety.sv
 rtl/checkers/kh_safety_checker.sv
