@@ -9,7 +9,7 @@ from pathlib import Path
 
 MODES = ("propagated", "balanced")
 CHECKS = ("setup", "hold")
-GLUE_CHECKS = ("setup", "recovery", "hold", "removal")
+GLUE_CHECKS = ("setup", "hold")
 MODE_TITLES = {"propagated": "as laid out (sign-off)", "balanced": "balanced tree (model)"}
 CROSSING_ROWS = 10
 
@@ -37,7 +37,7 @@ LINE_PATTERNS = {
     "slack": re.compile(rf"^slack (\w+) (setup|hold) {NUMBER}$"),
     "cross": re.compile(rf"^cross (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
     "searched": re.compile(r"^searched (\w+) (setup|hold) (\d+)$"),
-    "glue": re.compile(rf"^glue (\w+) (setup|hold|recovery|removal) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
+    "glue": re.compile(rf"^glue (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
     "insertion": re.compile(rf"^insertion (\w+) {NUMBER} {NUMBER} {NUMBER} (\d+)$"),
     "latency": re.compile(rf"^latency (\w+) {NUMBER}$"),
     "end": re.compile(r"^end$"),
@@ -196,8 +196,6 @@ def main():
         for unit, (mean, least, most, count) in timing["insertion"].items():
             rows.append([corner, unit, f"{mean:.1f}", f"{least:.1f}", f"{most:.1f}", str(count),
                          f"{timing['latency'].get(unit, float('nan')):.1f}"])
-        if "top" in timing["latency"]:
-            rows.append([corner, "top cells", "0.0", "0.0", "0.0", "-", f"{timing['latency']['top']:.1f}"])
     if rows:
         lines.append("Clock insertion at the unit registers and macros, and the latency of the balanced model")
         lines += ["  " + line for line in table(["corner", "unit", "mean", "least", "most", "pins", "latency"],
@@ -237,7 +235,7 @@ def main():
                 start, end, slack, start_pin, end_pin = timing["glue"][(mode, check)]
                 rows.append([corner, mode, check, start, end, f"{slack:.2f}", start_pin, end_pin])
     if rows:
-        lines.append("Worst path through a cell of the top level, data and reset checks apart")
+        lines.append("Worst path through a cell of the top level")
         lines += ["  " + line for line in table(["corner", "clock", "check", "start", "end", "slack", "startpoint",
                                                  "endpoint"], rows)]
         lines.append("")

@@ -114,46 +114,34 @@ proc report_crossings {mode check} {
   puts $data "searched $mode $check $found"
 }
 
-# Worst data check and worst reset check through a cell of the top level. The recovery and removal
-# checks of the synchronizer's reset pins form a path group of their own, and the timer does not
-# sort the groups by slack, so take the least slack of each kind.
+# Worst data check through a cell of the top level. The top level holds no register, so every
+# such path ends at a unit register or a block port.
 proc report_glue {mode check glue_pins} {
-  global data async_pins
+  global data
   set delay [expr {$check eq "setup" ? "max" : "min"}]
-  set reset_check [expr {$check eq "setup" ? "recovery" : "removal"}]
   set paths [find_timing_paths -through $glue_pins -path_delay $delay -group_path_count 10 \
     -endpoint_path_count 1]
-  set worst [dict create]
+  set worst {}
   foreach path $paths {
-    set end [get_full_name [get_property $path endpoint]]
-    set kind [expr {[dict exists $async_pins $end] ? $reset_check : $check}]
     set slack [get_property $path slack]
-    if {![dict exists $worst $kind] || $slack < [lindex [dict get $worst $kind] 0]} {
-      dict set worst $kind [list $slack $path]
+    if {$worst eq {} || $slack < [lindex $worst 0]} {
+      set worst [list $slack $path]
     }
   }
-  foreach kind [list $check $reset_check] {
-    if {![dict exists $worst $kind]} {
-      error "top_timing.tcl: no $kind path through the top-level cells"
-    }
-    lassign [dict get $worst $kind] slack path
-    set start [get_property $path startpoint]
-    set end [get_property $path endpoint]
-    puts $data "glue $mode $kind [pin_unit $start] [pin_unit $end] [format %.2f $slack]\
+  if {$worst eq {}} {
+    error "top_timing.tcl: no $check path through the top-level cells"
+  }
+  lassign $worst slack path
+  set start [get_property $path startpoint]
+  set end [get_property $path endpoint]
+  puts $data "glue $mode $check [pin_unit $start] [pin_unit $end] [format %.2f $slack]\
  [get_full_name $start] [get_full_name $end]"
-  }
-}
-
-# Asynchronous pins of every register
-set async_pins [dict create]
-foreach pin [all_registers -async_pins] {
-  dict set async_pins [get_full_name $pin] 1
 }
 
 # Leaf cells of the top level
 set glue_pins {}
 foreach cell [get_cells *] {
-  if {![string match u_* [get_full_name $cell]] || [string match u_safe_request_sync* [get_full_name $cell]]} {
+  if {![string match u_* [get_full_name $cell]]} {
     lappend glue_pins {*}[get_pins -of_objects $cell]
   }
 }
@@ -205,8 +193,8 @@ foreach unit $laid {
 }
 
 # Model of a balanced top-level tree: each unit clock pin gets the source latency that brings the
-# unit's mean insertion up to the deepest one. The top-level registers and the block ports see the
-# deepest insertion itself, because the ports' delays are taken against the clock at the sinks.
+# unit's mean insertion up to the deepest one. The block ports see the deepest insertion itself,
+# because the ports' delays are taken against the clock at the sinks.
 set deepest [tcl::mathfunc::max {*}[dict values $insertion]]
 set_clock_latency -source $deepest [get_clocks clk]
 foreach unit $laid {
@@ -215,15 +203,6 @@ foreach unit $laid {
   set_clock_latency -source $latency [get_clocks clk_u_$unit]
   puts $data "latency $unit [format %.2f $latency]"
 }
-set glue_clock_pins {}
-foreach pin [all_registers -clock_pins] {
-  if {[pin_unit $pin] eq "top"} {
-    lappend glue_clock_pins $pin
-  }
-}
-create_generated_clock -name clk_top -source [get_ports clk] -divide_by 1 $glue_clock_pins
-set_clock_latency -source $deepest [get_clocks clk_top]
-puts $data "latency top [format %.2f $deepest]"
 set_propagated_clock [all_clocks]
 
 # Stop if the model does not give every unit the deepest mean insertion
