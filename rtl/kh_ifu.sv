@@ -76,8 +76,8 @@ module kh_ifu
   bpu_restart_t                                        ftq_bpu_restart;
 
   // FTQ to router
-  logic                                                ftq_fetch_valid;
-  ftq_block_t                                          ftq_fetch_block;
+  logic                                                ftq_fetch_queue_valid;
+  ftq_block_t                                          ftq_fetch_queue_block;
   logic                     [     FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
   logic                                                fetch_ftq_ready;
 
@@ -119,8 +119,7 @@ module kh_ifu
   logic                                                fetch_ucache_result_ready;
   logic                                                fetch_ucache_result_accept;
   logic                                                ftq_ucache_early_valid;
-  logic                                                ftq_fetch_bypass;
-  ftq_block_t                                          ftq_fetch_bypass_block;
+  logic                                                ftq_fetch_bypass_open;
   logic                                                ucache_fetch_early_ready;
   logic                                                fetch_ucache_early_take;
   logic                                                fetch_ucache_early_drop;
@@ -227,12 +226,11 @@ module kh_ifu
       .ftq_bpu_ready                    (ftq_bpu_ready),
       .ftq_bpu_restart_valid            (ftq_bpu_restart_valid),
       .ftq_bpu_restart                  (ftq_bpu_restart),
-      .ftq_fetch_valid                  (ftq_fetch_valid),
-      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_queue_valid            (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block            (ftq_fetch_queue_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (fetch_ftq_ready),
-      .ftq_fetch_bypass                 (ftq_fetch_bypass),
-      .ftq_fetch_bypass_block           (ftq_fetch_bypass_block),
+      .ftq_fetch_bypass_open            (ftq_fetch_bypass_open),
       .ftq_ucache_early_valid           (ftq_ucache_early_valid),
       .ftq_squash                       (ftq_squash),
       .ftq_bpu_repair                   (ftq_bpu_repair),
@@ -258,12 +256,13 @@ module kh_ifu
       .safety_fetch_safe_state   (safety_safe_state),
       .fetch_ftq_idle            (fetch_ftq_idle),
       .ftq_squash                (ftq_squash),
-      .ftq_fetch_valid           (ftq_fetch_valid),
-      .ftq_fetch_block           (ftq_fetch_block),
+      .ftq_fetch_queue_valid     (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block     (ftq_fetch_queue_block),
       .ftq_fetch_index           (ftq_fetch_index),
       .fetch_ftq_ready           (fetch_ftq_ready),
-      .ftq_fetch_bypass          (ftq_fetch_bypass),
-      .ftq_fetch_bypass_block    (ftq_fetch_bypass_block),
+      .ftq_fetch_bypass_open     (ftq_fetch_bypass_open),
+      .bpu_fetch_write_valid_p3  (bpu_ftq_write_valid_p3),
+      .bpu_fetch_block_p3        (bpu_ftq_block_p3),
       .fetch_deliver_token_valid (fetch_deliver_token_valid),
       .fetch_deliver_token       (fetch_deliver_token),
       .deliver_fetch_token_ready (deliver_fetch_token_ready),

@@ -185,14 +185,14 @@ module kh_restart_tests
       if (tb.dut.fetch_ucache_early_take) early_routes++;
       if (tb.dut.fetch_ucache_early_take && tb.dut.fetch_ucache_result_accept) begin
         early_hits++;
-        if (tb.dut.fetch_ucache_early_block.block.end_kind == END_TAKEN) early_taken_hits++;
+        if (tb.dut.u_fetch.bypass_block.block.end_kind == END_TAKEN) early_taken_hits++;
       end
       // Rename stalls of 20 cycles or more while the FTQ streams blocks to the router, and early
       // routes while rename is stalled
       if (tb.dut.fetch_ucache_early_take && !tb.dut.rename_ifu_ready) stalled_early_routes++;
       if (!tb.dut.rename_ifu_ready) begin
         stall_cycles_q <= stall_cycles_q + 1;
-        if (tb.dut.ftq_fetch_valid && tb.dut.fetch_ftq_ready) stall_blocks_q <= stall_blocks_q + 1;
+        if (tb.dut.u_fetch.block_valid && tb.dut.fetch_ftq_ready) stall_blocks_q <= stall_blocks_q + 1;
       end else begin
         if (stall_cycles_q >= 20 && stall_blocks_q > 0) long_stalls++;
         stall_cycles_q <= 0;

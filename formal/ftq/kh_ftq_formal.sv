@@ -48,11 +48,10 @@ module kh_ftq_formal
   tage_update_t    [  TAGE_TABLES-1:0] ftq_bpu_tage_update;
   logic                                ftq_bpu_itc_update_valid;
   itc_update_t                         ftq_bpu_itc_update;
-  logic                                ftq_fetch_valid;
-  ftq_block_t                          ftq_fetch_block;
+  logic                                ftq_fetch_queue_valid;
+  ftq_block_t                          ftq_fetch_queue_block;
   logic            [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
-  logic                                ftq_fetch_bypass;
-  ftq_block_t                          ftq_fetch_bypass_block;
+  logic                                ftq_fetch_bypass_open;
   logic                                ftq_ucache_early_valid;
   squash_t                             ftq_squash;
 
@@ -92,12 +91,11 @@ module kh_ftq_formal
       .ftq_bpu_itc_update_valid         (ftq_bpu_itc_update_valid),
       .ftq_bpu_itc_update               (ftq_bpu_itc_update),
       .bpu_ftq_itc_update_ready         (bpu_ftq_itc_update_ready),
-      .ftq_fetch_valid                  (ftq_fetch_valid),
-      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_queue_valid            (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block            (ftq_fetch_queue_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (fetch_ftq_ready),
-      .ftq_fetch_bypass                 (ftq_fetch_bypass),
-      .ftq_fetch_bypass_block           (ftq_fetch_bypass_block),
+      .ftq_fetch_bypass_open            (ftq_fetch_bypass_open),
       .ftq_ucache_early_valid           (ftq_ucache_early_valid),
       .ftq_squash                       (ftq_squash)
   );
@@ -265,7 +263,7 @@ module kh_ftq_formal
                                       enqueue_ptr[FTQ_INDEX_WIDTH-1:0] !=
                                       train_ptr[FTQ_INDEX_WIDTH-1:0])));
       ftq_route_owned :
-      assert (!(ftq_fetch_valid && !ftq_fetch_bypass) || owned_by_router[ftq_fetch_index]);
+      assert (!ftq_fetch_queue_valid || owned_by_router[ftq_fetch_index]);
       ftq_redirect_frees_younger :
       assert (!truncate_q || (enqueue_ptr == truncate_expected_q && route_ptr == truncate_expected_q));
       ftq_flush_frees_all :

@@ -12,10 +12,13 @@ module kh_fetch_checker
     input squash_t ftq_squash,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                             ftq_fetch_valid,
-    input ftq_block_t                       ftq_fetch_block,
+    input logic                             ftq_fetch_queue_valid,
+    input ftq_block_t                       ftq_fetch_queue_block,
     input logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input logic                             fetch_ftq_ready,
+    input logic                             ftq_fetch_bypass_open,
+    input logic                             bpu_fetch_write_valid_p3,
+    input ftq_block_t                       bpu_fetch_block_p3,
 
     input logic           fetch_deliver_token_valid,
     input segment_token_t fetch_deliver_token,
@@ -53,6 +56,7 @@ module kh_fetch_checker
     input logic              fetch_ucache_early_take,
     input logic              fetch_ucache_early_drop,
     input uop_cache_lookup_t fetch_ucache_early_block,
+    input logic [PC_WIDTH-1:0] early_end_pc,
 
     input logic [FETCH_SLOT_WIDTH:0] slot_occupancy,
 
@@ -85,6 +89,9 @@ module kh_fetch_checker
   typedef logic [FETCH_EPOCH_WIDTH-1:0] epoch_t;
 
   logic                                    squash_valid;
+  logic                                    bypass_shown;
+  logic                                    ftq_fetch_valid;
+  ftq_block_t                              ftq_fetch_block;
   logic                                    itlb_fire;
   logic                                    l1i_fire;
   logic                                    align_fire;
@@ -164,6 +171,13 @@ module kh_fetch_checker
   logic           [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
 
   assign squash_valid = ftq_squash.valid;
+
+  // Block shown by the FTQ: its queue, or P3's block through the write bypass outside safe state
+  assign bypass_shown = bpu_fetch_write_valid_p3 && ftq_fetch_bypass_open &&
+      !safety_fetch_safe_state;
+  assign ftq_fetch_valid = ftq_fetch_queue_valid || bypass_shown;
+  assign ftq_fetch_block = bypass_shown ? bpu_fetch_block_p3 : ftq_fetch_queue_block;
+
   assign itlb_fire = ifu_itlb_req_valid && itlb_ifu_req_ready;
   assign l1i_fire = ifu_l1i_req_valid && l1i_ifu_req_ready;
   assign align_fire = fetch_align_valid && align_fetch_ready;
@@ -424,7 +438,9 @@ module kh_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         ftq_squash.valid,
-        ftq_fetch_valid,
+        ftq_fetch_queue_valid,
+        ftq_fetch_bypass_open,
+        bpu_fetch_write_valid_p3,
         deliver_fetch_token_ready,
         itlb_ifu_req_ready,
         itlb_ifu_resp_valid,
@@ -659,14 +675,22 @@ module kh_fetch_checker
                    && fetch_ucache_result_ready)) && ucache_fetch_result.hit
                    && (routed_fault == TARGET_FAULT_NONE));
 
-  // Route early only the block that arrives while nothing is in flight, with its own fields
+  // Route early only the block that arrives through the write bypass while nothing is in flight,
+  // with its own fields as P3 wrote them
   a_early_first_block :
   assert property (@(posedge clk) disable iff (!rst_n)
                    early_fire |-> ucache_fetch_early_ready && block_fire && !lookup_pending
                    && !result_pending && !fetch_ucache_early_drop && !safety_fetch_safe_state
+                   && bypass_shown
                    && (fetch_ucache_early_block.pc == ftq_fetch_block.start_pc)
-                   && (fetch_ucache_early_block.block.start_pc == ftq_fetch_block.start_pc)
+                   && (fetch_ucache_early_block.block == bpu_fetch_block_p3)
                    && (fetch_ucache_early_block.ftq_index == ftq_fetch_index));
+
+  // The router's checked end of that block lies within 32 bytes after its start
+  a_early_block_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   early_fire |-> (early_end_pc > fetch_ucache_early_block.pc)
+                   && (early_end_pc <= fetch_ucache_early_block.pc + PC_WIDTH'(WINDOW_BYTES)));
 
   a_early_drop_on_block :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -679,9 +703,8 @@ module kh_fetch_checker
                         || (ucache_fetch_result.lookup_pc == window_base(
       ftq_fetch_block.start_pc
   ) + PC_WIDTH'(2))) && (ucache_fetch_result.end_pc > ucache_fetch_result.lookup_pc) &&
-      (ucache_fetch_result.end_pc <= fetch_ucache_early_block.block.end_pc + PC_WIDTH'(2)) &&
-      (ucache_fetch_result.block_done ==
-       (ucache_fetch_result.end_pc >= fetch_ucache_early_block.block.end_pc)));
+      (ucache_fetch_result.end_pc <= early_end_pc + PC_WIDTH'(2)) &&
+      (ucache_fetch_result.block_done == (ucache_fetch_result.end_pc >= early_end_pc)));
 
   c_early_route :
   cover property (@(posedge clk) disable iff (!rst_n) early_fire && fetch_ucache_result_accept);

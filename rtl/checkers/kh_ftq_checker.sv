@@ -30,10 +30,11 @@ module kh_ftq_checker
     input logic                                           ftq_bpu_ready,
     input logic                                           ftq_bpu_restart_valid,
     input bpu_restart_t                                   ftq_bpu_restart,
-    input logic                                           ftq_fetch_valid,
-    input ftq_block_t                                     ftq_fetch_block,
+    input logic                                           ftq_fetch_queue_valid,
+    input ftq_block_t                                     ftq_fetch_queue_block,
     input logic                     [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input logic                                           fetch_ftq_ready,
+    input logic                                           ftq_fetch_bypass_open,
     input logic                                           ftq_ucache_early_valid,
     input squash_t                                        ftq_squash,
     input bpu_meta_t                                      bpu_ftq_meta_p3,
@@ -118,13 +119,24 @@ module kh_ftq_checker
   assign restart = !be_ftq_redirect_valid && restart_taken;
   assign decoder_truncate = !be_ftq_redirect_valid && !restart_taken &&
       deliver_ftq_redirect_valid;
+  // Form the block that the router sees: the queue's, or P3's through the write bypass
+  logic       router_bypass;
+  logic       ftq_fetch_valid;
+  ftq_block_t ftq_fetch_block;
+
+  assign router_bypass = bpu_ftq_write_valid_p3 && ftq_fetch_bypass_open &&
+      !safety_ftq_safe_state;
+  assign ftq_fetch_valid = ftq_fetch_queue_valid || router_bypass;
+  assign ftq_fetch_block = router_bypass ? bpu_ftq_block_p3 : ftq_fetch_queue_block;
+
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash;
   assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash;
 
   // Check unknowns
   valids_known :
   assert property (!$isunknown(
-      {ftq_fetch_valid, ftq_bpu_ready, ftq_bpu_restart_valid, ftq_squash.valid}
+      {ftq_fetch_queue_valid, ftq_fetch_bypass_open, ftq_bpu_ready, ftq_bpu_restart_valid,
+       ftq_squash.valid}
   ));
 
   pointers_known :
@@ -206,6 +218,14 @@ module kh_ftq_checker
 
   fetch_valid_matches_pointers :
   assert property (ftq_fetch_valid == (route_ptr != enqueue_ptr || write_bypass));
+
+  queue_valid_matches_pointers :
+  assert property (ftq_fetch_queue_valid == (route_ptr != enqueue_ptr));
+
+  // The bypass flag reads registers only: nothing left to route and room below the normal limit
+  bypass_open_matches_state :
+  assert property (ftq_fetch_bypass_open ==
+                   (route_ptr == enqueue_ptr && occupied_count < NORMAL_LIMIT));
 
   fetch_bypass_block :
   assert property (write_bypass |-> ftq_fetch_block == bpu_ftq_block_p3);

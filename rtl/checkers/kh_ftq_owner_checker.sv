@@ -22,8 +22,7 @@ module kh_ftq_owner_checker
     input squash_t                             ftq_squash,
     input logic                                ftq_bpu_restart_valid,
     input bpu_restart_t                        ftq_bpu_restart,
-    input logic                                ftq_fetch_valid,
-    input logic                                ftq_fetch_bypass,
+    input logic                                ftq_fetch_queue_valid,
     input logic            [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
 
     // State
@@ -135,7 +134,7 @@ module kh_ftq_owner_checker
                    (!owned_by_training[enqueue_index] || enqueue_index == train_index));
 
   ftq_route_owned :
-  assert property (ftq_fetch_valid && !ftq_fetch_bypass |-> owned_by_router[ftq_fetch_index]);
+  assert property (ftq_fetch_queue_valid |-> owned_by_router[ftq_fetch_index]);
 
   // Free exactly the entries after the redirecting one, or all of them on a flush
   ftq_redirect_frees_younger :

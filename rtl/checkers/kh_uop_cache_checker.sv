@@ -68,6 +68,14 @@ module kh_uop_cache_checker
     input lookup_request_t lookup_request_u1,
     input logic            lookup_valid_u2,
     input lookup_request_t lookup_request_u2,
+    input logic            lookup_early_u2,
+
+    // Block routed with the early lookup, and the lanes of U2 before the cut at the block end: the
+    // kept enable, the lanes from lines with clean codes and both valid flops, and their uops
+    input uop_cache_lookup_t                          fetch_ucache_early_block,
+    input logic                                       result_enable,
+    input logic              [UOP_CACHE_PATH_WIDTH-1:0] result_lane_open,
+    input decode_uop_t       [UOP_CACHE_PATH_WIDTH-1:0] result_lane_uop,
 
     // Mark carried by the fill queue head, when the mark names a bank to avoid
     input logic fill_head_wanted,
@@ -1090,5 +1098,82 @@ module kh_uop_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     lookup_valid_u2 |-> lookup_request_u2.next_window ==
       WINDOW_WIDTH_BITS'(lookup_request_u2.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1));
+
+  // Result as the cut of the U2 lanes at the block end
+  // The block end is checked against the block start as the router checks it: an end outside the
+  // 32 bytes after the start is replaced by the end of the start window. The uops before that end
+  // are delivered, the result hits when the first lane is delivered and the enable is high and
+  // the block has no target fault, end_pc follows the last delivered uop, and block_done is set
+  // when end_pc reaches the block end. A miss reports its lookup PC and no block end.
+  typedef struct packed {
+    logic                hit;
+    logic [PC_WIDTH-1:0] end_pc;
+    logic                block_done;
+  } cut_result_t;
+
+  function automatic cut_result_t cut_of(input logic [LANES-1:0] lane_open,
+                                         input decode_uop_t [LANES-1:0] lane_uop,
+                                         input logic enable, input logic [PC_WIDTH-1:0] start_pc,
+                                         input ftq_block_t block);
+    cut_result_t       cut;
+    logic [PC_WIDTH:0] block_end;
+    logic [LANES-1:0]  delivered;
+
+    // Check the end against the start
+    if (({1'b0, block.end_pc} > {1'b0, start_pc}) &&
+        ({1'b0, block.end_pc} <= {1'b0, start_pc} + (PC_WIDTH + 1)'(WINDOW_BYTES))) begin
+      block_end = {1'b0, block.end_pc};
+    end else begin
+      block_end = {1'b0, window_base(start_pc)} + (PC_WIDTH + 1)'(WINDOW_BYTES);
+    end
+
+    // Deliver the uops before the end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      delivered[lane] = lane_open[lane] && ({1'b0, lane_uop[lane].uop.pc} < block_end);
+    end
+    cut.hit = enable && delivered[0] && (block.target_fault == TARGET_FAULT_NONE);
+    cut.end_pc = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (delivered[lane]) begin
+        cut.end_pc = lane_uop[lane].uop.pc +
+            (lane_uop[lane].uop.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4));
+      end
+    end
+    cut.block_done = {1'b0, cut.end_pc} >= block_end;
+    return cut;
+  endfunction
+
+  function automatic logic result_is_cut(input uop_cache_result_t result, input cut_result_t cut);
+    if (!cut.hit) return !result.hit && (result.end_pc == result.lookup_pc) && !result.block_done;
+    return result.hit && (result.end_pc == cut.end_pc) && (result.block_done == cut.block_done);
+  endfunction
+
+  cut_result_t early_cut;
+  cut_result_t lookup_cut;
+
+  assign early_cut = cut_of(result_lane_open, result_lane_uop, result_enable,
+                            fetch_ucache_early_block.pc, fetch_ucache_early_block.block);
+  assign lookup_cut = cut_of(result_lane_open, result_lane_uop, result_enable,
+                             lookup_request_u2.pc, lookup_request_u2.block);
+
+  // An early result routed with a block that starts in the lookup's window is that block's cut.
+  // A block that starts in another window is never taken from the cache, because its start
+  // differs from lookup_pc, and its lanes count from another window base.
+  a_early_result_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_early_ready && fetch_ucache_early_take &&
+      (fetch_ucache_early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] ==
+       lookup_request_u2.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH]) |->
+      result_is_cut(ucache_fetch_result, early_cut));
+
+  a_result_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ucache_fetch_result_valid |-> result_is_cut(ucache_fetch_result, lookup_cut));
+
+  // The result stage selects among the block ends inside two windows
+  a_lookup_end_in_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid_u2 && !lookup_early_u2 |->
+      lookup_request_u2.block_end < BLOCK_END_WIDTH'(2 * WINDOW_HALFWORDS));
 
 endmodule

@@ -18,13 +18,14 @@ module kh_fetch
     input squash_t ftq_squash,
     // verilator lint_on UNUSEDSIGNAL
 
-    // FTQ
-    input  logic                             ftq_fetch_valid,
-    input  ftq_block_t                       ftq_fetch_block,
+    // FTQ, and P3's block for the write bypass
+    input  logic                             ftq_fetch_queue_valid,
+    input  ftq_block_t                       ftq_fetch_queue_block,
     input  logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     output logic                             fetch_ftq_ready,
-    input  logic                             ftq_fetch_bypass,
-    input  ftq_block_t                       ftq_fetch_bypass_block,
+    input  logic                             ftq_fetch_bypass_open,
+    input  logic                             bpu_fetch_write_valid_p3,
+    input  ftq_block_t                       bpu_fetch_block_p3,
 
     // Segment tokens
     output logic           fetch_deliver_token_valid,
@@ -98,7 +99,10 @@ module kh_fetch
   logic                                    squash_valid;
   logic                                    out_of_reset_q;
 
-  // Incoming block, checked
+  // Block shown by the FTQ, and the same block checked
+  logic                                    bypass_valid;
+  logic                                    block_valid;
+  ftq_block_t                              block_shown;
   flight_block_t                           incoming_block;
   flight_block_t                           bypass_block;
 
@@ -239,19 +243,27 @@ module kh_fetch
     return checked;
   endfunction
 
-  // Check the block on the port, and again the block that the FTQ shows in its write cycle,
-  // which comes from P3 flops without the FTQ's entry select and feeds the early routing
+  // Show P3's block in its write cycle while the FTQ has nothing else to route
+  // The FTQ gives only the flag from its registers. The P3 valid and block come straight from
+  // the prediction pipeline, and the safe-state level is this unit's own copy of the FTQ's.
+  assign bypass_valid = bpu_fetch_write_valid_p3 && ftq_fetch_bypass_open &&
+      !safety_fetch_safe_state;
+  assign block_valid = ftq_fetch_queue_valid || bypass_valid;
+  assign block_shown = bypass_valid ? bpu_fetch_block_p3 : ftq_fetch_queue_block;
+
+  // Check the block shown, and again P3's block, which skips the bypass select and feeds the
+  // early routing
   assign incoming_block = check_block(
-      ftq_fetch_block, ftq_fetch_index, previous_end_valid_q, previous_end_q
+      block_shown, ftq_fetch_index, previous_end_valid_q, previous_end_q
   );
   assign bypass_block = check_block(
-      ftq_fetch_bypass_block, ftq_fetch_index, previous_end_valid_q, previous_end_q
+      bpu_fetch_block_p3, ftq_fetch_index, previous_end_valid_q, previous_end_q
   );
 
   // Accept a block while the flight queue has room
   assign fetch_ftq_ready = out_of_reset_q
                            && (flight_write_q - flight_route_q < FLIGHT_POINTER_WIDTH'(FLIGHT_DEPTH));
-  assign flight_push = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
+  assign flight_push = block_valid && fetch_ftq_ready && !squash_valid;
 
   // Remember where the previous block ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,14 +346,15 @@ module kh_fetch
   // Route the first block after a squash in the cycle it arrives, against the early lookup that
   // the cache holds for it. The block still enters the flight queue, already routed. A block
   // accepted without it drops the early lookup, which would otherwise hold U2.
+  // The cache gets P3's block unchecked, as a plain wire, and applies the end check itself.
   assign flight_empty = flight_write_q == flight_route_q;
-  assign route_early = flight_push && flight_empty && ftq_fetch_bypass && ucache_fetch_early_ready &&
+  assign route_early = flight_push && flight_empty && bypass_valid && ucache_fetch_early_ready &&
       route_room && !safety_fetch_safe_state;
   assign fetch_ucache_early_take = route_early;
   assign fetch_ucache_early_drop = flight_push && !route_early;
-  assign fetch_ucache_early_block.pc = bypass_block.block.start_pc;
+  assign fetch_ucache_early_block.pc = bpu_fetch_block_p3.start_pc;
   assign fetch_ucache_early_block.ftq_index = ftq_fetch_index;
-  assign fetch_ucache_early_block.block = bypass_block.block;
+  assign fetch_ucache_early_block.block = bpu_fetch_block_p3;
 
   assign route_fire = (ucache_fetch_result_valid && fetch_ucache_result_ready && !squash_valid) ||
       route_direct || route_early;

@@ -52,14 +52,14 @@ module kh_ftq
     input  logic                              bpu_ftq_itc_update_ready,
 
     // Router
-    output logic                             ftq_fetch_valid,
-    output ftq_block_t                       ftq_fetch_block,
+    output logic                             ftq_fetch_queue_valid,
+    output ftq_block_t                       ftq_fetch_queue_block,
     output logic       [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
     input  logic                             fetch_ftq_ready,
 
-    // Block shown in its write cycle, straight from P3
-    output logic       ftq_fetch_bypass,
-    output ftq_block_t ftq_fetch_bypass_block,
+    // Write bypass open. The router shows P3's block in its write cycle while this is high, P3's
+    // valid is high and safe state is low.
+    output logic ftq_fetch_bypass_open,
 
     // Early micro-op cache lookup of the restart PC
     output logic ftq_ucache_early_valid,
@@ -312,18 +312,21 @@ module kh_ftq
       below_prediction_limit_q;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
-  // Show a block in its write cycle while nothing else waits for the router. The bypass reads
-  // only P3 flops and this unit's registers, so the squash stays off the router's input.
+  // Show a block in its write cycle while nothing else waits for the router. The router forms the
+  // bypass from P3's valid and block, its own safe-state input and the flag below, which reads
+  // only registers because ready outside safe state is below_prediction_limit_q. Neither the P3
+  // block nor the squash passes this unit on the way to the router.
   logic write_bypass;
+  logic fetch_valid;
 
+  assign ftq_fetch_bypass_open = below_prediction_limit_q && route_caught_up_q;
   assign write_bypass = bpu_ftq_write_valid_p3 && ftq_bpu_ready && route_caught_up_q &&
       !safety_ftq_safe_state;
-  assign ftq_fetch_valid = !route_caught_up_q || write_bypass;
+  assign ftq_fetch_queue_valid = !route_caught_up_q;
+  assign ftq_fetch_queue_block = entry_block[route_index];
   assign ftq_fetch_index = route_index;
-  assign ftq_fetch_block = write_bypass ? bpu_ftq_block_p3 : entry_block[route_index];
-  assign ftq_fetch_bypass = write_bypass;
-  assign ftq_fetch_bypass_block = bpu_ftq_block_p3;
-  assign pop_fire = ftq_fetch_valid && fetch_ftq_ready && !squash_valid;
+  assign fetch_valid = ftq_fetch_queue_valid || write_bypass;
+  assign pop_fire = fetch_valid && fetch_ftq_ready && !squash_valid;
 
   // Accept a commit only inside the routed range and not past a truncation
   logic [FTQ_INDEX_WIDTH-1:0] commit_offset;

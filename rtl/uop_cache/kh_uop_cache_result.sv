@@ -204,16 +204,54 @@ module kh_uop_cache_result
   end
 
   // Build the lanes: the first line's uops, then the continuation's
-  logic        [          LANES-1:0]                      lane_valid_u2;
-  logic        [          LANES-1:0]                      lane_last_u2;
-  decode_uop_t [          LANES-1:0]                      lane_uop_u2;
-  logic        [          LANES-1:0][BLOCK_END_WIDTH-1:0] lane_end_u2;
-  logic                                                   hit_u2;
-  logic        [BLOCK_END_WIDTH-1:0]                      delivered_end_u2;
+  logic        [LANES-1:0]                           lane_open_u2;
+  logic        [LANES-1:0][BLOCK_HALFWORD_WIDTH-1:0] lane_halfword_u2;
+  logic        [LANES-1:0]                           lane_valid_u2;
+  logic        [LANES-1:0]                           lane_last_u2;
+  decode_uop_t [LANES-1:0]                           lane_uop_u2;
+  logic        [LANES-1:0][     BLOCK_END_WIDTH-1:0] lane_end_u2;
+  logic                                              hit_u2;
 
   logic        [   WINDOW_WIDTH-1:0]                      window_after_next_u2;
 
   assign window_after_next_u2 = request_u2.next_window + 1'b1;
+
+  // Check the end of the early lookup's block
+  // The router passes the block straight from the P3 flops, so the cache applies the router's
+  // range rule itself: an end outside the 32 bytes after the start counts as the start window's
+  // end, with END_WINDOW. The next PC is read only behind a taken end, which the rule keeps only
+  // in range.
+  logic [        WINDOW_WIDTH-1:0] early_start_window;
+  logic [        WINDOW_WIDTH-1:0] early_end_window;
+  logic [HALFWORD_INDEX_WIDTH-1:0] early_start_halfword;
+  logic [HALFWORD_INDEX_WIDTH-1:0] early_end_halfword;
+  logic                            early_end_follows;
+  logic                            early_ends_in_first;
+  logic                            early_ends_in_second;
+  logic                            early_in_range;
+  logic [     BLOCK_END_WIDTH-1:0] early_block_end;
+
+  assign early_start_window = early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign early_end_window = early_block.block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign early_start_halfword = early_block.pc[WINDOW_OFFSET_WIDTH-1:1];
+  assign early_end_halfword = early_block.block.end_pc[WINDOW_OFFSET_WIDTH-1:1];
+  assign early_end_follows = window_follows(early_start_window, early_end_window);
+  assign early_ends_in_first = (early_end_window == early_start_window) &&
+      (early_end_halfword > early_start_halfword);
+  assign early_ends_in_second = early_end_follows && (early_end_halfword != '0) &&
+      (early_end_halfword <= early_start_halfword);
+  assign early_in_range = early_ends_in_first ||
+      (early_end_follows && (early_end_halfword <= early_start_halfword));
+
+  always_comb begin
+    if (early_ends_in_first) begin
+      early_block_end = {2'b00, early_end_halfword};
+    end else if (early_ends_in_second) begin
+      early_block_end = {2'b01, early_end_halfword};
+    end else begin
+      early_block_end = BLOCK_END_WIDTH'(WINDOW_HALFWORDS);
+    end
+  end
 
   // Take the block from the router for an early lookup
   always_comb begin
@@ -222,8 +260,8 @@ module kh_uop_cache_result
     ftq_index_u2 = request_u2.ftq_index;
     if (early_u2) begin
       block_u2 = early_block.block;
-      block_end_u2 = block_end_of(early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
-                                  early_block.block.end_pc[PC_WIDTH-1:1]);
+      if (!early_in_range) block_u2.end_kind = END_WINDOW;
+      block_end_u2 = early_block_end;
       ftq_index_u2 = early_block.ftq_index;
     end
   end
@@ -281,7 +319,9 @@ module kh_uop_cache_result
         (slot.compressed ? BLOCK_END_WIDTH'(1) : BLOCK_END_WIDTH'(2));
 
     // Truncate to the block
-    assign lane_valid_u2[lane] = in_line && line_ok &&
+    assign lane_open_u2[lane] = in_line && line_ok;
+    assign lane_halfword_u2[lane] = block_halfword;
+    assign lane_valid_u2[lane] = lane_open_u2[lane] &&
         (BLOCK_END_WIDTH'(block_halfword) < block_end_u2);
 
     // Prediction as the aligner attaches it
@@ -361,10 +401,66 @@ module kh_uop_cache_result
     end
   end
 
+  // Form the result for every block end
+  // The result depends on the block only through its end, so it is formed for each end inside the
+  // two windows from the stage registers and the held data banks, and the block end only selects
+  // one. An early lookup's block reaches the cache late in its cycle, and then only the decode of
+  // its end and this select lie behind it.
+  localparam int unsigned ENDS = 2 * WINDOW_HALFWORDS;
+
+  typedef struct packed {
+    logic                            hit;
+    logic                            block_done;
+    logic [1:0]                      window;
+    logic [HALFWORD_INDEX_WIDTH-1:0] halfword;
+  } end_result_t;
+
+  end_result_t [ENDS-1:0] end_result_u2;
+
   always_comb begin
-    delivered_end_u2 = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (lane_last_u2[lane]) delivered_end_u2 = lane_end_u2[lane];
+    for (int unsigned block_end = 0; block_end < ENDS; block_end++) begin
+      logic [          LANES-1:0] valid;
+      logic [BLOCK_END_WIDTH-1:0] delivered;
+
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        valid[lane] = lane_open_u2[lane] &&
+            (BLOCK_END_WIDTH'(lane_halfword_u2[lane]) < BLOCK_END_WIDTH'(block_end));
+      end
+      delivered = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (valid[lane] && ((lane == LANES - 1) || !valid[(lane+1)%LANES])) begin
+          delivered = lane_end_u2[lane];
+        end
+      end
+      end_result_u2[block_end].hit = enable_u2 && valid[0];
+      end_result_u2[block_end].block_done = delivered >= BLOCK_END_WIDTH'(block_end);
+      end_result_u2[block_end].window = delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
+      end_result_u2[block_end].halfword = delivered[HALFWORD_INDEX_WIDTH-1:0];
+    end
+  end
+
+  // Select by the block end
+  // A lookup's end lies in its first window, at its second window's base or in its second window.
+  // A block end from the lookup port never reaches 32 halfwords.
+  logic [HALFWORD_INDEX_WIDTH-1:0] select_halfword;
+  logic                            select_first;
+  logic                            select_second;
+  end_result_t                     picked_u2;
+
+  assign select_halfword = early_u2 ? early_end_halfword
+                                    : request_u2.block_end[HALFWORD_INDEX_WIDTH-1:0];
+  assign select_first = early_u2 ? early_ends_in_first
+                                 : !request_u2.block_end[HALFWORD_INDEX_WIDTH];
+  assign select_second = early_u2 ? early_ends_in_second
+                                  : request_u2.block_end[HALFWORD_INDEX_WIDTH];
+
+  always_comb begin
+    if (select_first) begin
+      picked_u2 = end_result_u2[{1'b0, select_halfword}];
+    end else if (select_second) begin
+      picked_u2 = end_result_u2[{1'b1, select_halfword}];
+    end else begin
+      picked_u2 = end_result_u2[WINDOW_HALFWORDS];
     end
   end
 
@@ -377,7 +473,7 @@ module kh_uop_cache_result
   assign window_third_u2 = window_after_next_u2 + 1'b1;
 
   always_comb begin
-    unique case (delivered_end_u2[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH])
+    unique case (picked_u2.window)
       2'd0:    end_window_u2 = window_u2;
       2'd1:    end_window_u2 = request_u2.next_window;
       2'd2:    end_window_u2 = window_after_next_u2;
@@ -404,14 +500,14 @@ module kh_uop_cache_result
   assign u2_advance = u2_result_advance || early_routed;
 
   always_comb begin
-    result.hit = hit_u2;
+    result.hit = picked_u2.hit && (block_u2.target_fault == TARGET_FAULT_NONE);
     result.lookup_pc = {window_u2, match_u2.entry_offset, 1'b0};
     result.end_pc = result.lookup_pc;
     result.block_done = 1'b0;
     result.next_base_line = match_u2.next_base_line && enable_u2;
-    if (hit_u2) begin
-      result.end_pc = {end_window_u2, delivered_end_u2[HALFWORD_INDEX_WIDTH-1:0], 1'b0};
-      result.block_done = delivered_end_u2 >= block_end_u2;
+    if (result.hit) begin
+      result.end_pc = {end_window_u2, picked_u2.halfword, 1'b0};
+      result.block_done = picked_u2.block_done;
     end
   end
 
@@ -474,7 +570,7 @@ module kh_uop_cache_result
   // Fields of the lookup that the cache does not use
   logic unused_lookup;
   assign unused_lookup = ^{block_u2.start_pc, block_u2.end_pc, block_u2.end_cfi, block_u2.retry,
-                           early_block.pc[WINDOW_OFFSET_WIDTH-1:0],
+                           early_block.pc[0],
                            request_u2.next_window[0]};
 
 endmodule

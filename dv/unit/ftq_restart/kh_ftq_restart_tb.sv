@@ -40,9 +40,11 @@ module tb;
   tage_update_t      [    TAGE_TABLES-1:0] ftq_bpu_tage_update;
   logic                                    ftq_bpu_itc_update_valid;
   itc_update_t                             ftq_bpu_itc_update;
-  logic                                    ftq_fetch_valid;
-  ftq_block_t                              ftq_fetch_block;
+  logic                                    ftq_fetch_queue_valid;
+  ftq_block_t                              ftq_fetch_queue_block;
   logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
+  logic                                    ftq_fetch_bypass_open;
+  logic                                    ftq_fetch_valid;
   logic                                    fetch_ftq_ready;
   squash_t                                 ftq_squash;
 
@@ -82,12 +84,17 @@ module tb;
       .ftq_bpu_itc_update_valid         (ftq_bpu_itc_update_valid),
       .ftq_bpu_itc_update               (ftq_bpu_itc_update),
       .bpu_ftq_itc_update_ready         (1'b1),
-      .ftq_fetch_valid                  (ftq_fetch_valid),
-      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_queue_valid            (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block            (ftq_fetch_queue_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (fetch_ftq_ready),
+      .ftq_fetch_bypass_open            (ftq_fetch_bypass_open),
       .ftq_squash                       (ftq_squash)
   );
+
+  // Form the block valid as the router does: the queue, or P3's block through the write bypass
+  assign ftq_fetch_valid = ftq_fetch_queue_valid ||
+      (bpu_ftq_write_valid_p3 && ftq_fetch_bypass_open && !safety_ftq_safe_state);
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -246,6 +253,7 @@ module tb;
     write = bpu_ftq_write_valid_p3 && ready && !squash;
     // The router also takes a block in its write cycle when nothing else waits, outside safe state
     bypass = bpu_ftq_write_valid_p3 && ready && model_route == model_enqueue && !safety_ftq_safe_state;
+    expect_equal("queue valid", ftq_fetch_queue_valid, model_route != model_enqueue);
     expect_equal("fetch valid", ftq_fetch_valid, model_route != model_enqueue || bypass);
     pop   = (model_route != model_enqueue || bypass) && fetch_ftq_ready && !squash;
     if (write && occupied == FTQ_DEPTH - 1) reserved_writes++;

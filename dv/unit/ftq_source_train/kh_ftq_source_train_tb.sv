@@ -43,8 +43,8 @@ module tb;
   tage_update_t      [    TAGE_TABLES-1:0] ftq_bpu_tage_update;
   logic                                    ftq_bpu_itc_update_valid;
   itc_update_t                             ftq_bpu_itc_update;
-  logic                                    ftq_fetch_valid;
-  ftq_block_t                              ftq_fetch_block;
+  logic                                    ftq_fetch_queue_valid;
+  ftq_block_t                              ftq_fetch_queue_block;
   logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
   squash_t                                 ftq_squash;
 
@@ -84,12 +84,11 @@ module tb;
       .ftq_bpu_itc_update_valid         (ftq_bpu_itc_update_valid),
       .ftq_bpu_itc_update               (ftq_bpu_itc_update),
       .bpu_ftq_itc_update_ready         (1'b1),
-      .ftq_fetch_valid                  (ftq_fetch_valid),
-      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_queue_valid            (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block            (ftq_fetch_queue_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (1'b1),
-      .ftq_fetch_bypass                 (),
-      .ftq_fetch_bypass_block           (),
+      .ftq_fetch_bypass_open            (),
       .ftq_ucache_early_valid           (),
       .ftq_squash                       (ftq_squash)
   );

@@ -47,9 +47,11 @@ module tb;
   tage_update_t      [    TAGE_TABLES-1:0] ftq_bpu_tage_update;
   logic                                    ftq_bpu_itc_update_valid;
   itc_update_t                             ftq_bpu_itc_update;
-  logic                                    ftq_fetch_valid;
-  ftq_block_t                              ftq_fetch_block;
+  logic                                    ftq_fetch_queue_valid;
+  ftq_block_t                              ftq_fetch_queue_block;
   logic              [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
+  logic                                    ftq_fetch_bypass_open;
+  logic                                    ftq_fetch_valid;
   logic                                    fetch_ftq_ready;
   squash_t                                 ftq_squash;
 
@@ -89,12 +91,16 @@ module tb;
       .ftq_bpu_itc_update_valid         (ftq_bpu_itc_update_valid),
       .ftq_bpu_itc_update               (ftq_bpu_itc_update),
       .bpu_ftq_itc_update_ready         (1'b1),
-      .ftq_fetch_valid                  (ftq_fetch_valid),
-      .ftq_fetch_block                  (ftq_fetch_block),
+      .ftq_fetch_queue_valid            (ftq_fetch_queue_valid),
+      .ftq_fetch_queue_block            (ftq_fetch_queue_block),
       .ftq_fetch_index                  (ftq_fetch_index),
       .fetch_ftq_ready                  (fetch_ftq_ready),
+      .ftq_fetch_bypass_open            (ftq_fetch_bypass_open),
       .ftq_squash                       (ftq_squash)
   );
+
+  // Form the block valid as the router does, outside safe state
+  assign ftq_fetch_valid = ftq_fetch_queue_valid || (bpu_ftq_write_valid_p3 && ftq_fetch_bypass_open);
 
   initial clk = 1'b0;
   always #5 clk = !clk;
