@@ -142,6 +142,8 @@ module kh_fetch
   logic                                    route_continues;
   logic                                    previous_end_inside;
   logic            [         PC_WIDTH-1:0] required_start;
+  logic                                    start_match_previous;
+  logic                                    start_match_block;
   logic                                    take_cache;
   logic                                    take_decode;
   logic                                    cache_follows;
@@ -370,7 +372,12 @@ module kh_fetch
                           && (previous_cache_end_q < route_block.block.end_pc);
     required_start = previous_end_inside ? previous_cache_end_q : route_block.block.start_pc;
 
-    take_cache = ucache_fetch_result.hit && (ucache_fetch_result.lookup_pc == required_start)
+    // Compare the lookup PC with both starts at once and pick the outcome, so that the compare
+    // does not wait for the end compare of a block that arrives through the write bypass
+    start_match_previous = ucache_fetch_result.lookup_pc == previous_cache_end_q;
+    start_match_block = ucache_fetch_result.lookup_pc == route_block.block.start_pc;
+    take_cache = ucache_fetch_result.hit
+                 && (previous_end_inside ? start_match_previous : start_match_block)
                  && !route_continues && (route_block.block.target_fault == TARGET_FAULT_NONE)
                  && result_present;
     take_decode = !take_cache || !ucache_fetch_result.block_done;
