@@ -38,7 +38,7 @@ commit pointer and trains the predictors from the committed entries.
    * - ``enqueue_ptr``
      - Next entry that P3 writes
    * - ``route_ptr``
-     - Oldest entry not yet taken by the router, presented on ``ftq_fetch_*``
+     - Oldest entry not yet taken by the router, presented on ``ftq_fetch_queue_block``
    * - ``commit_ptr``
      - Oldest entry not yet committed
    * - ``train_ptr``
@@ -96,10 +96,12 @@ Handshakes
 ~~~~~~~~~~
 
 A block and its metadata are written when ``bpu_ftq_write_valid_p3`` and ``ftq_bpu_ready`` are both
-high. The write clears the entry's cut and transfer records. The router takes the entry at the route
-pointer when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. ``ftq_fetch_valid``,
-``ftq_fetch_index`` and ``ftq_fetch_block`` stay unchanged until then, unless a squash intervenes. In
-a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
+high. The write clears the entry's cut and transfer records. While entries wait for the router,
+``ftq_fetch_queue_valid`` is high and ``ftq_fetch_queue_block`` and ``ftq_fetch_index`` show the entry
+at the route pointer. The router takes it when ``fetch_ftq_ready`` is high, and the three stay
+unchanged until then, unless a squash intervenes. The router also takes P3's block in its write
+cycle through the write bypass (section Write bypass), and the route pointer then moves in the same
+way. In a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
 
 Commit
 ~~~~~~
@@ -474,10 +476,11 @@ and the follow copy with selects driven by flops.
 depends on the lookup's banks, so a path runs from the FTQ's pointers through the BPU back into the
 training queues. It is cut on both ends by whole levels. The FTQ keeps the count of entries that wait
 for the router and a flag for a count of zero, computed a cycle early from the handshakes (every
-squash leaves nothing to route), so ready, the write bypass and ``ftq_fetch_valid`` read that flag
-rather than a compare of the route and enqueue pointers. It also compares the occupancy with the
-limits of 15 and 16 entries a cycle early, from the next enqueue and commit pointers, so ready is a
-few gates on flops, ``safety_ftq_safe_state`` and ``fetch_ftq_idle``. Each queue registers the row
+squash leaves nothing to route), so ready, the bypass flag and ``ftq_fetch_queue_valid`` read that
+flag rather than a compare of the route and enqueue pointers. It also compares the occupancy with
+the limits of 15 and 16 entries a cycle early, from the next enqueue and commit pointers, so ready
+is a few gates on flops, ``safety_ftq_safe_state`` and ``fetch_ftq_idle``, and the bypass flag an
+AND of two flops. Each queue registers the row
 that its array takes and files it in the recent-write file one cycle later, so an array's
 ``ready`` drives the slot shift, the count and one flop, not the file's write enables.
 
@@ -638,8 +641,8 @@ refill:
 1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
    restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
    ``doc/units/uop_cache.rst``, section Early lookup).
-2. The FTQ shows a block on ``ftq_fetch_*`` in the cycle P3 writes it when no older block waits for
-   the router (the write bypass below).
+2. The router takes the block from P3 in the cycle P3 writes it when no older block waits for it
+   (the write bypass below).
 3. The router routes the first block after the squash in the cycle it accepts it, against the
    held early result (see ``doc/units/fetch.rst``, section Early routing).
 4. Delivery loads a cache segment straight into its check register when its queues and the check
@@ -676,8 +679,8 @@ entry budget keep their behaviour.
      - P2 checks the block
    * - R+5
      - BPU, FTQ, fetch, cache
-     - P3 writes the block, the FTQ shows it with ``ftq_fetch_bypass``, the router routes it
-       against the early result and the cache loads the uop register
+     - P3 writes the block, the router takes it through the write bypass and routes it against
+       the early result, the cache selects the result of the block's end and loads the uop register
    * - R+6
      - Delivery
      - The lanes and the token go straight into the check register
@@ -700,10 +703,14 @@ entry budget keep their behaviour.
      - Look up ``ftq_squash.target`` early. High with ``ftq_squash.valid`` for a back-end or decoder
        redirect, low for a back-end redirect with a target fault, for a safe-state restart and in
        safe state
-   * - ``ftq_fetch_bypass``, ``ftq_fetch_bypass_block``
+   * - ``ftq_fetch_bypass_open``
      - FTQ, fetch
-     - The block on ``ftq_fetch_*`` is P3's block in its write cycle, and the same block straight
-       from the P3 flops
+     - The write bypass is open: nothing waits for the router and fewer than 15 entries are
+       occupied
+   * - ``bpu_ftq_write_valid_p3``, ``bpu_ftq_block_p3``
+     - BPU, FTQ and fetch
+     - P3's block in its write cycle. The router takes it while the bypass is open, outside safe
+       state
    * - ``ucache_fetch_early_ready``
      - Cache, fetch
      - An early lookup waits in U2 and the uop register is free
@@ -718,13 +725,18 @@ entry budget keep their behaviour.
 Write bypass
 ~~~~~~~~~~~~
 
-When no entry waits for the router, the FTQ is not in safe state and P3 writes a block
-that ``ftq_bpu_ready`` accepts, ``ftq_fetch_valid`` is high in the write cycle and ``ftq_fetch_block``
-is ``bpu_ftq_block_p3``. The entry is written at the same edge as always, so a block that the router
-does not take is shown from its entry in the next cycle. The index is the route pointer's, which
-equals the entry being written. The bypass applies to every block written into a queue with nothing
-left to route, not only after a restart. The select reads P3's valid and this unit's pointers, so the
-squash stays off the router's input. Safe state keeps its one-block handshake through the entry.
+When no entry waits for the router, the FTQ is not in safe state and P3 writes a block that
+``ftq_bpu_ready`` accepts, the router takes ``bpu_ftq_block_p3`` in the write cycle. The FTQ raises
+``ftq_fetch_bypass_open`` from its registers while nothing waits for the router and fewer than 15
+entries are occupied, which outside safe state is exactly when ``ftq_bpu_ready`` is high and the
+route pointer equals the enqueue pointer. The router joins the flag with ``bpu_ftq_write_valid_p3``
+and its own safe-state input, which carries the same level as ``safety_ftq_safe_state``, and takes
+P3's block instead of ``ftq_fetch_queue_block``. The FTQ forms the same bypass term for its own
+pop handshake. The entry is written at the same edge as always, so a block that the router does not
+take is shown from its entry in the next cycle. The index is the route pointer's, which equals the
+entry being written. The bypass applies to every block written into a queue with nothing left to
+route, not only after a restart. Neither the P3 block nor the squash passes through the FTQ on the
+way to the router. Safe state keeps its one-block handshake through the entry.
 
 Hazards of the refill
 ~~~~~~~~~~~~~~~~~~~~~
@@ -761,9 +773,11 @@ every case below falls back to the refill through the normal lookup.
      - The squash empties the uop register, so the early routing finds it free. The merge skip waits
        for an empty check register like any other input
 
-``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above, a bypass block
-equal to P3's block, and ``ftq_fetch_valid`` high exactly when the pointers differ or the bypass
-applies. The directed tests ``restart_ftq_full``, ``restart_target_fault``, ``restart_cached_loop``
+``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above. It forms the
+block that the router sees from the queue, the flag and P3's valid, and requires it to be P3's block
+when the bypass applies and valid exactly when the pointers differ or the bypass applies, the queue
+valid exactly when the pointers differ, and the flag exactly when they are equal and fewer than 15
+entries are occupied. The directed tests ``restart_ftq_full``, ``restart_target_fault``, ``restart_cached_loop``
 and ``restart_rename_stall`` drive the refill under a nearly full FTQ with commits stalled, target
 faults, a one-block loop entered by flushes, and long rename stalls. They count the events they need
 and fail without them. Correctness rests on the reference model and the bound checkers.

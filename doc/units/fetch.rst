@@ -17,8 +17,13 @@ listed in ``rtl/kh_ifu.f``, with ``kh_fetch_pkg.sv`` first and ``kh_fetch.sv`` l
 Blocks and lookups
 ------------------
 
-A block is accepted when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. It enters an
-eight-entry flight queue, where it stays until it is routed, and ``fetch_ftq_ready`` is high while
+The router is shown the FTQ's oldest waiting entry while ``ftq_fetch_queue_valid`` is high. When
+nothing waits, it takes P3's block in its write cycle instead, through the write bypass: while
+``ftq_fetch_bypass_open`` and ``bpu_fetch_write_valid_p3`` are high and the unit is not in safe state,
+the block shown is ``bpu_fetch_block_p3``. The FTQ raises the flag from its registers, and the P3
+block and valid come straight from the prediction pipeline (``doc/units/bpu_ftq.rst``, section Write
+bypass). A block shown is accepted when ``fetch_ftq_ready`` is high. It enters an eight-entry flight
+queue, where it stays until it is routed, and ``fetch_ftq_ready`` is high while
 that queue has a free entry. On acceptance the router checks the block end against the start,
 because a predicted end is only a hint. An end that is not within the 32 bytes after ``start_pc`` is
 replaced by the end of the start window, with ``END_WINDOW``, ``CFI_NONE`` and ``next_pc`` set to that
@@ -73,12 +78,14 @@ result in U2 (``doc/units/uop_cache.rst``, section Early lookup). The router rou
 cycle it accepts it, against that result, when all of the following hold:
 
 - the flight queue is empty, which after a squash means that the block is the first one,
-- the FTQ shows the block in its write cycle (``ftq_fetch_bypass``),
+- the block comes through the write bypass in its write cycle,
 - ``ucache_fetch_early_ready`` is high, and the token and segment queues have room,
 - the unit is not in safe state.
 
-The router then raises ``fetch_ucache_early_take`` with the block, which the cache uses in place of a
-lookup's block to cut the lanes and attach the predictions. Routing follows the rules below
+The router then raises ``fetch_ucache_early_take`` with P3's block on ``fetch_ucache_early_block``,
+which the cache uses in place of a lookup's block. The block passes the router as a wire, without
+the end check, and the cache checks the end against the start by the same rule, selects the result
+of that end and cuts the lanes and attaches the predictions. Routing follows the rules below
 unchanged. The block is not sequential, so the required start is its ``start_pc`` and a hit is
 accepted when ``lookup_pc`` equals it. A miss, or a hit that ends before the block end, writes a
 decode segment as usual. The block enters the flight queue already looked up and routed.
@@ -94,9 +101,12 @@ the early result.
    * - Port
      - Direction
      - Use
-   * - ``ftq_fetch_bypass``, ``ftq_fetch_bypass_block``
+   * - ``ftq_fetch_bypass_open``
      - in
-     - The block shown is P3's block in its write cycle, and that block straight from the P3 flops
+     - The FTQ's write bypass is open. From the FTQ's registers
+   * - ``bpu_fetch_write_valid_p3``, ``bpu_fetch_block_p3``
+     - in
+     - P3's block in its write cycle, straight from the P3 flops
    * - ``ucache_fetch_early_ready``
      - in
      - The cache holds an early result and its uop register is free
@@ -105,7 +115,7 @@ the early result.
      - The accepted block is routed against the early result
    * - ``fetch_ucache_early_block``
      - out
-     - The checked block from the P3 flops, with ``pc`` its ``start_pc`` and its FTQ index
+     - P3's block as written, unchecked, with ``pc`` its ``start_pc`` and its FTQ index
    * - ``fetch_ucache_early_drop``
      - out
      - A block was accepted without the early result
@@ -399,13 +409,13 @@ Timing
 Every output of the unit comes from registers or from logic on registers, except
 ``fetch_ucache_result_accept``, which depends on the result in the same cycle, the lookup valid,
 which is withdrawn in a squash cycle, and the early routing outputs (``fetch_ucache_early_take``,
-``fetch_ucache_early_drop`` and ``fetch_ucache_early_block``), which follow the FTQ's port in the same
-cycle. ``fetch_ucache_result_ready`` and ``fetch_ftq_ready`` depend on registers only.
+``fetch_ucache_early_drop`` and ``fetch_ucache_early_block``), which follow the P3 inputs and the FTQ's
+port in the same cycle. ``fetch_ucache_result_ready`` and ``fetch_ftq_ready`` depend on registers only.
 
-The early routing puts the router's end check and the cache's lane cut in series in the acceptance
-cycle. Both read the block from the P3 flops through ``ftq_fetch_bypass_block`` rather than from the
-FTQ's 16-to-1 entry select, and the routing select reads the flight pointers only. The figures are in
-the synthesis summary of ``make synth``.
+The bypass valid is an AND of P3's valid, the FTQ's flag and the safe-state level, so no logic
+of the FTQ lies between P3 and the router. The early block is a wire from the P3 inputs to the cache
+port, and the end check and the select of the result by the block end lie in the cache. The routing
+select reads the flight pointers only. The figures are in the synthesis summary of ``make synth``.
 
 The lookup of a block is shown one cycle after the block is accepted. The flight queue holds 8
 blocks and ``fetch_ftq_ready`` does not count a block routed in the same cycle, so one block a cycle
@@ -426,8 +436,9 @@ Checker
 -------
 
 ``kh_fetch_checker`` is bound to ``kh_fetch`` by ``kh_fetch_bind.sv`` and reads the occupancy of the
-fetch buffer from ``u_buffer`` and that of the segment queue from ``u_window``. It holds these
-assertions.
+fetch buffer from ``u_buffer``, that of the segment queue from ``u_window`` and the checked end of
+P3's block from ``bypass_block``. It forms the block shown from the FTQ's queue and the write bypass
+by the rule of section Blocks and lookups. It holds these assertions.
 
 .. list-table::
    :header-rows: 1
@@ -494,12 +505,17 @@ assertions.
    * - ``a_accept_on_hit``
      - Accept comes only with a taken hit or an early routing, never for a target-fault block
    * - ``a_early_first_block``
-     - An early routing takes the accepted block while no lookup or result is outstanding, outside
-       safe state, with the cache ready, and hands the cache that block's start, index and fields
+     - An early routing takes a block accepted through the write bypass while no lookup or result is
+       outstanding, outside safe state, with the cache ready, and hands the cache P3's block
+       unchanged with its start and index
+   * - ``a_early_block_end``
+     - The router's checked end of an early routed block lies after its start and within 32 bytes
+       of it
    * - ``a_early_drop_on_block``
      - A drop comes only with an accepted block that is not routed early
    * - ``a_early_result_shape``
-     - An early hit has the same shape against the accepted block as ``a_result_hit_shape``
+     - An early hit has the same shape against the accepted block and its checked end as
+       ``a_result_hit_shape``
    * - ``a_token_held``
      - A token stays until taken unless a squash intervenes
    * - ``a_token_in_order``

@@ -111,7 +111,7 @@ A lookup takes three cycles, and a new one can start every cycle.
        registered for U2.
    * - U2
      - The line codes, tag codes and both valid flops of the lines are checked, the uops are built
-       and truncated to the block, and the result goes to the router.
+       and truncated to the block, and the result of the block's end goes to the router.
 
 The registers from U1 into U2 stay in ``kh_uop_cache_lookup``, and ``kh_uop_cache_result``
 (instance ``u_result``) reads them through its ports. The result stage holds the kept verdict of the
@@ -144,6 +144,15 @@ and this lookup starts at that straddler's next window base, the cache enters at
 ``end_pc`` is the PC after the last uop delivered, and ``block_done`` is set when that is at or past
 the block's ``end_pc``. Uops whose PC is at or past the block's ``end_pc`` are never delivered.
 
+The result depends on the block only through its end, counted in halfwords from the lookup window's
+base, and through its target fault, which turns a hit into a miss. A block ends in its first window,
+at the base of the next window or in the next window, so U2 forms ``hit``, ``end_pc`` and
+``block_done`` for each of the 32 ends from its registers and the held data banks, and the block end
+selects one of them. For a lookup from the port the end is registered in U2. For an early lookup it
+comes from the router in the cycle the block arrives, and then only the decode of the end and the
+select lie between the port and the result. The uop lanes are cut at the same end on their way into
+the uop register.
+
 Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
 whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
 from the continuation compare of the next set, registered into U2 and held with the result. It is a
@@ -175,9 +184,12 @@ for the lookup after it is set only when the early lookup is routed, from the bl
 
 The early lookup waits in U2 and raises ``ucache_fetch_early_ready`` while the uop register is free.
 It never appears on ``ucache_fetch_result_valid``. When the router raises ``fetch_ucache_early_take``,
-U2 takes the block, its end and its FTQ index from ``fetch_ucache_early_block`` instead of the
-request, so the lanes are cut at the block end and carry the block's predictions and index as for
-any lookup, and ``fetch_ucache_result_accept`` loads the uop register. The lines of a taken hit are
+U2 takes the block and its FTQ index from ``fetch_ucache_early_block`` instead of the request, so the
+lanes are cut at the block end and carry the block's predictions and index as for any lookup, and
+``fetch_ucache_result_accept`` loads the uop register. The router passes P3's block unchecked, so the
+cache checks its end against its start as the router does (``doc/units/fetch.rst``, section Blocks
+and lookups): an end that is not within the 32 bytes after ``start_pc`` counts as the end of the
+start window, with ``END_WINDOW``. The result shown is the one that U2 formed for that end. The lines of a taken hit are
 reported for replacement in that cycle. The checks of U2 and their error reports work as for any
 lookup. U1 and the holds of the array ports follow only results taken on the result port, so an
 early lookup keeps its data banks through the cycle it is routed and the router's decision stays off
@@ -204,7 +216,7 @@ that the early lookup read are held.
      - An early lookup waits in U2 and the uop register is free
    * - ``fetch_ucache_early_take``, ``fetch_ucache_early_block``
      - in
-     - Route the early result with this block
+     - Route the early result with this block, P3's block as written
    * - ``fetch_ucache_early_drop``
      - in
      - Discard the early lookup
@@ -511,7 +523,18 @@ clears the copy,
 that a line with a detected error is invalid in the next cycle, and that the error count grows by
 the number of lines in error and otherwise holds. It also asserts that a lookup in U2 holds, as
 ``next_window``, the window after the window of its PC, because the result stage forms the windows
-after a lane's window and the end PC's window from that register. The rule of one line a tag leaves
+after a lane's window and the end PC's window from that register, and that a lookup from the port
+ends within 32 halfwords of its window base, because the result is selected among those ends.
+
+The checker compares every result on the result port, and every early result routed with a block
+that starts in the lookup's window, with a cut of its own. It takes the U2 lanes before the cut (the
+uops of lines with clean codes and both valid flops, and the kept enable), checks the block end
+against the block start by the router's rule, and delivers the uops before that end. The result must
+hit exactly when the first lane is delivered, the enable is high and the block has no target fault,
+with ``end_pc`` after the last delivered uop and ``block_done`` when ``end_pc`` reaches the block
+end, and a miss must report its ``lookup_pc`` without ``block_done``. An early block that starts in
+another window is not judged, because its lanes count from another window base and the router
+never takes it from the cache. The rule of one line a tag leaves
 out a line whose tag word failed its code check when the fill compared the set (see Known limits).
 
 Every result taken on the result port writes the short-line mark of its lookup's FTQ entry, which
