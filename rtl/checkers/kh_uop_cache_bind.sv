@@ -54,6 +54,7 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .lookup_valid_u2           (u_lookup.u2_valid_q),
     .lookup_request_u2         (u_lookup.u2_request_q),
     .lookup_early_u2           (u_lookup.early_u2_q),
+    .lookup_checked_u2         (u_lookup.u_result.checked_q),
     .fetch_ucache_early_block  (fetch_ucache_early_block),
     .result_enable             (u_lookup.u_result.enable_u2),
     .result_lane_open          (u_lookup.u_result.lane_open_u2),

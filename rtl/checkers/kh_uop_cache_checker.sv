@@ -69,6 +69,7 @@ module kh_uop_cache_checker
     input logic            lookup_valid_u2,
     input lookup_request_t lookup_request_u2,
     input logic            lookup_early_u2,
+    input logic            lookup_checked_u2,
 
     // Block routed with the early lookup, and the lanes of U2 before the cut at the block end: the
     // kept enable, the lanes from lines with clean codes and both valid flops, and their uops
@@ -1169,6 +1170,13 @@ module kh_uop_cache_checker
   a_result_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
     ucache_fetch_result_valid |-> result_is_cut(ucache_fetch_result, lookup_cut));
+
+  // The early result is offered from the second U2 cycle on. No block reaches the router while an
+  // early lookup is in its first U2 cycle, so the router never routes without it for that reason.
+  a_early_block_after_first_u2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid_u2 && lookup_early_u2 && !lookup_checked_u2 && !ftq_squash.valid |->
+      !fetch_ucache_early_take && !fetch_ucache_early_drop);
 
   // The result stage selects among the block ends inside two windows
   a_lookup_end_in_windows :

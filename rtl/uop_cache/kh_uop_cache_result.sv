@@ -401,13 +401,33 @@ module kh_uop_cache_result
     end
   end
 
-  // Form the result for every block end
-  // The result depends on the block only through its end, so it is formed for each end inside the
-  // two windows from the stage registers and the held data banks, and the block end only selects
-  // one. An early lookup's block reaches the cache late in its cycle, and then only the decode of
-  // its end and this select lie behind it.
-  localparam int unsigned ENDS = 2 * WINDOW_HALFWORDS;
+  // Cut the lanes at a block end: whether the first lane is kept, and the end of the last kept lane
+  typedef struct packed {
+    logic                       first;
+    logic [BLOCK_END_WIDTH-1:0] delivered;
+  } cut_t;
 
+  function automatic cut_t cut_at(input logic [LANES-1:0] open,
+                                  input logic [LANES-1:0][BLOCK_HALFWORD_WIDTH-1:0] halfword,
+                                  input logic [LANES-1:0][BLOCK_END_WIDTH-1:0] lane_end,
+                                  input logic [BLOCK_END_WIDTH-1:0] block_end);
+    logic [LANES-1:0] kept;
+    cut_t             cut;
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      kept[lane] = open[lane] && (BLOCK_END_WIDTH'(halfword[lane]) < block_end);
+    end
+    cut.first = kept[0];
+    cut.delivered = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (kept[lane] && ((lane == LANES - 1) || !kept[(lane+1)%LANES])) begin
+        cut.delivered = lane_end[lane];
+      end
+    end
+    return cut;
+  endfunction
+
+  // Result fields that depend on the block end
   typedef struct packed {
     logic                            hit;
     logic                            block_done;
@@ -415,54 +435,57 @@ module kh_uop_cache_result
     logic [HALFWORD_INDEX_WIDTH-1:0] halfword;
   } end_result_t;
 
-  end_result_t [ENDS-1:0] end_result_u2;
+  // Cut a lookup from the port at its registered block end
+  cut_t        port_cut_u2;
+  end_result_t port_result_u2;
 
-  always_comb begin
-    for (int unsigned block_end = 0; block_end < ENDS; block_end++) begin
-      logic [          LANES-1:0] valid;
-      logic [BLOCK_END_WIDTH-1:0] delivered;
+  assign port_cut_u2 = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, request_u2.block_end);
+  assign port_result_u2.hit = enable_u2 && port_cut_u2.first &&
+      (request_u2.block.target_fault == TARGET_FAULT_NONE);
+  assign port_result_u2.block_done = port_cut_u2.delivered >= request_u2.block_end;
+  assign port_result_u2.window = port_cut_u2.delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
+  assign port_result_u2.halfword = port_cut_u2.delivered[HALFWORD_INDEX_WIDTH-1:0];
 
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        valid[lane] = lane_open_u2[lane] &&
-            (BLOCK_END_WIDTH'(lane_halfword_u2[lane]) < BLOCK_END_WIDTH'(block_end));
+  // Register the result of every block end in the first U2 cycle
+  // An early lookup waits in U2 for its block, which P3 writes two cycles after the lookup reaches
+  // U2 at the earliest, so the result of each end inside the two windows is registered while it
+  // waits and the block end only selects one. The inputs are held from then on: the data banks, the
+  // stage registers, and the kept verdict and enable.
+  localparam int unsigned ENDS = 2 * WINDOW_HALFWORDS;
+
+  end_result_t [ENDS-1:0] end_result_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_u2 && !checked_q) begin
+      for (int unsigned block_end = 0; block_end < ENDS; block_end++) begin
+        cut_t cut;
+
+        cut = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, BLOCK_END_WIDTH'(block_end));
+        end_result_q[block_end].hit <= enable_u2 && cut.first;
+        end_result_q[block_end].block_done <= cut.delivered >= BLOCK_END_WIDTH'(block_end);
+        end_result_q[block_end].window <= cut.delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
+        end_result_q[block_end].halfword <= cut.delivered[HALFWORD_INDEX_WIDTH-1:0];
       end
-      delivered = '0;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (valid[lane] && ((lane == LANES - 1) || !valid[(lane+1)%LANES])) begin
-          delivered = lane_end_u2[lane];
-        end
-      end
-      end_result_u2[block_end].hit = enable_u2 && valid[0];
-      end_result_u2[block_end].block_done = delivered >= BLOCK_END_WIDTH'(block_end);
-      end_result_u2[block_end].window = delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
-      end_result_u2[block_end].halfword = delivered[HALFWORD_INDEX_WIDTH-1:0];
     end
   end
 
-  // Select by the block end
-  // A lookup's end lies in its first window, at its second window's base or in its second window.
-  // A block end from the lookup port never reaches 32 halfwords.
-  logic [HALFWORD_INDEX_WIDTH-1:0] select_halfword;
-  logic                            select_first;
-  logic                            select_second;
-  end_result_t                     picked_u2;
-
-  assign select_halfword = early_u2 ? early_end_halfword
-                                    : request_u2.block_end[HALFWORD_INDEX_WIDTH-1:0];
-  assign select_first = early_u2 ? early_ends_in_first
-                                 : !request_u2.block_end[HALFWORD_INDEX_WIDTH];
-  assign select_second = early_u2 ? early_ends_in_second
-                                  : request_u2.block_end[HALFWORD_INDEX_WIDTH];
+  // Select the early result by the end of the routed block
+  end_result_t early_result_u2;
+  end_result_t shown_result_u2;
 
   always_comb begin
-    if (select_first) begin
-      picked_u2 = end_result_u2[{1'b0, select_halfword}];
-    end else if (select_second) begin
-      picked_u2 = end_result_u2[{1'b1, select_halfword}];
+    if (early_ends_in_first) begin
+      early_result_u2 = end_result_q[{1'b0, early_end_halfword}];
+    end else if (early_ends_in_second) begin
+      early_result_u2 = end_result_q[{1'b1, early_end_halfword}];
     end else begin
-      picked_u2 = end_result_u2[WINDOW_HALFWORDS];
+      early_result_u2 = end_result_q[WINDOW_HALFWORDS];
     end
+    early_result_u2.hit = early_result_u2.hit &&
+        (early_block.block.target_fault == TARGET_FAULT_NONE);
   end
+
+  assign shown_result_u2 = early_u2 ? early_result_u2 : port_result_u2;
 
   // Pick the window of the end PC
   // The end lies at most three windows past the lookup's window, so the window is selected from
@@ -473,7 +496,7 @@ module kh_uop_cache_result
   assign window_third_u2 = window_after_next_u2 + 1'b1;
 
   always_comb begin
-    unique case (picked_u2.window)
+    unique case (shown_result_u2.window)
       2'd0:    end_window_u2 = window_u2;
       2'd1:    end_window_u2 = request_u2.next_window;
       2'd2:    end_window_u2 = window_after_next_u2;
@@ -495,19 +518,21 @@ module kh_uop_cache_result
 
   assign out_busy = (|out_valid_q) && !deliver_ready;
   assign result_valid = valid_u2 && !early_u2 && !out_busy;
-  assign early_ready = valid_u2 && early_u2 && !out_busy;
+
+  // Offer an early lookup from its second U2 cycle, once the results of every end are registered
+  assign early_ready = valid_u2 && early_u2 && checked_q && !out_busy;
   assign u2_result_advance = result_valid && result_ready;
   assign u2_advance = u2_result_advance || early_routed;
 
   always_comb begin
-    result.hit = picked_u2.hit && (block_u2.target_fault == TARGET_FAULT_NONE);
+    result.hit = shown_result_u2.hit;
     result.lookup_pc = {window_u2, match_u2.entry_offset, 1'b0};
     result.end_pc = result.lookup_pc;
     result.block_done = 1'b0;
     result.next_base_line = match_u2.next_base_line && enable_u2;
     if (result.hit) begin
-      result.end_pc = {end_window_u2, picked_u2.halfword, 1'b0};
-      result.block_done = picked_u2.block_done;
+      result.end_pc = {end_window_u2, shown_result_u2.halfword, 1'b0};
+      result.block_done = shown_result_u2.block_done;
     end
   end
 
