@@ -672,11 +672,11 @@ entry budget keep their behaviour.
      - P0 launches the array reads. U1 compares the tags and reads the lines
    * - R+3
      - BPU, cache
-     - P1 forms the first block. The early lookup reaches U2 and raises
-       ``ucache_fetch_early_ready``
+     - P1 forms the first block. The early lookup reaches U2 and registers its result for every
+       block end
    * - R+4
-     - BPU
-     - P2 checks the block
+     - BPU, cache
+     - P2 checks the block. The cache raises ``ucache_fetch_early_ready``
    * - R+5
      - BPU, FTQ, fetch, cache
      - P3 writes the block, the router takes it through the write bypass and routes it against
@@ -713,7 +713,7 @@ entry budget keep their behaviour.
        state
    * - ``ucache_fetch_early_ready``
      - Cache, fetch
-     - An early lookup waits in U2 and the uop register is free
+     - An early lookup waits in U2 from its second cycle there and the uop register is free
    * - ``fetch_ucache_early_take``, ``fetch_ucache_early_block``
      - Fetch, cache
      - The router routes the early result with this block. ``fetch_ucache_result_accept`` takes the

@@ -145,13 +145,13 @@ and this lookup starts at that straddler's next window base, the cache enters at
 the block's ``end_pc``. Uops whose PC is at or past the block's ``end_pc`` are never delivered.
 
 The result depends on the block only through its end, counted in halfwords from the lookup window's
-base, and through its target fault, which turns a hit into a miss. A block ends in its first window,
-at the base of the next window or in the next window, so U2 forms ``hit``, ``end_pc`` and
-``block_done`` for each of the 32 ends from its registers and the held data banks, and the block end
-selects one of them. For a lookup from the port the end is registered in U2. For an early lookup it
-comes from the router in the cycle the block arrives, and then only the decode of the end and the
-select lie between the port and the result. The uop lanes are cut at the same end on their way into
-the uop register.
+base, and through its target fault, which turns a hit into a miss. A lookup from the port is cut at
+its block end, which U2 holds in a register. An early lookup gets its block only when it is routed,
+so U2 registers ``hit``, ``end_pc`` and ``block_done`` for each of the 32 ends that a block can have
+(in its first window, at the next window's base or in the next window) in the first cycle that the
+lookup spends in U2, and the end of the routed block then selects one. Only the decode of that end
+and the select lie between the early block port and the result. The uop lanes are cut at the same
+end on their way into the uop register.
 
 Every result, hit or miss, also carries ``next_base_line``: U1 found a line with a valid flop set
 whose tag names the base of the window after the lookup PC's window (entry halfword 0). It is taken
@@ -182,18 +182,20 @@ tags as any lookup does. While an array is offline it is taken without a read an
 block end is known, U1 reads the continuation line whenever the tags name one, and the straddle state
 for the lookup after it is set only when the early lookup is routed, from the block end.
 
-The early lookup waits in U2 and raises ``ucache_fetch_early_ready`` while the uop register is free.
-It never appears on ``ucache_fetch_result_valid``. When the router raises ``fetch_ucache_early_take``,
-U2 takes the block and its FTQ index from ``fetch_ucache_early_block`` instead of the request, so the
-lanes are cut at the block end and carry the block's predictions and index as for any lookup, and
-``fetch_ucache_result_accept`` loads the uop register. The router passes P3's block unchecked, so the
-cache checks its end against its start as the router does (``doc/units/fetch.rst``, section Blocks
-and lookups): an end that is not within the 32 bytes after ``start_pc`` counts as the end of the
-start window, with ``END_WINDOW``. The result shown is the one that U2 formed for that end. The lines of a taken hit are
-reported for replacement in that cycle. The checks of U2 and their error reports work as for any
-lookup. U1 and the holds of the array ports follow only results taken on the result port, so an
-early lookup keeps its data banks through the cycle it is routed and the router's decision stays off
-the fill's path.
+The early lookup waits in U2 and raises ``ucache_fetch_early_ready`` from its second cycle there,
+once the results of every block end are registered, while the uop register is free. The first block
+after the squash is written by P3 two cycles after the early lookup reaches U2 at the earliest, so
+the wait costs no cycle. The early lookup never appears on ``ucache_fetch_result_valid``. When the
+router raises ``fetch_ucache_early_take``, U2 takes the block and its FTQ index from
+``fetch_ucache_early_block`` instead of the request, so the lanes are cut at the block end and carry
+the block's predictions and index as for any lookup, and ``fetch_ucache_result_accept`` loads the
+uop register. The router passes P3's block unchecked, so the cache checks its end against its start
+as the router does (``doc/units/fetch.rst``, section Blocks and lookups): an end that is not within
+the 32 bytes after ``start_pc`` counts as the end of the start window, with ``END_WINDOW``. The
+result shown is the one that U2 registered for that end. The lines of a taken hit are reported for
+replacement in that cycle. The checks of U2 and their error reports work as for any lookup. U1 and
+the holds of the array ports follow only results taken on the result port, so an early lookup keeps
+its data banks through the cycle it is routed and the router's decision stays off the fill's path.
 
 The early lookup is dropped, in U1 or U2, by a squash, by ``fetch_ucache_early_drop``, by an
 eviction notice, by a flush and while an array is offline, so that neither a line that may change
@@ -213,7 +215,7 @@ that the early lookup read are held.
      - Look up ``ftq_squash.target`` early, with the squash
    * - ``ucache_fetch_early_ready``
      - out
-     - An early lookup waits in U2 and the uop register is free
+     - An early lookup waits in U2 from its second cycle there and the uop register is free
    * - ``fetch_ucache_early_take``, ``fetch_ucache_early_block``
      - in
      - Route the early result with this block, P3's block as written
@@ -534,7 +536,8 @@ hit exactly when the first lane is delivered, the enable is high and the block h
 with ``end_pc`` after the last delivered uop and ``block_done`` when ``end_pc`` reaches the block
 end, and a miss must report its ``lookup_pc`` without ``block_done``. An early block that starts in
 another window is not judged, because its lanes count from another window base and the router
-never takes it from the cache. The rule of one line a tag leaves
+never takes it from the cache. It also asserts that no block reaches the router while an early
+lookup is in its first cycle in U2, when its result is not offered yet. The rule of one line a tag leaves
 out a line whose tag word failed its code check when the fill compared the set (see Known limits).
 
 Every result taken on the result port writes the short-line mark of its lookup's FTQ entry, which
