@@ -427,31 +427,64 @@ module kh_uop_cache_result
     return cut;
   endfunction
 
-  // Result fields that depend on the block end
-  typedef struct packed {
-    logic                            hit;
-    logic                            block_done;
-    logic [1:0]                      window;
-    logic [HALFWORD_INDEX_WIDTH-1:0] halfword;
-  } end_result_t;
+  // Pick the window of an end PC
+  // The end lies at most three windows past the lookup's window, so the window is selected from
+  // values formed from the stage registers instead of added behind the lane select.
+  logic [WINDOW_WIDTH-1:0] window_third_u2;
+
+  assign window_third_u2 = window_after_next_u2 + 1'b1;
+
+  function automatic logic [PC_WIDTH-1:0] end_pc_of(
+      input logic [BLOCK_END_WIDTH-1:0] delivered, input logic [WINDOW_WIDTH-1:0] window,
+      input logic [WINDOW_WIDTH-1:0] next_window, input logic [WINDOW_WIDTH-1:0] window_after_next,
+      input logic [WINDOW_WIDTH-1:0] window_third);
+    logic [WINDOW_WIDTH-1:0] end_window;
+
+    unique case (delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH])
+      2'd0:    end_window = window;
+      2'd1:    end_window = next_window;
+      2'd2:    end_window = window_after_next;
+      default: end_window = window_third;
+    endcase
+    return {end_window, delivered[HALFWORD_INDEX_WIDTH-1:0], 1'b0};
+  endfunction
 
   // Cut a lookup from the port at its registered block end
-  cut_t        port_cut_u2;
-  end_result_t port_result_u2;
+  logic                cut_hit_u2;
+  logic [PC_WIDTH-1:0] lookup_pc_u2;
+  uop_cache_result_t   port_result_u2;
+  cut_t                port_cut_u2;
 
+  assign lookup_pc_u2 = {window_u2, match_u2.entry_offset, 1'b0};
   assign port_cut_u2 = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, request_u2.block_end);
-  assign port_result_u2.hit = enable_u2 && port_cut_u2.first &&
+  assign cut_hit_u2 = enable_u2 && port_cut_u2.first &&
       (request_u2.block.target_fault == TARGET_FAULT_NONE);
-  assign port_result_u2.block_done = port_cut_u2.delivered >= request_u2.block_end;
-  assign port_result_u2.window = port_cut_u2.delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
-  assign port_result_u2.halfword = port_cut_u2.delivered[HALFWORD_INDEX_WIDTH-1:0];
+
+  always_comb begin
+    port_result_u2.hit = cut_hit_u2;
+    port_result_u2.lookup_pc = lookup_pc_u2;
+    port_result_u2.end_pc = lookup_pc_u2;
+    port_result_u2.block_done = 1'b0;
+    port_result_u2.next_base_line = match_u2.next_base_line && enable_u2;
+    if (cut_hit_u2) begin
+      port_result_u2.end_pc = end_pc_of(port_cut_u2.delivered, window_u2, request_u2.next_window,
+                                        window_after_next_u2, window_third_u2);
+      port_result_u2.block_done = port_cut_u2.delivered >= request_u2.block_end;
+    end
+  end
 
   // Register the result of every block end in the first U2 cycle
   // An early lookup waits in U2 for its block, which P3 writes two cycles after the lookup reaches
   // U2 at the earliest, so the result of each end inside the two windows is registered while it
   // waits and the block end only selects one. The inputs are held from then on: the data banks, the
-  // stage registers, and the kept verdict and enable.
+  // stage registers, and the kept verdict and enable. A miss holds the lookup PC as its end PC.
   localparam int unsigned ENDS = 2 * WINDOW_HALFWORDS;
+
+  typedef struct packed {
+    logic                hit;
+    logic                block_done;
+    logic [PC_WIDTH-1:0] end_pc;
+  } end_result_t;
 
   end_result_t [ENDS-1:0] end_result_q;
 
@@ -459,49 +492,42 @@ module kh_uop_cache_result
     if (valid_u2 && !checked_q) begin
       for (int unsigned block_end = 0; block_end < ENDS; block_end++) begin
         cut_t cut;
+        logic hit;
 
         cut = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, BLOCK_END_WIDTH'(block_end));
-        end_result_q[block_end].hit <= enable_u2 && cut.first;
-        end_result_q[block_end].block_done <= cut.delivered >= BLOCK_END_WIDTH'(block_end);
-        end_result_q[block_end].window <= cut.delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH];
-        end_result_q[block_end].halfword <= cut.delivered[HALFWORD_INDEX_WIDTH-1:0];
+        hit = enable_u2 && cut.first;
+        end_result_q[block_end].hit <= hit;
+        end_result_q[block_end].block_done <= hit && (cut.delivered >= BLOCK_END_WIDTH'(block_end));
+        end_result_q[block_end].end_pc <= hit ? end_pc_of(cut.delivered, window_u2,
+                                                          request_u2.next_window,
+                                                          window_after_next_u2, window_third_u2)
+                                              : lookup_pc_u2;
       end
     end
   end
 
-  // Select the early result by the end of the routed block
-  end_result_t early_result_u2;
-  end_result_t shown_result_u2;
+  // Select the early result by the end of the routed block, and miss on a target fault
+  end_result_t       early_pick_u2;
+  uop_cache_result_t early_result_u2;
 
   always_comb begin
     if (early_ends_in_first) begin
-      early_result_u2 = end_result_q[{1'b0, early_end_halfword}];
+      early_pick_u2 = end_result_q[{1'b0, early_end_halfword}];
     end else if (early_ends_in_second) begin
-      early_result_u2 = end_result_q[{1'b1, early_end_halfword}];
+      early_pick_u2 = end_result_q[{1'b1, early_end_halfword}];
     end else begin
-      early_result_u2 = end_result_q[WINDOW_HALFWORDS];
+      early_pick_u2 = end_result_q[WINDOW_HALFWORDS];
     end
-    early_result_u2.hit = early_result_u2.hit &&
-        (early_block.block.target_fault == TARGET_FAULT_NONE);
-  end
-
-  assign shown_result_u2 = early_u2 ? early_result_u2 : port_result_u2;
-
-  // Pick the window of the end PC
-  // The end lies at most three windows past the lookup's window, so the window is selected from
-  // values formed from the stage registers instead of added behind the lane select.
-  logic [WINDOW_WIDTH-1:0] window_third_u2;
-  logic [WINDOW_WIDTH-1:0] end_window_u2;
-
-  assign window_third_u2 = window_after_next_u2 + 1'b1;
-
-  always_comb begin
-    unique case (shown_result_u2.window)
-      2'd0:    end_window_u2 = window_u2;
-      2'd1:    end_window_u2 = request_u2.next_window;
-      2'd2:    end_window_u2 = window_after_next_u2;
-      default: end_window_u2 = window_third_u2;
-    endcase
+    early_result_u2.hit = early_pick_u2.hit;
+    early_result_u2.lookup_pc = lookup_pc_u2;
+    early_result_u2.end_pc = early_pick_u2.end_pc;
+    early_result_u2.block_done = early_pick_u2.block_done;
+    early_result_u2.next_base_line = match_u2.next_base_line && enable_u2;
+    if (early_block.block.target_fault != TARGET_FAULT_NONE) begin
+      early_result_u2.hit = 1'b0;
+      early_result_u2.end_pc = lookup_pc_u2;
+      early_result_u2.block_done = 1'b0;
+    end
   end
 
   // Keep the enable of the first U2 cycle too, so that a register write leaves a held result as it
@@ -524,17 +550,7 @@ module kh_uop_cache_result
   assign u2_result_advance = result_valid && result_ready;
   assign u2_advance = u2_result_advance || early_routed;
 
-  always_comb begin
-    result.hit = shown_result_u2.hit;
-    result.lookup_pc = {window_u2, match_u2.entry_offset, 1'b0};
-    result.end_pc = result.lookup_pc;
-    result.block_done = 1'b0;
-    result.next_base_line = match_u2.next_base_line && enable_u2;
-    if (result.hit) begin
-      result.end_pc = {end_window_u2, shown_result_u2.halfword, 1'b0};
-      result.block_done = shown_result_u2.block_done;
-    end
-  end
+  assign result = early_u2 ? early_result_u2 : port_result_u2;
 
   assign data_hold_u2[0] = valid_u2 && !u2_result_advance &&
       ((match_u2.first_hit && !match_u2.first_way[0]) ||
