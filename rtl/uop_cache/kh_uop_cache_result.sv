@@ -204,16 +204,54 @@ module kh_uop_cache_result
   end
 
   // Build the lanes: the first line's uops, then the continuation's
-  logic        [          LANES-1:0]                      lane_valid_u2;
-  logic        [          LANES-1:0]                      lane_last_u2;
-  decode_uop_t [          LANES-1:0]                      lane_uop_u2;
-  logic        [          LANES-1:0][BLOCK_END_WIDTH-1:0] lane_end_u2;
-  logic                                                   hit_u2;
-  logic        [BLOCK_END_WIDTH-1:0]                      delivered_end_u2;
+  logic        [LANES-1:0]                           lane_open_u2;
+  logic        [LANES-1:0][BLOCK_HALFWORD_WIDTH-1:0] lane_halfword_u2;
+  logic        [LANES-1:0]                           lane_valid_u2;
+  logic        [LANES-1:0]                           lane_last_u2;
+  decode_uop_t [LANES-1:0]                           lane_uop_u2;
+  logic        [LANES-1:0][     BLOCK_END_WIDTH-1:0] lane_end_u2;
+  logic                                              hit_u2;
 
   logic        [   WINDOW_WIDTH-1:0]                      window_after_next_u2;
 
   assign window_after_next_u2 = request_u2.next_window + 1'b1;
+
+  // Check the end of the early lookup's block
+  // The router passes the block straight from the P3 flops, so the cache applies the router's
+  // range rule itself: an end outside the 32 bytes after the start counts as the start window's
+  // end, with END_WINDOW. The next PC is read only behind a taken end, which the rule keeps only
+  // in range.
+  logic [        WINDOW_WIDTH-1:0] early_start_window;
+  logic [        WINDOW_WIDTH-1:0] early_end_window;
+  logic [HALFWORD_INDEX_WIDTH-1:0] early_start_halfword;
+  logic [HALFWORD_INDEX_WIDTH-1:0] early_end_halfword;
+  logic                            early_end_follows;
+  logic                            early_ends_in_first;
+  logic                            early_ends_in_second;
+  logic                            early_in_range;
+  logic [     BLOCK_END_WIDTH-1:0] early_block_end;
+
+  assign early_start_window = early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign early_end_window = early_block.block.end_pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH];
+  assign early_start_halfword = early_block.pc[WINDOW_OFFSET_WIDTH-1:1];
+  assign early_end_halfword = early_block.block.end_pc[WINDOW_OFFSET_WIDTH-1:1];
+  assign early_end_follows = window_follows(early_start_window, early_end_window);
+  assign early_ends_in_first = (early_end_window == early_start_window) &&
+      (early_end_halfword > early_start_halfword);
+  assign early_ends_in_second = early_end_follows && (early_end_halfword != '0) &&
+      (early_end_halfword <= early_start_halfword);
+  assign early_in_range = early_ends_in_first ||
+      (early_end_follows && (early_end_halfword <= early_start_halfword));
+
+  always_comb begin
+    if (early_ends_in_first) begin
+      early_block_end = {2'b00, early_end_halfword};
+    end else if (early_ends_in_second) begin
+      early_block_end = {2'b01, early_end_halfword};
+    end else begin
+      early_block_end = BLOCK_END_WIDTH'(WINDOW_HALFWORDS);
+    end
+  end
 
   // Take the block from the router for an early lookup
   always_comb begin
@@ -222,8 +260,8 @@ module kh_uop_cache_result
     ftq_index_u2 = request_u2.ftq_index;
     if (early_u2) begin
       block_u2 = early_block.block;
-      block_end_u2 = block_end_of(early_block.pc[PC_WIDTH-1:WINDOW_OFFSET_WIDTH],
-                                  early_block.block.end_pc[PC_WIDTH-1:1]);
+      if (!early_in_range) block_u2.end_kind = END_WINDOW;
+      block_end_u2 = early_block_end;
       ftq_index_u2 = early_block.ftq_index;
     end
   end
@@ -281,7 +319,9 @@ module kh_uop_cache_result
         (slot.compressed ? BLOCK_END_WIDTH'(1) : BLOCK_END_WIDTH'(2));
 
     // Truncate to the block
-    assign lane_valid_u2[lane] = in_line && line_ok &&
+    assign lane_open_u2[lane] = in_line && line_ok;
+    assign lane_halfword_u2[lane] = block_halfword;
+    assign lane_valid_u2[lane] = lane_open_u2[lane] &&
         (BLOCK_END_WIDTH'(block_halfword) < block_end_u2);
 
     // Prediction as the aligner attaches it
@@ -361,28 +401,133 @@ module kh_uop_cache_result
     end
   end
 
-  always_comb begin
-    delivered_end_u2 = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (lane_last_u2[lane]) delivered_end_u2 = lane_end_u2[lane];
-    end
-  end
+  // Cut the lanes at a block end: whether the first lane is kept, and the end of the last kept lane
+  typedef struct packed {
+    logic                       first;
+    logic [BLOCK_END_WIDTH-1:0] delivered;
+  } cut_t;
 
-  // Pick the window of the end PC
+  function automatic cut_t cut_at(input logic [LANES-1:0] open,
+                                  input logic [LANES-1:0][BLOCK_HALFWORD_WIDTH-1:0] halfword,
+                                  input logic [LANES-1:0][BLOCK_END_WIDTH-1:0] lane_end,
+                                  input logic [BLOCK_END_WIDTH-1:0] block_end);
+    logic [LANES-1:0] kept;
+    cut_t             cut;
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      kept[lane] = open[lane] && (BLOCK_END_WIDTH'(halfword[lane]) < block_end);
+    end
+    cut.first = kept[0];
+    cut.delivered = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (kept[lane] && ((lane == LANES - 1) || !kept[(lane+1)%LANES])) begin
+        cut.delivered = lane_end[lane];
+      end
+    end
+    return cut;
+  endfunction
+
+  // Pick the window of an end PC
   // The end lies at most three windows past the lookup's window, so the window is selected from
   // values formed from the stage registers instead of added behind the lane select.
   logic [WINDOW_WIDTH-1:0] window_third_u2;
-  logic [WINDOW_WIDTH-1:0] end_window_u2;
 
   assign window_third_u2 = window_after_next_u2 + 1'b1;
 
-  always_comb begin
-    unique case (delivered_end_u2[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH])
-      2'd0:    end_window_u2 = window_u2;
-      2'd1:    end_window_u2 = request_u2.next_window;
-      2'd2:    end_window_u2 = window_after_next_u2;
-      default: end_window_u2 = window_third_u2;
+  function automatic logic [PC_WIDTH-1:0] end_pc_of(
+      input logic [BLOCK_END_WIDTH-1:0] delivered, input logic [WINDOW_WIDTH-1:0] window,
+      input logic [WINDOW_WIDTH-1:0] next_window, input logic [WINDOW_WIDTH-1:0] window_after_next,
+      input logic [WINDOW_WIDTH-1:0] window_third);
+    logic [WINDOW_WIDTH-1:0] end_window;
+
+    unique case (delivered[BLOCK_END_WIDTH-1:HALFWORD_INDEX_WIDTH])
+      2'd0:    end_window = window;
+      2'd1:    end_window = next_window;
+      2'd2:    end_window = window_after_next;
+      default: end_window = window_third;
     endcase
+    return {end_window, delivered[HALFWORD_INDEX_WIDTH-1:0], 1'b0};
+  endfunction
+
+  // Cut a lookup from the port at its registered block end
+  logic                cut_hit_u2;
+  logic [PC_WIDTH-1:0] lookup_pc_u2;
+  uop_cache_result_t   port_result_u2;
+  cut_t                port_cut_u2;
+
+  assign lookup_pc_u2 = {window_u2, match_u2.entry_offset, 1'b0};
+  assign port_cut_u2 = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, request_u2.block_end);
+  assign cut_hit_u2 = enable_u2 && port_cut_u2.first &&
+      (request_u2.block.target_fault == TARGET_FAULT_NONE);
+
+  always_comb begin
+    port_result_u2.hit = cut_hit_u2;
+    port_result_u2.lookup_pc = lookup_pc_u2;
+    port_result_u2.end_pc = lookup_pc_u2;
+    port_result_u2.block_done = 1'b0;
+    port_result_u2.next_base_line = match_u2.next_base_line && enable_u2;
+    if (cut_hit_u2) begin
+      port_result_u2.end_pc = end_pc_of(port_cut_u2.delivered, window_u2, request_u2.next_window,
+                                        window_after_next_u2, window_third_u2);
+      port_result_u2.block_done = port_cut_u2.delivered >= request_u2.block_end;
+    end
+  end
+
+  // Register the result of every block end in the first U2 cycle
+  // An early lookup waits in U2 for its block, which P3 writes two cycles after the lookup reaches
+  // U2 at the earliest, so the result of each end inside the two windows is registered while it
+  // waits and the block end only selects one. The inputs are held from then on: the data banks, the
+  // stage registers, and the kept verdict and enable. A miss holds the lookup PC as its end PC.
+  localparam int unsigned ENDS = 2 * WINDOW_HALFWORDS;
+
+  typedef struct packed {
+    logic                hit;
+    logic                block_done;
+    logic [PC_WIDTH-1:0] end_pc;
+  } end_result_t;
+
+  end_result_t [ENDS-1:0] end_result_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_u2 && !checked_q) begin
+      for (int unsigned block_end = 0; block_end < ENDS; block_end++) begin
+        cut_t cut;
+        logic hit;
+
+        cut = cut_at(lane_open_u2, lane_halfword_u2, lane_end_u2, BLOCK_END_WIDTH'(block_end));
+        hit = enable_u2 && cut.first;
+        end_result_q[block_end].hit <= hit;
+        end_result_q[block_end].block_done <= hit && (cut.delivered >= BLOCK_END_WIDTH'(block_end));
+        end_result_q[block_end].end_pc <= hit ? end_pc_of(cut.delivered, window_u2,
+                                                          request_u2.next_window,
+                                                          window_after_next_u2, window_third_u2)
+                                              : lookup_pc_u2;
+      end
+    end
+  end
+
+  // Select the early result by the end of the routed block, and miss on a target fault
+  end_result_t       early_pick_u2;
+  uop_cache_result_t early_result_u2;
+
+  always_comb begin
+    if (early_ends_in_first) begin
+      early_pick_u2 = end_result_q[{1'b0, early_end_halfword}];
+    end else if (early_ends_in_second) begin
+      early_pick_u2 = end_result_q[{1'b1, early_end_halfword}];
+    end else begin
+      early_pick_u2 = end_result_q[WINDOW_HALFWORDS];
+    end
+    early_result_u2.hit = early_pick_u2.hit;
+    early_result_u2.lookup_pc = lookup_pc_u2;
+    early_result_u2.end_pc = early_pick_u2.end_pc;
+    early_result_u2.block_done = early_pick_u2.block_done;
+    early_result_u2.next_base_line = match_u2.next_base_line && enable_u2;
+    if (early_block.block.target_fault != TARGET_FAULT_NONE) begin
+      early_result_u2.hit = 1'b0;
+      early_result_u2.end_pc = lookup_pc_u2;
+      early_result_u2.block_done = 1'b0;
+    end
   end
 
   // Keep the enable of the first U2 cycle too, so that a register write leaves a held result as it
@@ -399,21 +544,13 @@ module kh_uop_cache_result
 
   assign out_busy = (|out_valid_q) && !deliver_ready;
   assign result_valid = valid_u2 && !early_u2 && !out_busy;
-  assign early_ready = valid_u2 && early_u2 && !out_busy;
+
+  // Offer an early lookup from its second U2 cycle, once the results of every end are registered
+  assign early_ready = valid_u2 && early_u2 && checked_q && !out_busy;
   assign u2_result_advance = result_valid && result_ready;
   assign u2_advance = u2_result_advance || early_routed;
 
-  always_comb begin
-    result.hit = hit_u2;
-    result.lookup_pc = {window_u2, match_u2.entry_offset, 1'b0};
-    result.end_pc = result.lookup_pc;
-    result.block_done = 1'b0;
-    result.next_base_line = match_u2.next_base_line && enable_u2;
-    if (hit_u2) begin
-      result.end_pc = {end_window_u2, delivered_end_u2[HALFWORD_INDEX_WIDTH-1:0], 1'b0};
-      result.block_done = delivered_end_u2 >= block_end_u2;
-    end
-  end
+  assign result = early_u2 ? early_result_u2 : port_result_u2;
 
   assign data_hold_u2[0] = valid_u2 && !u2_result_advance &&
       ((match_u2.first_hit && !match_u2.first_way[0]) ||
@@ -474,7 +611,7 @@ module kh_uop_cache_result
   // Fields of the lookup that the cache does not use
   logic unused_lookup;
   assign unused_lookup = ^{block_u2.start_pc, block_u2.end_pc, block_u2.end_cfi, block_u2.retry,
-                           early_block.pc[WINDOW_OFFSET_WIDTH-1:0],
+                           early_block.pc[0],
                            request_u2.next_window[0]};
 
 endmodule
