@@ -10,10 +10,16 @@ module kh_port_monitor
     input logic                          itlb_req_ready,
     input logic [      PC_WIDTH-1:0]     itlb_req_vaddr,
     input logic [FETCH_ID_WIDTH-1:0]     itlb_req_id,
+    input logic                          itlb_resp_valid,
+    input logic [FETCH_ID_WIDTH-1:0]     itlb_resp_id,
+    input logic [     PPN_WIDTH-1:0]     itlb_resp_ppn,
+    input logic                          itlb_resp_page_fault,
+    input logic                          itlb_resp_access_fault,
     input logic                          l1i_req_valid,
     input logic                          l1i_req_ready,
     input logic [      PA_WIDTH-1:0]     l1i_req_paddr,
     input logic [FETCH_ID_WIDTH-1:0]     l1i_req_id,
+    input logic                          l1i_resp_valid,
     input logic                          evict_ready,
     input logic [  RENAME_WIDTH-1:0]     rename_valid,
     input uop_t [  RENAME_WIDTH-1:0]     rename_uop,
@@ -28,11 +34,27 @@ module kh_port_monitor
   timeunit 1ns;
   timeprecision 1ps;
 
+  localparam int unsigned FETCH_SLOTS = 8;
+
+  // Requests without a response, and the translation that each ID last returned
+  typedef struct {
+    logic [PC_WIDTH-1:0]       vaddr;
+    logic [FETCH_ID_WIDTH-1:0] id;
+  } itlb_request_t;
+
+  itlb_request_t itlb_outstanding[$];
+  int unsigned l1i_outstanding;
+  int unsigned itlb_outstanding_most;
+  int unsigned l1i_outstanding_most;
+  logic [PA_WIDTH-1:0] translated_window[logic [FETCH_ID_WIDTH-1:0]];
+  int unsigned l1i_requests_checked;
+
   // Handshake state of the previous cycle
   bit itlb_waiting;
   logic [PC_WIDTH-1:0] itlb_vaddr_held;
   logic [FETCH_ID_WIDTH-1:0] itlb_id_held;
   bit l1i_waiting;
+  bit l1i_held;
   logic [PA_WIDTH-1:0] l1i_paddr_held;
   logic [FETCH_ID_WIDTH-1:0] l1i_id_held;
   bit sm_waiting;
@@ -65,6 +87,10 @@ module kh_port_monitor
       l1i_waiting = 0;
       sm_waiting = 0;
       rename_waiting = 0;
+      itlb_outstanding.delete();
+      l1i_outstanding = 0;
+      translated_window.delete();
+      l1i_held = 0;
     end else begin
       if ($isunknown({itlb_req_valid, l1i_req_valid, evict_ready, rename_valid, apb_pready, sm_fault_valid}))
         fail("valid or ready output unknown out of reset");
@@ -103,6 +129,49 @@ module kh_port_monitor
       rename_waiting = rename_valid != '0 && rename_ready !== 1'b1 && redirect_valid !== 1'b1;
       rename_valid_held = rename_valid;
       rename_uop_held = rename_uop;
+
+      // Responses first, so that an L1I request in the cycle of its translation is judged on it
+      if (itlb_resp_valid === 1'b1) begin
+        if (itlb_outstanding.size() == 0) begin
+          fail($sformatf("iTLB response with ID %0d and no request without a response", itlb_resp_id));
+        end else begin
+          automatic itlb_request_t request = itlb_outstanding.pop_front();
+          if (itlb_resp_page_fault || itlb_resp_access_fault) translated_window.delete(request.id);
+          else translated_window[request.id] = {itlb_resp_ppn, request.vaddr[PAGE_OFFSET_WIDTH-1:WINDOW_OFFSET_WIDTH],
+                                                 WINDOW_OFFSET_WIDTH'(0)};
+        end
+      end
+      if (l1i_resp_valid === 1'b1) begin
+        if (l1i_outstanding == 0) fail("L1I response with no request without a response");
+        else l1i_outstanding--;
+      end
+
+      // An L1I request carries the window and ID of a translation without a fault
+      if (l1i_req_valid === 1'b1 && !l1i_held) begin
+        l1i_requests_checked++;
+        if (!translated_window.exists(l1i_req_id))
+          fail($sformatf("L1I request for %h with ID %0d, which names no translation without a fault", l1i_req_paddr,
+                         l1i_req_id));
+        else if (l1i_req_paddr !== translated_window[l1i_req_id])
+          fail($sformatf("L1I request for %h with ID %0d, whose translation gives %h", l1i_req_paddr, l1i_req_id,
+                         translated_window[l1i_req_id]));
+      end
+
+      // At most one request a fetch-buffer slot without a response
+      if (itlb_req_valid === 1'b1 && itlb_req_ready === 1'b1) begin
+        itlb_request_t request;
+        request.vaddr = itlb_req_vaddr;
+        request.id = itlb_req_id;
+        itlb_outstanding.push_back(request);
+        translated_window.delete(itlb_req_id);
+      end
+      if (l1i_req_valid === 1'b1 && l1i_req_ready === 1'b1) l1i_outstanding++;
+      if (itlb_outstanding.size() > itlb_outstanding_most) itlb_outstanding_most = itlb_outstanding.size();
+      if (l1i_outstanding > l1i_outstanding_most) l1i_outstanding_most = l1i_outstanding;
+      if (itlb_outstanding.size() > FETCH_SLOTS || l1i_outstanding > FETCH_SLOTS)
+        fail($sformatf("%0d iTLB and %0d L1I requests without a response, at most %0d are allowed",
+                       itlb_outstanding.size(), l1i_outstanding, FETCH_SLOTS));
+      l1i_held = l1i_req_valid === 1'b1 && l1i_req_ready !== 1'b1;
 
       // Request payloads
       if (itlb_req_valid && $isunknown({itlb_req_vaddr, itlb_req_id})) fail("iTLB request payload unknown");

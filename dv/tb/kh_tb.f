@@ -8,6 +8,7 @@ dv/tb/kh_backend_bfm.sv
 dv/tb/kh_apb_bfm.sv
 dv/tb/kh_sm_stub.sv
 dv/tb/kh_port_monitor.sv
+dv/tb/kh_safe_fetch_monitor.sv
 dv/tb/kh_uop_cache_probe.sv
 dv/tb/kh_cycle_probe.sv
 dv/tb/kh_cache_tests.sv

@@ -192,25 +192,51 @@ module tb;
   );
 
   kh_port_monitor monitor (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .itlb_req_valid(ifu_itlb_req_valid),
-      .itlb_req_ready(itlb_ifu_req_ready),
-      .itlb_req_vaddr(ifu_itlb_req_vaddr),
-      .itlb_req_id   (ifu_itlb_req_id),
-      .l1i_req_valid (ifu_l1i_req_valid),
-      .l1i_req_ready (l1i_ifu_req_ready),
-      .l1i_req_paddr (ifu_l1i_req_paddr),
-      .l1i_req_id    (ifu_l1i_req_id),
-      .evict_ready   (ifu_l1i_evict_ready),
-      .rename_valid  (ifu_rename_valid),
-      .rename_uop    (ifu_rename_uop),
-      .rename_ready  (rename_ifu_ready),
-      .redirect_valid(be_ifu_redirect_valid),
-      .apb_pready    (ifu_apb_pready),
-      .sm_fault_valid(ifu_sm_fault_valid),
-      .sm_fault_ready(sm_ifu_fault_ready),
-      .sm_fault      (ifu_sm_fault)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .itlb_req_valid        (ifu_itlb_req_valid),
+      .itlb_req_ready        (itlb_ifu_req_ready),
+      .itlb_req_vaddr        (ifu_itlb_req_vaddr),
+      .itlb_req_id           (ifu_itlb_req_id),
+      .itlb_resp_valid       (itlb_ifu_resp_valid),
+      .itlb_resp_id          (itlb_ifu_resp_id),
+      .itlb_resp_ppn         (itlb_ifu_resp_ppn),
+      .itlb_resp_page_fault  (itlb_ifu_resp_page_fault),
+      .itlb_resp_access_fault(itlb_ifu_resp_access_fault),
+      .l1i_req_valid         (ifu_l1i_req_valid),
+      .l1i_req_ready         (l1i_ifu_req_ready),
+      .l1i_req_paddr         (ifu_l1i_req_paddr),
+      .l1i_req_id            (ifu_l1i_req_id),
+      .l1i_resp_valid        (l1i_ifu_resp_valid),
+      .evict_ready           (ifu_l1i_evict_ready),
+      .rename_valid          (ifu_rename_valid),
+      .rename_uop            (ifu_rename_uop),
+      .rename_ready          (rename_ifu_ready),
+      .redirect_valid        (be_ifu_redirect_valid),
+      .apb_pready            (ifu_apb_pready),
+      .sm_fault_valid        (ifu_sm_fault_valid),
+      .sm_fault_ready        (sm_ifu_fault_ready),
+      .sm_fault              (ifu_sm_fault)
+  );
+
+  kh_safe_fetch_monitor safe_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .itlb_req_valid        (ifu_itlb_req_valid),
+      .itlb_req_ready        (itlb_ifu_req_ready),
+      .itlb_req_vaddr        (ifu_itlb_req_vaddr),
+      .itlb_req_id           (ifu_itlb_req_id),
+      .itlb_resp_valid       (itlb_ifu_resp_valid),
+      .itlb_resp_page_fault  (itlb_ifu_resp_page_fault),
+      .itlb_resp_access_fault(itlb_ifu_resp_access_fault),
+      .l1i_req_valid         (ifu_l1i_req_valid),
+      .l1i_req_ready         (l1i_ifu_req_ready),
+      .l1i_req_id            (ifu_l1i_req_id),
+      .l1i_resp_valid        (l1i_ifu_resp_valid),
+      .l1i_resp_data         (l1i_ifu_resp_data),
+      .l1i_resp_status       (l1i_ifu_resp_status),
+      .redirect_valid        (be_ifu_redirect_valid),
+      .safe_state            (ifu_sm_safe_state)
   );
 
   kh_uop_cache_probe probe (
@@ -768,6 +794,9 @@ module tb;
              (probe.decode_count + probe.cache_count) > 0 ?
                  real'(probe.cache_count) / (real'(probe.decode_count) + real'(probe.cache_count)) : 0.0);
     $display("detected micro-op cache errors: %0d", probe.detected_errors);
+    $display("requests without a response: at most %0d iTLB and %0d L1I, %0d L1I requests checked against their translation",
+             monitor.itlb_outstanding_most, monitor.l1i_outstanding_most, monitor.l1i_requests_checked);
+    safe_fetch.report();
     cache_tests.report();
     predict_tests.report();
     quality_tests.report();
