@@ -502,6 +502,7 @@ module kh_backend_bfm
       have_last = 0;
       second_flush_pending = 0;
       stall_left = 0;
+      rename_stall_asked = 0;
       done = 0;
       restart_at(0);
       after_redirect = 0;
@@ -590,7 +591,11 @@ module kh_backend_bfm
       if (verbose && index_valid) $display("cycle %0d: commit index %0d", cycle, index);
       commit_valid <= index_valid;
       commit_ftq_index <= index_valid ? index : FTQ_INDEX_WIDTH'($urandom);
-      if (stall_left > 0) begin
+      if (rename_stall_asked > 0) begin
+        if (rename_stall_asked - 1 > stall_left) stall_left = rename_stall_asked - 1;
+        rename_stall_asked = 0;
+        rename_ready <= 1'b0;
+      end else if (stall_left > 0) begin
         stall_left--;
         rename_ready <= 1'b0;
       end else if ($urandom_range(99, 0) < rename_stall_percent) begin

@@ -1031,7 +1031,7 @@ module kh_interface_tests
   // blocking writes beside the models' own, so its build leaves this out and skips the test.
 `ifndef VERILATOR
   always @(negedge clk) begin
-    if (active_test == "ports_independent" && rst_n && cycles_out_of_reset >= 2) begin
+    if ((active_test == "ports_independent" || flip_ready_inputs) && rst_n && cycles_out_of_reset >= 2) begin
       logic itlb_ready, l1i_ready, fault_ready, rename_ready, evict_valid;
       logic [PC_WIDTH + FETCH_ID_WIDTH:0] itlb_before, itlb_after;
       logic [PA_WIDTH + FETCH_ID_WIDTH:0] l1i_before, l1i_after;

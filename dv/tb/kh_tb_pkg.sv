@@ -33,6 +33,13 @@ package kh_tb_pkg;
   // Background APB writes to CONTROL and SAFE_CONTROL become reads of the same register
   bit apb_spare_controls = 0;
 
+  // Ready inputs inverted for a moment inside every cycle, as in ports_independent
+  bit flip_ready_inputs = 0;
+
+  // Rename stall that a test asks for, in cycles from the next one; the back-end model takes it at
+  // the next clock edge
+  int unsigned rename_stall_asked = 0;
+
   // Committed path
   logic [PC_WIDTH-1:0] trace[$];
 
@@ -188,6 +195,7 @@ package kh_tb_pkg;
     void'($value$plusargs("patch_percent=%d", patch_percent));
     void'($value$plusargs("fill_flush_permille=%d", fill_flush_permille));
     void'($value$plusargs("switch_flush_percent=%d", switch_flush_percent));
+    if ($test$plusargs("flip_ready")) flip_ready_inputs = 1;
     if (l1i_min_latency < 1) l1i_min_latency = 1;
     if (itlb_min_latency < 1) itlb_min_latency = 1;
     if (l1i_max_latency < l1i_min_latency) l1i_max_latency = l1i_min_latency;

@@ -398,6 +398,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_rename_tests rename_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_hot_loop_tests hot_loop_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -631,7 +636,8 @@ module tb;
             && !cover_tests.set_knobs(test_name) && !retire_tests.set_knobs(test_name)
             && !hot_loop_tests.set_knobs(test_name) && !loop_shape_tests.set_knobs(test_name)
             && !cache_review_tests.set_knobs(test_name) && !cache_limit_tests.set_knobs(test_name)
-            && !no_follow_tests.set_knobs(test_name) && !btb_row_tests.set_knobs(test_name))
+            && !no_follow_tests.set_knobs(test_name) && !btb_row_tests.set_knobs(test_name)
+            && !rename_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -685,7 +691,7 @@ module tb;
                  && !retire_tests.build(test_name) && !hot_loop_tests.build(test_name)
                  && !loop_shape_tests.build(test_name) && !cache_review_tests.build(test_name)
                  && !cache_limit_tests.build(test_name) && !no_follow_tests.build(test_name)
-                 && !btb_row_tests.build(test_name))
+                 && !btb_row_tests.build(test_name) && !rename_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -760,6 +766,7 @@ module tb;
         cache_limit_tests.final_checks(test_name);
         no_follow_tests.final_checks(test_name);
         btb_row_tests.final_checks(test_name);
+        rename_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -818,6 +825,7 @@ module tb;
     cache_limit_tests.report();
     no_follow_tests.report();
     btb_row_tests.report();
+    rename_tests.report();
   endfunction
 
   initial begin
@@ -869,6 +877,7 @@ module tb;
         cache_limit_tests.run_events(test_name);
         no_follow_tests.run_events(test_name);
         btb_row_tests.run_events(test_name);
+        rename_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
              || interface_more_tests.busy || cover_tests.busy || btb_row_tests.busy) && error_count < max_errors) begin
