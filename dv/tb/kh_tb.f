@@ -33,6 +33,7 @@ dv/tb/kh_cover_tests.sv
 dv/tb/kh_retire_tests.sv
 dv/tb/kh_hot_loop_tests.sv
 dv/tb/kh_rename_tests.sv
+dv/tb/kh_cached_redirect_tests.sv
 dv/tb/kh_loop_shape_tests.sv
 dv/tb/kh_cache_review_tests.sv
 dv/tb/kh_cache_limit_tests.sv

@@ -403,6 +403,11 @@ module tb;
       .rst_n(rst_n)
   );
 
+  kh_cached_redirect_tests cached_redirect_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   kh_hot_loop_tests hot_loop_tests (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -637,7 +642,7 @@ module tb;
             && !hot_loop_tests.set_knobs(test_name) && !loop_shape_tests.set_knobs(test_name)
             && !cache_review_tests.set_knobs(test_name) && !cache_limit_tests.set_knobs(test_name)
             && !no_follow_tests.set_knobs(test_name) && !btb_row_tests.set_knobs(test_name)
-            && !rename_tests.set_knobs(test_name))
+            && !rename_tests.set_knobs(test_name) && !cached_redirect_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -691,7 +696,8 @@ module tb;
                  && !retire_tests.build(test_name) && !hot_loop_tests.build(test_name)
                  && !loop_shape_tests.build(test_name) && !cache_review_tests.build(test_name)
                  && !cache_limit_tests.build(test_name) && !no_follow_tests.build(test_name)
-                 && !btb_row_tests.build(test_name) && !rename_tests.build(test_name))
+                 && !btb_row_tests.build(test_name) && !rename_tests.build(test_name)
+                 && !cached_redirect_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -767,6 +773,7 @@ module tb;
         no_follow_tests.final_checks(test_name);
         btb_row_tests.final_checks(test_name);
         rename_tests.final_checks(test_name);
+        cached_redirect_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -826,6 +833,7 @@ module tb;
     no_follow_tests.report();
     btb_row_tests.report();
     rename_tests.report();
+    cached_redirect_tests.report();
   endfunction
 
   initial begin
@@ -878,6 +886,7 @@ module tb;
         no_follow_tests.run_events(test_name);
         btb_row_tests.run_events(test_name);
         rename_tests.run_events(test_name);
+        cached_redirect_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
              || interface_more_tests.busy || cover_tests.busy || btb_row_tests.busy) && error_count < max_errors) begin
