@@ -41,6 +41,8 @@ later fetch.
      - Safety-manager model
    * - ``dv/tb/kh_port_monitor.sv``
      - Port protocol monitor
+   * - ``dv/tb/kh_safe_fetch_monitor.sv``
+     - Safe-state fetch monitor
    * - ``dv/tb/kh_uop_cache_probe.sv``
      - Performance counters, detected-error count and backdoor access to the micro-op cache
    * - ``dv/tb/kh_cache_tests.sv``
@@ -63,6 +65,10 @@ later fetch.
      - Tests of requests that meet and of port rules that no other test checks
    * - ``dv/tb/kh_hot_loop_tests.sv``
      - Hot-loop test of the micro-op cache share
+   * - ``dv/tb/kh_rename_tests.sv``
+     - Rename backpressure over a kernel, by lane count, pattern and duty
+   * - ``dv/tb/kh_cached_redirect_tests.sv``
+     - Redirects into loops held in the micro-op cache
    * - ``dv/tb/kh_cache_review_tests.sv``
      - Loops that clear a micro-op cache line through the backdoor or straddle every window end
    * - ``dv/tb/kh_cache_limit_tests.sv``
@@ -221,6 +227,38 @@ lane must stay valid with its uop unchanged in the next cycle. More lanes may be
 back-end redirect releases the lanes from the next cycle on. The models check that request addresses are window
 aligned.
 
+The monitor also follows every request to its response. It fails a cycle with more than 8 iTLB or
+more than 8 L1I requests taken and not answered, and a response with no request outstanding. It
+keeps the translation that each ID last returned without a fault, forgets it when the iTLB takes a
+new request with that ID, and fails an L1I request whose ID names no such translation or whose
+address is not ``{ppn, vaddr[11:5], 5'b0}`` of it. Responses of a cycle are taken before its
+requests, so an L1I request shown in the cycle of its translation is judged on that translation.
+
+Safe-state fetch monitor
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification allows at most one window of the current path to be requested from the
+iTLB and the L1I at a time in safe state, while requests of the old path can still be out. The
+monitor runs in every test and follows each window whose iTLB request first shows after the cycle
+in which ``ifu_sm_safe_state`` rose, from that cycle until its L1I response, or until its iTLB
+response when that carries a fault. Responses are matched to requests in order, and an L1I request
+to its window by ID. A back-end redirect and the entry move every window shown up to that cycle to
+the old path, and the exit ends the watch.
+
+When a new safe-state iTLB request shows while a window of the current path is still out, the
+monitor fails unless a decoder redirect explains it. That is the case when one of the last four
+windows of the path since the last back-end redirect holds a direct jump (JAL, C.J) into the new
+window, or when the new window is one of those four and one of them was answered with an
+uncorrectable chunk, which asks for a refetch. The jumps are decoded by ``kh_ref_pkg`` from the data
+the L1I returned, at every halfword of the window, and a straddler's second half is read from the
+reference memory. The windows that such a restart leaves out move to the old path. The log gives the
+safe-state windows, the restarts at a jump and the refetches that came while a window was out, and
+the most requests of the old path out at a new safe-state request.
+
+The FTQ entry that the specification reserves for the safe-state entry is not visible at these
+ports. Its effect, the entry budget with a full FTQ, is measured by ``safe_r10_full`` and
+``safe_ftq_all_entries``. The older observer of ``kh_safety_tests`` stays in the tests of its section.
+
 Knobs
 ~~~~~
 
@@ -281,6 +319,10 @@ Every test sets its own knobs, and a plusarg of the same name overrides them.
    * - ``+trap_cache_flush``
      - 1
      - ``cache_flush`` on the back-end model's flush after a trap uop
+   * - ``+flip_ready``
+     - off
+     - Invert every ready input and the eviction notice's valid inside each cycle and fail an output
+       that follows, as ``ports_independent`` does (not in the Verilator build)
 
 Prediction tests
 ~~~~~~~~~~~~~~~~
@@ -662,6 +704,25 @@ Test plan
    * - Rename backpressure
      - ``rename_backpressure``
      - Rename not ready half of the time, partly in bursts
+   * - Rename backpressure by lane count, pattern and duty
+     - ``rename_duty_*``
+     - A kernel (conv_int8, FIR, quicksort) with the iTLB answering in 1 or 2 cycles and the L1I in
+       1 to 3, both ready in 90 % of cycles, in seven phases by trace position. The first third of
+       the trace, or up to half until each aim has had 4 stalls, holds stalls of 1 to 24 cycles
+       (half of them 1 to 4) started when exactly 0 to 6 lanes are valid, in the cycle the sixth
+       lane becomes valid and in the cycle the lanes empty, and holds that end in the cycle after 1
+       to 6 or more lanes are valid. An aim that finds no match in 50 cycles gives way to another.
+       The other phases share the rest of the trace: fixed runs of 1 low and 1 high, 1 and 2, 2 and
+       1, 3 and 3, 1 and 5, and 6 and 1, forty of each in turn, then random stall lengths at 10, 30,
+       50, 70 and 90 % of cycles not ready. Every uop is checked by the scoreboard and the held lanes
+       by the port monitor, and the ready inputs are inverted inside every cycle (``+flip_ready``).
+       Fails unless rename was not ready with each of 1 to 6 lanes valid, a stall started with each
+       of 0 to 6 lanes valid, a stall of each length from 1 to 24 ended, a stall started in a fill
+       and in an empty cycle, each hold ended at its count, lanes were added behind a held lane, a
+       redirect came over held lanes, and each duty phase ran 500 cycles or more within 5 points of
+       its share. The log gives the lanes shown after a release that took six, which is what the
+       delivery queue held behind them. FIR rarely shows 1 to 3 lanes while rename is ready (5 and
+       4 stall starts with 1 and 2 lanes at seed 1), so its margin on those requirements is small
    * - Reset
      - ``reset_mid``
      - Three resets at random times while requests and uops are in flight, then a full run
@@ -1029,6 +1090,20 @@ Test plan
      - A one-block loop of 9 compressed instructions and a backward branch at halfword 12, taken in
        97 % of passes, entered by flushes. After three flushes, no decoder redirect may name a uop in
        the loop's window, and a block predicted taken must have been routed against the early lookup
+   * - Redirects into cached loops
+     - ``redirect_cached_*``
+     - Four loops of 6 to 22 plain instructions at drawn halfword offsets, each closed by a backward
+       branch whose fall-through jumps to the next loop, visited in turn for 1 to 12 passes, so that
+       exits and re-entries mispredict to the loop start and to the jump. Directed flushes without
+       ``cache_flush`` go to a landing (a loop start, a jump or one of two body instructions) that
+       waits to commit and is not committed at the next edge, either within 8 cycles of the last
+       back-end redirect or at least 20 cycles after the last flush, and only after something has
+       committed since the last flush. Flush pairs and target faults
+       whose handler returns without ``cache_flush`` come in as well, with rename stalls in 15 % of
+       cycles. A flush frees every FTQ entry, so its first block finds the FTQ empty. For each
+       redirect the cycle probe tells whether the target's uop came from the micro-op cache. Fails
+       unless 40 flushes and 40 mispredicts had their target from the cache, 10 of them within 8
+       cycles of the previous redirect, at 4 or more halfword offsets, with 5 or more flush pairs
    * - Restart while rename stalls
      - ``restart_rename_stall``
      - The first 8 stages of the latency test's ring, with a rename stall starting in 20 % of the
@@ -1274,7 +1349,8 @@ operations of one pass) have passed since the entry, and two cycles later no mic
 be valid. The request rules apply only in the tests of this section, whose programs have no injected
 faults. Other tests (``apb_safety``, ``random_*``) also enter safe state, but their L1I errors, fetch
 faults and continuity refetches bring requests that the rules do not model, so there only the exit
-and micro-op cache checks apply. For diagnosis, ``+safe_fetch_notes`` prints the request faults as
+and micro-op cache checks apply. The safe-state fetch monitor applies the rule of one window at a
+time in every test, with those refetches and faults taken into account. For diagnosis, ``+safe_fetch_notes`` prints the request faults as
 notes instead of failing, so that a test's other checks can be seen on a design without safe-state fetch. The test
 list never sets it.
 
@@ -1636,6 +1712,113 @@ the redirect's cycle is not at its target.
      - The ``target_fault`` knobs. No L1I request may start after a redirect with a target fault
        until the next redirect
 
+Flow control and restart rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below change only in their cycles when registers move inside the block, so they are
+checked in every test where a check is cheap and driven hard by the tests named. The list of
+existing tests comes from a reading of their code and knobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Rule (``doc/interface.rst``)
+     - Checked by
+     - Tests that drive it
+   * - Rename: valid lanes contiguous from lane 0
+     - Port monitor, every test
+     - Every test
+   * - Rename: while ``rename_ifu_ready`` is low every valid lane stays valid with its uop unchanged,
+       and more lanes can become valid behind the last
+     - Port monitor, every test, by comparing the lanes of consecutive cycles
+     - ``rename_duty_*`` (stalls at 0 to 6 valid lanes, at the fill and empty cycles, holds to a lane
+       count, fixed runs, duties of 10 to 90 %), ``rename_backpressure``, ``restart_rename_stall``,
+       ``ports_independent``, ``redirect_cached_*``, ``random_*`` and ``ucache_random_*`` with a
+       drawn stall share
+   * - Rename: lanes from flops, never from ``rename_ifu_ready``
+     - The inversion inside each cycle of ``ports_independent``
+     - ``ports_independent``, ``rename_duty_*``
+   * - Rename: the oldest undelivered uops, none lost or duplicated, at every fill of the delivery
+       queue
+     - Scoreboard, every test
+     - ``rename_duty_*``. The ports show at most 6 of the 12 queued uops, so the fill behind them is
+       seen only in the lanes shown after a release that took six, which the log gives, and in the
+       cover point ``c_delivery_queue_full``
+   * - Rename: a back-end redirect removes the lanes from the next cycle on
+     - Scoreboard, every test
+     - ``rename_duty_*`` (redirects over held lanes required), ``rename_backpressure``
+   * - Request: valid stays high with its payload unchanged until taken, also across a redirect and
+       a safe-state change
+     - Port monitor, every test, by comparing the request of consecutive cycles
+     - Every test with request backpressure (``random_*``, ``ports_independent``, the kernels)
+   * - Request: valid never depends on ready of the same cycle
+     - The inversion inside each cycle
+     - ``ports_independent``, ``rename_duty_*``
+   * - Request: at most 8 requests without a response on each port
+     - Port monitor, every test
+     - ``ports_independent`` (L1I latency up to 40), ``safe_r10_full`` (L1I latency up to 600)
+   * - L1I: the address ``{ppn, vaddr[11:5], 5'b0}`` and the ID of a translation without a fault
+     - Port monitor, every test
+     - Every test, ``itlb_fault_no_l1i``, ``access_fault``, ``random_*``
+   * - Safe state: at most one window of the current path requested at a time
+     - Safe-state fetch monitor, every test
+     - ``safe_*``, ``bist_*``, ``meet_*`` with safe state, ``apb_safety``, and ``random_*`` with pin
+       toggles, faults and uncorrectable chunks
+   * - Safe state: the first request within 64 cycles whatever the FTQ and the fetch buffer hold
+     - ``kh_safety_tests``
+     - ``safe_r10_full``, ``safe_ftq_all_entries``, ``safe_exit_request``
+   * - Redirect to a target that hits in the micro-op cache
+     - Scoreboard, every test
+     - ``redirect_cached_*`` (flushes and mispredicts, near and spaced), ``restart_cached_loop``,
+       ``redirect_latency``
+   * - Redirect while the FTQ is empty
+     - Scoreboard, every test
+     - Every flush, which frees every entry: ``redirect_cached_*``, ``restart_cached_loop``,
+       ``redirect_latency``, ``random_*``
+
+Each new check was shown to fail once, on a copy of the testbench with a deliberate test bug run
+against the unchanged design. The copies stayed outside the work tree and are not in the product or
+the mutant table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 42 32
+
+   * - Check
+     - Deliberate test bug and run
+     - What the run printed
+   * - Port monitor: L1I address from the translation
+     - The monitor's copy of each translation with bit 0 of the PPN inverted, which stands for a
+       design that sends the wrong physical window. ``kernel_fir``, seed 1
+     - ``L1I request for 0000010220 with ID 0, whose translation gives 0000011220``, ``TEST FAILED``
+   * - Port monitor: at most 8 requests without a response
+     - The limit lowered to 7. ``ports_independent`` passed, because it keeps at most 7 requests
+       out; ``safe_r10_full``, seed 1
+     - ``0 iTLB and 8 L1I requests without a response, at most 7 are allowed``, ``TEST FAILED``
+   * - Safe-state fetch monitor
+     - The monitor takes each L1I answer N cycles late, which stands for a design that requests the
+       next window N cycles before the answer of the last one. ``safe_request``, seed 1, with N of
+       2, 4, 5, 6 and 7
+     - Passed up to N = 6, so the next safe-state request comes 7 cycles after the last answer at
+       the earliest. With N = 7: ``cycle 4186: safe-state iTLB request for 0080001280 while the
+       window 0080001260 (ID 42, iTLB request from cycle 4172) of the current path has no L1I
+       answer``, ``TEST FAILED``. ``random_101`` with N = 8 failed in the same way at cycle 106
+   * - ``rename_duty_*`` requirements
+     - The back-end model drops every stall that the test asks for. ``rename_duty_fir``, seed 1
+     - ``rename not ready with exactly 1 lanes valid`` and the same for 2 to 6, ``a rename stall of
+       exactly 2 cycles`` and longer, ``TEST FAILED``
+   * - ``redirect_cached_*`` requirements
+     - The test's directed flushes carry ``cache_flush``. ``redirect_cached_1``
+     - ``40 flushes whose target came from the micro-op cache, saw 3`` and ``10 redirects from the
+       micro-op cache within 8 cycles of the previous one, saw 1``, ``TEST FAILED``
+
+The two tests check the uop stream through the scoreboard and the lanes through the port monitor,
+so a delivery queue that drops or overwrites a uop when it fills shows as a lost or wrong uop, a
+lane that changes under a stall as a monitor failure, and a first block taken from a stale lookup
+after a redirect as a wrong first uop. No such design fault was planted, because the design was not
+changed.
+
 Traceability
 ~~~~~~~~~~~~
 
@@ -1672,8 +1855,9 @@ top-level test checks.
      - Trap cause and tval, also for the second page of a straddle; no L1I request with the ID of a
        faulting translation (``itlb_fault_no_l1i``)
    * - L1I port: physical address, IDs
-     - Every paged test
-     - The model answers from the physical address, so a wrong address gives wrong uops
+     - Every paged test, every test
+     - The model answers from the physical address, so a wrong address gives wrong uops. The port
+       monitor fails an L1I request whose ID and address do not match a translation without a fault
    * - L1I chunk status
      - ``l1i_corrected``, ``straddle``, ``poison``, ``random_*``
      - Corrected gives the normal uop; uncorrectable gives one refetch, then a trap with cause 19 and
@@ -1697,10 +1881,10 @@ top-level test checks.
      - Bytes rewritten with the notice; old uops accepted only up to the next redirect, and in
        ``meet_evict_lookup`` only from lookups before the notice
    * - Rename port: lanes contiguous, held while not ready
-     - ``rename_backpressure``, every test
+     - ``rename_backpressure``, ``rename_duty_*``, every test
      - Port monitor and checker
    * - Rename lanes from flops, not from ``rename_ifu_ready``
-     - ``ports_independent``
+     - ``ports_independent``, ``rename_duty_*``
      - Lanes and uops unchanged while ready is inverted inside a cycle
    * - Redirects: mispredict cut, flush, restart at ``target``
      - ``redirect_offsets``, ``random_*``, every test with mispredicts
@@ -1739,12 +1923,12 @@ top-level test checks.
      - Port monitor, checker and safety-manager model
    * - Request rule: valid outputs independent of ready in the same cycle; ready outputs do not wait
        for valid
-     - ``ports_independent``
+     - ``ports_independent``, ``rename_duty_*``
      - iTLB, L1I and fault-event requests unchanged while their ready is inverted inside a cycle;
        ``ifu_l1i_evict_ready`` unchanged while the notice's valid is inverted
    * - Response rule: in order, at least one cycle later; at most 8 outstanding
      - Every test, ``ports_independent``
-     - The models answer so; at most 8 iTLB and 8 L1I requests without a response
+     - The models answer so; at most 8 iTLB and 8 L1I requests without a response (port monitor)
    * - Asynchronous pin: two flops, rising edge, exit waits for low
      - ``reg_races``, ``meet_two_causes``, ``meet_event_clear``, ``safe_pin``
      - The pin placed against a ``REQUEST`` and a W1C cycle by cycle; no exit while the pin is high
@@ -1753,8 +1937,9 @@ top-level test checks.
        ``meet_request_reenable``
      - Request to the first safe-state iTLB request
    * - Safe-state fetch and exit conditions
-     - ``safe_*``, ``bist_*``, every test for the exit
-     - One window at a time and no cache uop in the tests of that section; at every exit
+     - ``safe_*``, ``bist_*``, every test for the exit and the requests
+     - One window of the current path at a time (safe-state fetch monitor, every test); the next
+       window or a jump target and no cache uop in the tests of that section; at every exit
        ``REENABLE`` since the entry, the pin low, a pass length since the entry and an empty cache
    * - Prediction off for the first 1,024 cycles
      - ``control_enables``
@@ -2092,6 +2277,19 @@ What the testbench does not check
 - ``meet_limit_pin``, ``meet_bist_request`` and ``meet_retire_request`` rely on the run repeating
   exactly from reset and confirm the placement from the controller's cause nets, which the ports do
   not show.
+- The safe-state fetch monitor takes a new request while a window is out as a decoder redirect
+  when any halfword of the last four windows decodes as a direct jump into it, or when it repeats
+  one of them after an uncorrectable chunk. A window requested early at such an address passes, and
+  so does a second window of the current path after a decoder redirect for another cause, which
+  the specification does not name for safe state.
+- ``redirect_cached_*`` takes the path of each target's uop from the cycle probe, which reads the
+  delivery queue's nets, because the ports do not show the path. Its requirements count redirects
+  by that path and fail when the cache no longer supplies the targets.
+- The delivery queue holds 12 uops and the ports show 6, so ``rename_duty_*`` sees the fill behind
+  the lanes only in the lanes shown after a release that took six, which it reports and does not
+  require.
+- ``rename_duty_*`` inverts the ready inputs inside each cycle only in the simulator of
+  ``make test``, as ``ports_independent`` does. In the Verilator build it runs without the inversion.
 - ``ports_independent`` and ``meet_commit_younger`` write the models' outputs from the test, which
   the Verilator build of ``make coverage`` refuses, so that build leaves the writes out and skips
   the two tests (``dv/coverage/verilator_tests.txt``).
