@@ -8,6 +8,7 @@ dv/tb/kh_backend_bfm.sv
 dv/tb/kh_apb_bfm.sv
 dv/tb/kh_sm_stub.sv
 dv/tb/kh_port_monitor.sv
+dv/tb/kh_safe_fetch_monitor.sv
 dv/tb/kh_uop_cache_probe.sv
 dv/tb/kh_cycle_probe.sv
 dv/tb/kh_cache_tests.sv
@@ -31,6 +32,8 @@ dv/tb/kh_interface_more_tests.sv
 dv/tb/kh_cover_tests.sv
 dv/tb/kh_retire_tests.sv
 dv/tb/kh_hot_loop_tests.sv
+dv/tb/kh_rename_tests.sv
+dv/tb/kh_cached_redirect_tests.sv
 dv/tb/kh_loop_shape_tests.sv
 dv/tb/kh_cache_review_tests.sv
 dv/tb/kh_cache_limit_tests.sv

@@ -192,28 +192,52 @@ module tb;
   );
 
   kh_port_monitor monitor (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .itlb_req_valid(ifu_itlb_req_valid),
-      .itlb_req_ready(itlb_ifu_req_ready),
-      .itlb_req_vaddr(ifu_itlb_req_vaddr),
-      .itlb_req_id   (ifu_itlb_req_id),
-      .itlb_resp_valid(itlb_ifu_resp_valid),
-      .itlb_resp_id  (itlb_ifu_resp_id),
-      .l1i_req_valid (ifu_l1i_req_valid),
-      .l1i_req_ready (l1i_ifu_req_ready),
-      .l1i_req_paddr (ifu_l1i_req_paddr),
-      .l1i_req_id    (ifu_l1i_req_id),
-      .evict_ready   (ifu_l1i_evict_ready),
-      .rename_valid  (ifu_rename_valid),
-      .rename_uop    (ifu_rename_uop),
-      .rename_ready  (rename_ifu_ready),
-      .redirect_valid(be_ifu_redirect_valid),
-      .redirect      (be_ifu_redirect),
-      .apb_pready    (ifu_apb_pready),
-      .sm_fault_valid(ifu_sm_fault_valid),
-      .sm_fault_ready(sm_ifu_fault_ready),
-      .sm_fault      (ifu_sm_fault)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .itlb_req_valid        (ifu_itlb_req_valid),
+      .itlb_req_ready        (itlb_ifu_req_ready),
+      .itlb_req_vaddr        (ifu_itlb_req_vaddr),
+      .itlb_req_id           (ifu_itlb_req_id),
+      .itlb_resp_valid       (itlb_ifu_resp_valid),
+      .itlb_resp_id          (itlb_ifu_resp_id),
+      .itlb_resp_ppn         (itlb_ifu_resp_ppn),
+      .itlb_resp_page_fault  (itlb_ifu_resp_page_fault),
+      .itlb_resp_access_fault(itlb_ifu_resp_access_fault),
+      .l1i_req_valid         (ifu_l1i_req_valid),
+      .l1i_req_ready         (l1i_ifu_req_ready),
+      .l1i_req_paddr         (ifu_l1i_req_paddr),
+      .l1i_req_id            (ifu_l1i_req_id),
+      .l1i_resp_valid        (l1i_ifu_resp_valid),
+      .evict_ready           (ifu_l1i_evict_ready),
+      .rename_valid          (ifu_rename_valid),
+      .rename_uop            (ifu_rename_uop),
+      .rename_ready          (rename_ifu_ready),
+      .redirect_valid        (be_ifu_redirect_valid),
+      .redirect              (be_ifu_redirect),
+      .apb_pready            (ifu_apb_pready),
+      .sm_fault_valid        (ifu_sm_fault_valid),
+      .sm_fault_ready        (sm_ifu_fault_ready),
+      .sm_fault              (ifu_sm_fault)
+  );
+
+  kh_safe_fetch_monitor safe_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .itlb_req_valid        (ifu_itlb_req_valid),
+      .itlb_req_ready        (itlb_ifu_req_ready),
+      .itlb_req_vaddr        (ifu_itlb_req_vaddr),
+      .itlb_req_id           (ifu_itlb_req_id),
+      .itlb_resp_valid       (itlb_ifu_resp_valid),
+      .itlb_resp_page_fault  (itlb_ifu_resp_page_fault),
+      .itlb_resp_access_fault(itlb_ifu_resp_access_fault),
+      .l1i_req_valid         (ifu_l1i_req_valid),
+      .l1i_req_ready         (l1i_ifu_req_ready),
+      .l1i_req_id            (ifu_l1i_req_id),
+      .l1i_resp_valid        (l1i_ifu_resp_valid),
+      .l1i_resp_data         (l1i_ifu_resp_data),
+      .l1i_resp_status       (l1i_ifu_resp_status),
+      .redirect_valid        (be_ifu_redirect_valid),
+      .safe_state            (ifu_sm_safe_state)
   );
 
   kh_uop_cache_probe probe (
@@ -376,6 +400,16 @@ module tb;
   );
 
   kh_redirect_tests redirect_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  kh_rename_tests rename_tests (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  kh_cached_redirect_tests cached_redirect_tests (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -614,7 +648,8 @@ module tb;
             && !hot_loop_tests.set_knobs(test_name) && !loop_shape_tests.set_knobs(test_name)
             && !cache_review_tests.set_knobs(test_name) && !cache_limit_tests.set_knobs(test_name)
             && !no_follow_tests.set_knobs(test_name) && !btb_row_tests.set_knobs(test_name)
-            && !redirect_tests.set_knobs(test_name))
+            && !redirect_tests.set_knobs(test_name) && !rename_tests.set_knobs(test_name)
+            && !cached_redirect_tests.set_knobs(test_name))
           fail($sformatf("unknown test %s", test_name));
     endcase
     read_knob_plusargs();
@@ -668,7 +703,8 @@ module tb;
                  && !retire_tests.build(test_name) && !hot_loop_tests.build(test_name)
                  && !loop_shape_tests.build(test_name) && !cache_review_tests.build(test_name)
                  && !cache_limit_tests.build(test_name) && !no_follow_tests.build(test_name)
-                 && !btb_row_tests.build(test_name) && !redirect_tests.build(test_name))
+                 && !btb_row_tests.build(test_name) && !redirect_tests.build(test_name)
+                 && !rename_tests.build(test_name) && !cached_redirect_tests.build(test_name))
           random_program(make_mix(30, 12, 1, 50), 0);
     endcase
     $display("program: %0d instructions laid out, trace of %0d committed instructions from %h",
@@ -744,6 +780,8 @@ module tb;
         no_follow_tests.final_checks(test_name);
         btb_row_tests.final_checks(test_name);
         redirect_tests.final_checks(test_name);
+        rename_tests.final_checks(test_name);
+        cached_redirect_tests.final_checks(test_name);
       end
     endcase
   endfunction
@@ -781,6 +819,9 @@ module tb;
     $display("port monitor: %0d cycles after a back-end redirect without lanes, %0d first lanes at their targets, %0d target-fault stops, %0d translations dropped at a redirect",
              monitor.empty_after_redirect, monitor.first_lanes_checked, monitor.fault_stops,
              monitor.dropped_translations);
+    $display("requests without a response: at most %0d iTLB and %0d L1I, %0d L1I requests checked against their translation",
+             monitor.itlb_outstanding_most, monitor.l1i_outstanding_most, monitor.l1i_requests_checked);
+    safe_fetch.report();
     cache_tests.report();
     predict_tests.report();
     quality_tests.report();
@@ -803,6 +844,8 @@ module tb;
     no_follow_tests.report();
     btb_row_tests.report();
     redirect_tests.report();
+    rename_tests.report();
+    cached_redirect_tests.report();
   endfunction
 
   initial begin
@@ -855,6 +898,8 @@ module tb;
         no_follow_tests.run_events(test_name);
         btb_row_tests.run_events(test_name);
         redirect_tests.run_events(test_name);
+        rename_tests.run_events(test_name);
+        cached_redirect_tests.run_events(test_name);
       join_none
       while ((!backend.done || safety_tests.busy || reg_tests.busy || review_tests.busy || interface_tests.busy
              || interface_more_tests.busy || cover_tests.busy || btb_row_tests.busy || redirect_tests.busy)
