@@ -297,6 +297,8 @@ module kh_redirect_tests
     while (cycle < target_cycle) @(negedge clk);
   endtask
 
+  // This task and its callers stay inlined, because Verilator refuses the blocking writes of the
+  // models' first-cycle presets beside their own non-blocking ones (BLKANDNBLK)
   task automatic fresh_reset();
     // Assert reset away from a clock edge, as the outputs must fall with it
     #0.7;
@@ -309,7 +311,6 @@ module kh_redirect_tests
   // A run from reset with the register request of its set, whose access phase is in the set's
   // cycle, and a flush with cache_flush in the given cycle (none for cycle 0)
   task automatic run_to(int set, longint unsigned flush_cycle);
-    /*verilator no_inline_task*/
     bit request = active_test == "redirect_entry_meet";
     fresh_reset();
     record_events = 1;
@@ -338,7 +339,6 @@ module kh_redirect_tests
 
   // Events of a run from reset without a flush, at least the spacing apart and clear of redirects
   task automatic measure(int set, ref longint unsigned chosen[$]);
-    /*verilator no_inline_task*/
     int wanted = active_test == "redirect_entry_meet" ? 1 : PLACED_EVENTS;
     run_to(set, 0);
     wait_until(MEASURE_TO + QUIET_AROUND);
@@ -359,7 +359,6 @@ module kh_redirect_tests
 
   // One back-end flush with cache_flush at an offset from an event of the measuring run
   task automatic place(int set, longint unsigned event_cycle, int offset);
-    /*verilator no_inline_task*/
     longint unsigned flush_cycle = longint'(event_cycle) + longint'(offset);
     int first_kept = active_test == "redirect_fill_meet" ? 1 : 0;
     string label = $sformatf("event in cycle %0d, flush at T+%0d", event_cycle, offset);
@@ -410,7 +409,6 @@ module kh_redirect_tests
   endtask
 
   task automatic placement_test();
-    /*verilator no_inline_task*/
     int sets = active_test == "redirect_entry_meet" ? $size(REQUEST_CYCLES) : 1;
     int sets_placed = 0;
     tb.safety.ready_percent = 100;
