@@ -612,7 +612,7 @@ module kh_backend_bfm
       end
       // A planned update replaces this cycle's own, which a later update covers
       if (commit_plan.size() > 0) begin
-        commit_plan_t planned = commit_plan.pop_front();
+        automatic commit_plan_t planned = commit_plan.pop_front();
         if (planned.replace) begin
           index_valid = planned.valid;
           index = planned.index;
