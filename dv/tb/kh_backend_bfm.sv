@@ -521,6 +521,7 @@ module kh_backend_bfm
       rename_plan.delete();
       commit_plan.delete();
       stall_left = 0;
+      rename_stall_asked = 0;
       done = 0;
       restart_at(0);
       after_redirect = 0;
@@ -611,7 +612,7 @@ module kh_backend_bfm
       end
       // A planned update replaces this cycle's own, which a later update covers
       if (commit_plan.size() > 0) begin
-        commit_plan_t planned = commit_plan.pop_front();
+        automatic commit_plan_t planned = commit_plan.pop_front();
         if (planned.replace) begin
           index_valid = planned.valid;
           index = planned.index;
@@ -621,8 +622,15 @@ module kh_backend_bfm
       if (verbose && index_valid) $display("cycle %0d: commit index %0d", cycle, index);
       commit_valid <= index_valid;
       commit_ftq_index <= index_valid ? index : FTQ_INDEX_WIDTH'($urandom);
+
+      // Rename ready from a test's plan first, then from a stall that a test asked for, then random
+      // stalls. A stall that was asked for or is under way waits while a plan runs.
       if (rename_plan.size() > 0) begin
         rename_ready <= rename_plan.pop_front();
+      end else if (rename_stall_asked > 0) begin
+        if (rename_stall_asked - 1 > stall_left) stall_left = rename_stall_asked - 1;
+        rename_stall_asked = 0;
+        rename_ready <= 1'b0;
       end else if (stall_left > 0) begin
         stall_left--;
         rename_ready <= 1'b0;

@@ -12,10 +12,14 @@ module kh_port_monitor
     input logic [FETCH_ID_WIDTH-1:0]     itlb_req_id,
     input logic                          itlb_resp_valid,
     input logic [FETCH_ID_WIDTH-1:0]     itlb_resp_id,
+    input logic [     PPN_WIDTH-1:0]     itlb_resp_ppn,
+    input logic                          itlb_resp_page_fault,
+    input logic                          itlb_resp_access_fault,
     input logic                          l1i_req_valid,
     input logic                          l1i_req_ready,
     input logic [      PA_WIDTH-1:0]     l1i_req_paddr,
     input logic [FETCH_ID_WIDTH-1:0]     l1i_req_id,
+    input logic                          l1i_resp_valid,
     input logic                          evict_ready,
     input logic [  RENAME_WIDTH-1:0]     rename_valid,
     input uop_t [  RENAME_WIDTH-1:0]     rename_uop,
@@ -30,6 +34,23 @@ module kh_port_monitor
 
   timeunit 1ns;
   timeprecision 1ps;
+
+  localparam int unsigned FETCH_SLOTS = 8;
+
+  // Requests without a response, and the translation that each ID last returned. A request that
+  // was outstanding or held at a back-end redirect is old, and its response is dropped.
+  typedef struct {
+    logic [PC_WIDTH-1:0]       vaddr;
+    logic [FETCH_ID_WIDTH-1:0] id;
+    bit                        old;
+  } itlb_request_t;
+
+  itlb_request_t itlb_outstanding[$];
+  int unsigned l1i_outstanding;
+  int unsigned itlb_outstanding_most;
+  int unsigned l1i_outstanding_most;
+  logic [PA_WIDTH-1:0] translated_window[logic [FETCH_ID_WIDTH-1:0]];
+  int unsigned l1i_requests_checked;
 
   // Handshake state of the previous cycle
   bit itlb_waiting;
@@ -60,9 +81,7 @@ module kh_port_monitor
   longint unsigned fault_cycle;
   int unsigned fault_stops;
 
-  // Translations outstanding at a back-end redirect, whose responses the block drops
-  bit itlb_outstanding[1 << FETCH_ID_WIDTH];
-  bit itlb_old[1 << FETCH_ID_WIDTH];
+  // IDs whose last translation was dropped at a back-end redirect, and a held request that is old
   bit itlb_dropped[1 << FETCH_ID_WIDTH];
   bit itlb_held_old;
   int unsigned dropped_translations;
@@ -106,25 +125,6 @@ module kh_port_monitor
       fail($sformatf("cycle %0d: L1I request for %h after the target-fault redirect to %h in cycle %0d", cycle,
                      l1i_req_paddr, fault_target, fault_cycle));
 
-    // Responses of translations outstanding at a redirect lead to no L1I request
-    if (itlb_resp_valid === 1'b1) begin
-      if (itlb_old[itlb_resp_id]) begin
-        itlb_dropped[itlb_resp_id] = 1;
-        dropped_translations++;
-      end
-      itlb_old[itlb_resp_id] = 0;
-      itlb_outstanding[itlb_resp_id] = 0;
-    end
-    if (l1i_new && itlb_dropped[l1i_req_id])
-      fail($sformatf("cycle %0d: L1I request for %h with ID %0d, whose translation was outstanding at a back-end redirect",
-                     cycle, l1i_req_paddr, l1i_req_id));
-    if (itlb_req_valid === 1'b1 && itlb_req_ready === 1'b1) begin
-      itlb_old[itlb_req_id] = itlb_held_old;
-      itlb_held_old = 0;
-      itlb_dropped[itlb_req_id] = 0;
-      itlb_outstanding[itlb_req_id] = 1;
-    end
-
     // This cycle's redirect
     if (redirect_now) begin
       redirect_cycle = cycle;
@@ -136,7 +136,7 @@ module kh_port_monitor
         fault_cycle = cycle;
         fault_stops++;
       end
-      foreach (itlb_outstanding[id]) if (itlb_outstanding[id]) itlb_old[id] = 1;
+      foreach (itlb_outstanding[i]) itlb_outstanding[i].old = 1;
       if (itlb_resp_valid === 1'b1) itlb_dropped[itlb_resp_id] = 1;
       if (itlb_req_valid === 1'b1 && itlb_req_ready !== 1'b1) itlb_held_old = 1;
     end
@@ -161,9 +161,10 @@ module kh_port_monitor
       first_lane_pending = 0;
       fault_stop = 0;
       itlb_held_old = 0;
-      itlb_outstanding = '{default: 0};
-      itlb_old = '{default: 0};
+      itlb_outstanding.delete();
       itlb_dropped = '{default: 0};
+      l1i_outstanding = 0;
+      translated_window.delete();
       cycle = 0;
     end else begin
       bit itlb_new;
@@ -172,7 +173,6 @@ module kh_port_monitor
         fail("valid or ready output unknown out of reset");
       itlb_new = itlb_req_valid && !itlb_waiting;
       l1i_new = l1i_req_valid && !l1i_waiting;
-      redirect_rules(itlb_new, l1i_new);
 
       // Requests hold valid and payload until ready
       if (itlb_waiting && (itlb_req_valid !== 1'b1 || itlb_req_vaddr !== itlb_vaddr_held || itlb_req_id !== itlb_id_held))
@@ -208,6 +208,64 @@ module kh_port_monitor
       rename_waiting = rename_valid != '0 && rename_ready !== 1'b1 && redirect_valid !== 1'b1;
       rename_valid_held = rename_valid;
       rename_uop_held = rename_uop;
+
+      // Responses first, so that an L1I request in the cycle of its translation is judged on it
+      if (itlb_resp_valid === 1'b1) begin
+        if (itlb_outstanding.size() == 0) begin
+          fail($sformatf("iTLB response with ID %0d and no request without a response", itlb_resp_id));
+        end else begin
+          automatic itlb_request_t request = itlb_outstanding.pop_front();
+          if (request.old) begin
+            itlb_dropped[request.id] = 1;
+            dropped_translations++;
+          end
+          if (itlb_resp_page_fault || itlb_resp_access_fault) translated_window.delete(request.id);
+          else translated_window[request.id] = {itlb_resp_ppn, request.vaddr[PAGE_OFFSET_WIDTH-1:WINDOW_OFFSET_WIDTH],
+                                                 WINDOW_OFFSET_WIDTH'(0)};
+        end
+      end
+      if (l1i_resp_valid === 1'b1) begin
+        if (l1i_outstanding == 0) fail("L1I response with no request without a response");
+        else l1i_outstanding--;
+      end
+
+      // A dropped translation leads to no L1I request
+      if (l1i_new && itlb_dropped[l1i_req_id])
+        fail($sformatf("cycle %0d: L1I request for %h with ID %0d, whose translation was outstanding at a back-end redirect",
+                       cycle, l1i_req_paddr, l1i_req_id));
+
+      // An L1I request carries the window and ID of a translation without a fault
+      if (l1i_new) begin
+        l1i_requests_checked++;
+        if (!translated_window.exists(l1i_req_id))
+          fail($sformatf("L1I request for %h with ID %0d, which names no translation without a fault", l1i_req_paddr,
+                         l1i_req_id));
+        else if (l1i_req_paddr !== translated_window[l1i_req_id])
+          fail($sformatf("L1I request for %h with ID %0d, whose translation gives %h", l1i_req_paddr, l1i_req_id,
+                         translated_window[l1i_req_id]));
+      end
+
+      // At most one request a fetch-buffer slot without a response
+      if (itlb_req_valid === 1'b1 && itlb_req_ready === 1'b1) begin
+        itlb_request_t request;
+        request.vaddr = itlb_req_vaddr;
+        request.id = itlb_req_id;
+        request.old = itlb_held_old;
+        itlb_held_old = 0;
+        itlb_outstanding.push_back(request);
+        itlb_dropped[itlb_req_id] = 0;
+        translated_window.delete(itlb_req_id);
+      end
+      if (l1i_req_valid === 1'b1 && l1i_req_ready === 1'b1) l1i_outstanding++;
+      if (itlb_outstanding.size() > itlb_outstanding_most) itlb_outstanding_most = itlb_outstanding.size();
+      if (l1i_outstanding > l1i_outstanding_most) l1i_outstanding_most = l1i_outstanding;
+      if (itlb_outstanding.size() > FETCH_SLOTS || l1i_outstanding > FETCH_SLOTS)
+        fail($sformatf("%0d iTLB and %0d L1I requests without a response, at most %0d are allowed",
+                       itlb_outstanding.size(), l1i_outstanding, FETCH_SLOTS));
+
+      // Back-end redirect rules, after this cycle's requests so that a request taken with the
+      // redirect is old
+      redirect_rules(itlb_new, l1i_new);
 
       // Request payloads
       if (itlb_req_valid && $isunknown({itlb_req_vaddr, itlb_req_id})) fail("iTLB request payload unknown");
