@@ -88,11 +88,16 @@ pnr_synth = SYNTH_TOP='$(1)' SYNTH_FILE_LIST='$(2)' SYNTH_SDC='$(3)' SYNTH_RESET
   SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(PNR_CORES)' \
   SYNTH_EFFORT='$(SYNTH_EFFORT)' $(SYNTH) $(PNR_SYNTH_SCRIPT)
 
+# Clock tree options, the flow's own two and a skew limit. Without the limit laypnr's tree builder
+# clocks the registers of a unit with macros about 250 ps after the macros, which every input pays
+# for in hold buffers and every registered output in setup time.
+PNR_CTS_ARGS      ?= -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # $(call pnr_flow,CONFIG,TOP,NETLIST,WORK_DIR): the stock flow with laypnr in place of openroad, all
 # paths absolute. The flow gets a make of its own, so that no option of this one reaches it.
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG='$(1)' PNR_TOP='$(2)' PNR_NETLIST='$(3)' WORK_HOME='$(4)' \
-  OPENROAD_EXE='$(PNR_EXE)' NUM_CORES=$(PNR_CORES)
+  OPENROAD_EXE='$(PNR_EXE)' NUM_CORES=$(PNR_CORES) CTS_ARGS='$(PNR_CTS_ARGS)'
 
 # $(call equiv_unit,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR): writes WORK_DIR/equivalence.result
 equiv_unit = $(EQUIV_SCRIPT) '$(1)' '$(2)' '$(3)' '$(4)' '$(5)' $(EQUIV_BUDGET) $(PNR_CORES) $(EQUIV_LIBS)
