@@ -81,7 +81,7 @@ module kh_ifu
   logic                     [     FTQ_INDEX_WIDTH-1:0] ftq_fetch_index;
   logic                                                fetch_ftq_ready;
 
-  // Squash broadcast
+  // Squash of the FTQ's own redirects, joined in each unit with the back end's
   squash_t                                             ftq_squash;
 
   // Router to delivery order queue
@@ -257,6 +257,8 @@ module kh_ifu
       .rst_n                     (rst_n),
       .safety_fetch_safe_state   (safety_safe_state),
       .fetch_ftq_idle            (fetch_ftq_idle),
+      .be_fetch_redirect_valid   (be_ifu_redirect_valid),
+      .be_fetch_redirect_target  (be_ifu_redirect.target),
       .ftq_squash                (ftq_squash),
       .ftq_fetch_valid           (ftq_fetch_valid),
       .ftq_fetch_block           (ftq_fetch_block),
@@ -311,9 +313,13 @@ module kh_ifu
       .rst_n                     (rst_n),
       .safety_ucache_maint       (safety_array_maint[ARRAYS-1:UOP_CACHE_ARRAY_BASE]),
       .ucache_safety_report      (array_safety_report[ARRAYS-1:UOP_CACHE_ARRAY_BASE]),
+      .be_ucache_redirect_valid  (be_ifu_redirect_valid),
+      .be_ucache_redirect_target (be_ifu_redirect.target),
+      .be_ucache_target_fault    (be_ifu_redirect.target_fault),
       .ftq_squash                (ftq_squash),
       .be_ucache_flush_valid     (be_ucache_flush_valid),
       .regs_ucache_enable        (safety_ucache_enable),
+      .safety_ucache_safe_state  (safety_safe_state),
       .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
       .fetch_ucache_lookup       (fetch_ucache_lookup),
       .ucache_fetch_lookup_ready (ucache_fetch_lookup_ready),
@@ -338,28 +344,32 @@ module kh_ifu
 
   // Instruction extraction
   kh_align u_align (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ftq_squash        (ftq_squash),
-      .fetch_align_valid (fetch_align_valid),
-      .fetch_align_window(fetch_align_window),
-      .align_fetch_ready (align_fetch_ready),
-      .align_decode_valid(align_decode_valid),
-      .align_decode_inst (align_decode_inst),
-      .decode_align_ready(decode_align_ready)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .be_align_redirect_valid (be_ifu_redirect_valid),
+      .be_align_redirect_target(be_ifu_redirect.target),
+      .ftq_squash              (ftq_squash),
+      .fetch_align_valid       (fetch_align_valid),
+      .fetch_align_window      (fetch_align_window),
+      .align_fetch_ready       (align_fetch_ready),
+      .align_decode_valid      (align_decode_valid),
+      .align_decode_inst       (align_decode_inst),
+      .decode_align_ready      (decode_align_ready)
   );
 
   // Four decoder lanes
   kh_decode u_decode (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ftq_squash          (ftq_squash),
-      .align_decode_valid  (align_decode_valid),
-      .align_decode_inst   (align_decode_inst),
-      .decode_align_ready  (decode_align_ready),
-      .decode_deliver_valid(decode_deliver_valid),
-      .decode_deliver_uop  (decode_deliver_uop),
-      .deliver_decode_ready(deliver_decode_ready)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .be_decode_redirect_valid (be_ifu_redirect_valid),
+      .be_decode_redirect_target(be_ifu_redirect.target),
+      .ftq_squash               (ftq_squash),
+      .align_decode_valid       (align_decode_valid),
+      .align_decode_inst        (align_decode_inst),
+      .decode_align_ready       (decode_align_ready),
+      .decode_deliver_valid     (decode_deliver_valid),
+      .decode_deliver_uop       (decode_deliver_uop),
+      .deliver_decode_ready     (deliver_decode_ready)
   );
 
   // Path merge, continuity check and delivery queue
@@ -368,6 +378,8 @@ module kh_ifu
       .rst_n                            (rst_n),
       .deliver_ftq_resume               (deliver_ftq_resume),
       .soc_deliver_boot_pc              (soc_ifu_boot_pc),
+      .be_deliver_redirect_valid        (be_ifu_redirect_valid),
+      .be_deliver_redirect_target       (be_ifu_redirect.target),
       .ftq_squash                       (ftq_squash),
       .fetch_deliver_token_valid        (fetch_deliver_token_valid),
       .fetch_deliver_token              (fetch_deliver_token),

@@ -176,7 +176,7 @@ module kh_cycle_probe
     bit decoder_squash;
 
     correct = tb.backend.cycle_correct_lanes;
-    squash = tb.dut.ftq_squash;
+    squash = tb.dut.u_deliver.squash;
     decoder_squash = squash.valid && !squash.from_backend;
 
     record = '0;

@@ -201,7 +201,7 @@ module kh_restart_tests
       if (tb.dut.fetch_ucache_early_drop && tb.dut.u_uop_cache.u_lookup.u2_valid_q
           && tb.dut.u_uop_cache.u_lookup.early_u2_q)
         early_drops_held++;
-      if (tb.dut.ftq_squash.valid && tb.dut.ftq_squash.from_backend) begin
+      if (tb.dut.u_deliver.squash.valid && tb.dut.u_deliver.squash.from_backend) begin
         if (tb.dut.u_ftq.truncate_backend && tb.dut.u_ftq.truncate_offset >= FULL_OFFSET) full_restarts++;
         if (tb.dut.u_ftq.be_ftq_redirect.target_fault != TARGET_FAULT_NONE) fault_redirects++;
       end
@@ -209,7 +209,7 @@ module kh_restart_tests
       // waits in P3 for a full FTQ
       if (refill_cycles_q > 0 && tb.dut.u_bpu.override_p2) refill_overrides++;
       if (refill_cycles_q > 0 && tb.dut.u_bpu.valid_p3 && !tb.dut.ftq_bpu_ready) first_block_waits++;
-      if (tb.dut.ftq_squash.valid && tb.dut.ftq_squash.from_backend) refill_cycles_q <= 12;
+      if (tb.dut.u_deliver.squash.valid && tb.dut.u_deliver.squash.from_backend) refill_cycles_q <= 12;
       else if (refill_cycles_q > 0) refill_cycles_q <= refill_cycles_q - 1;
       // A lane that lost the block's prediction fails the continuity check inside the loop window
       if (loop_flushes > WARM_FLUSHES && tb.dut.u_ftq.deliver_ftq_redirect_valid

@@ -139,7 +139,7 @@ module kh_review_restart_tests
       cycle++;
 
       // A back-end squash, and the entries it keeps
-      if (tb.dut.ftq_squash.valid === 1'b1 && tb.dut.ftq_squash.from_backend === 1'b1) begin
+      if (tb.dut.u_deliver.squash.valid === 1'b1 && tb.dut.u_deliver.squash.from_backend === 1'b1) begin
         int unsigned keep;
         backend_restarts++;
         keep = tb.dut.u_ftq.truncate_backend === 1'b1 ? int'(tb.dut.u_ftq.truncate_offset) + 1 : 0;
@@ -148,7 +148,7 @@ module kh_review_restart_tests
         first_keep = keep;
         first_from_backend = 1;
         first_fault = tb.dut.u_ftq.be_ftq_redirect.target_fault != TARGET_FAULT_NONE;
-      end else if (tb.dut.ftq_squash.valid === 1'b1) begin
+      end else if (tb.dut.u_deliver.squash.valid === 1'b1) begin
         first_from_backend = 0;
         first_fault = 0;
         first_keep = 0;

@@ -15,6 +15,8 @@ module kh_deliver_formal
     input logic rst_n,
 
     input logic           [            PC_WIDTH-1:0] soc_deliver_boot_pc,
+    input logic                                      be_deliver_redirect_valid,
+    input logic           [            PC_WIDTH-1:0] be_deliver_redirect_target,
     input squash_t                                   ftq_squash,
     input logic                                      fetch_deliver_token_valid,
     input segment_token_t                            fetch_deliver_token,
@@ -55,6 +57,8 @@ module kh_deliver_formal
       .rst_n                            (rst_n),
       .deliver_ftq_resume               (deliver_ftq_resume),
       .soc_deliver_boot_pc              (soc_deliver_boot_pc),
+      .be_deliver_redirect_valid        (be_deliver_redirect_valid),
+      .be_deliver_redirect_target       (be_deliver_redirect_target),
       .ftq_squash                       (ftq_squash),
       .fetch_deliver_token_valid        (fetch_deliver_token_valid),
       .fetch_deliver_token              (fetch_deliver_token),
@@ -86,12 +90,19 @@ module kh_deliver_formal
     else assume (rst_n);
   end
 
+  // Join the back end's redirect with the FTQ's squash, back end first
+  squash_t squash;
+
+  assign squash.valid = be_deliver_redirect_valid || ftq_squash.valid;
+  assign squash.from_backend = be_deliver_redirect_valid;
+  assign squash.target = be_deliver_redirect_valid ? be_deliver_redirect_target : ftq_squash.target;
+
   // Number the paths: every squash starts a new epoch, which the inputs carry in imm
   logic [EPOCH_WIDTH-1:0] epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) epoch_q <= '0;
-    else if (ftq_squash.valid) epoch_q <= epoch_q + 1'b1;
+    else if (squash.valid) epoch_q <= epoch_q + 1'b1;
   end
 
   // Keep the input lanes contiguous, the cache lanes closed by their last lane, and every valid
@@ -136,7 +147,7 @@ module kh_deliver_formal
   uop_t                              tracked_leave_uop;
   logic [DELIVERY_POINTER_WIDTH-1:0] tracked_slot;
 
-  assign delivery_flush = ftq_squash.valid && ftq_squash.from_backend;
+  assign delivery_flush = squash.valid && squash.from_backend;
 
   always_comb begin
     int unsigned position;

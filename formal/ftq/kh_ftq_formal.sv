@@ -55,6 +55,7 @@ module kh_ftq_formal
   ftq_block_t                          ftq_fetch_bypass_block;
   logic                                ftq_ucache_early_valid;
   squash_t                             ftq_squash;
+  squash_t                             joined_squash;
 
   kh_ftq u_ftq (
       .clk                              (clk),
@@ -111,6 +112,9 @@ module kh_ftq_formal
     if (initial_cycle) assume (!rst_n);
     else assume (rst_n);
   end
+
+  // Join the back end's redirect with the FTQ's squash, as every unit behind the FTQ does
+  assign joined_squash = squash_join(be_ftq_redirect_valid, be_ftq_redirect.target, ftq_squash);
 
   // Pointers and the distances between them
   pointer_t enqueue_ptr;
@@ -272,8 +276,8 @@ module kh_ftq_formal
       assert (!flush_q || (commit_ptr == enqueue_before && route_ptr == enqueue_before));
       ftq_restart_squashes :
       assert (!(safety_ftq_restart_valid && !deliver_ftq_resume.halted && !be_ftq_redirect_valid) ||
-              (ftq_squash.valid && !ftq_squash.from_backend &&
-               ftq_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
+              (joined_squash.valid && !joined_squash.from_backend &&
+               joined_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
                ftq_bpu_restart.pc == deliver_ftq_resume.pc));
       btb_no_retired_allocation :
       assert (!u_ftq.u_train.u_btb.btb_write || !btb_retired_way_changed);

@@ -3,7 +3,7 @@
 bind kh_align kh_align_checker u_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .ftq_squash        (ftq_squash),
+    .joined_squash     (squash),
     .fetch_align_valid (fetch_align_valid),
     .fetch_align_window(fetch_align_window),
     .align_fetch_ready (align_fetch_ready),

@@ -6,9 +6,9 @@ module kh_align_checker
     input logic clk,
     input logic rst_n,
 
-    // Ports, only the valid bit of a squash is checked
+    // Ports, only the valid bit of the joined squash is checked
     // verilator lint_off UNUSEDSIGNAL
-    input squash_t                          ftq_squash,
+    input squash_t                          joined_squash,
     // verilator lint_on UNUSEDSIGNAL
     input logic                             fetch_align_valid,
     input fetch_window_t                    fetch_align_window,
@@ -40,7 +40,7 @@ module kh_align_checker
   logic transfer;
   logic pop;
 
-  assign squash   = ftq_squash.valid;
+  assign squash   = joined_squash.valid;
   assign transfer = (|align_decode_valid) && decode_align_ready;
   assign pop      = fetch_align_valid && align_fetch_ready;
 
@@ -55,7 +55,7 @@ module kh_align_checker
   assert property (!$isunknown({align_decode_valid, align_fetch_ready}));
 
   inputs_known :
-  assert property (!$isunknown({ftq_squash.valid, fetch_align_valid, decode_align_ready}));
+  assert property (!$isunknown({joined_squash.valid, fetch_align_valid, decode_align_ready}));
 
   window_known :
   assert property (fetch_align_valid |-> !$isunknown(fetch_align_window));

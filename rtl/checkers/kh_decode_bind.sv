@@ -3,7 +3,7 @@
 bind kh_decode kh_decode_checker u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .ftq_squash          (ftq_squash),
+    .squash              (squash),
     .align_decode_valid  (align_decode_valid),
     .align_decode_inst   (align_decode_inst),
     .decode_align_ready  (decode_align_ready),

@@ -6,7 +6,7 @@ module kh_decode_checker
     input logic clk,
     input logic rst_n,
 
-    input squash_t ftq_squash,
+    input squash_t squash,
 
     input logic        [DECODE_WIDTH-1:0] align_decode_valid,
     input align_inst_t [DECODE_WIDTH-1:0] align_decode_inst,
@@ -23,10 +23,10 @@ module kh_decode_checker
   endfunction
 
   logic unused_squash_fields;
-  assign unused_squash_fields = ^{ftq_squash.from_backend, ftq_squash.target};
+  assign unused_squash_fields = ^{squash.from_backend, squash.target};
 
   logic group_accepted;
-  assign group_accepted = decode_align_ready && (align_decode_valid != '0) && !ftq_squash.valid;
+  assign group_accepted = decode_align_ready && (align_decode_valid != '0) && !squash.valid;
 
   // Reset and known values
   a_no_valid_in_reset :
@@ -45,7 +45,7 @@ module kh_decode_checker
 
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (decode_deliver_valid != '0) && !deliver_decode_ready && !ftq_squash.valid
+    (decode_deliver_valid != '0) && !deliver_decode_ready && !squash.valid
     |=> $stable(
       decode_deliver_valid
   ) && $stable(
@@ -64,7 +64,7 @@ module kh_decode_checker
 
   a_squash_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_squash.valid |=> decode_deliver_valid == '0);
+    squash.valid |=> decode_deliver_valid == '0);
 
   a_empty_without_input :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,7 +12,7 @@ bind kh_deliver kh_deliver_checker #(
     .clk                              (clk),
     .rst_n                            (rst_n),
     .soc_deliver_boot_pc              (soc_deliver_boot_pc),
-    .ftq_squash                       (ftq_squash),
+    .squash                           (squash),
     .fetch_deliver_token_valid        (fetch_deliver_token_valid),
     .fetch_deliver_token              (fetch_deliver_token),
     .deliver_fetch_token_ready        (deliver_fetch_token_ready),

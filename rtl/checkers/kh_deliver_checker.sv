@@ -17,7 +17,7 @@ module kh_deliver_checker
 
     // Ports
     input logic              [            PC_WIDTH-1:0] soc_deliver_boot_pc,
-    input squash_t                                      ftq_squash,
+    input squash_t                                      squash,
     input logic                                         fetch_deliver_token_valid,
     input segment_token_t                               fetch_deliver_token,
     input logic                                         deliver_fetch_token_ready,
@@ -180,7 +180,7 @@ module kh_deliver_checker
     if (!rst_n) begin
       token_head_q  <= 0;
       token_count_q <= 0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       token_head_q  <= 0;
       token_count_q <= 0;
     end else begin
@@ -297,7 +297,7 @@ module kh_deliver_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trap_seen_q <= 1'b0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       trap_seen_q <= 1'b0;
     end else if (delivery_write && accepted_trap) begin
       trap_seen_q <= 1'b1;
@@ -354,7 +354,7 @@ module kh_deliver_checker
       && merge_valid_m == RENAME_WIDTH'((1 << walk_lanes) - 1));
   a_merge_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_free_c && !path_blocked && !ftq_squash.valid
+      check_free_c && !path_blocked && !squash.valid
       && walk_decode_taken + walk_cache_taken > 0 |-> merge_fire_m);
   a_token_index :
   assert property (@(posedge clk) disable iff (!rst_n) merge_fire_m |-> !walk_index_mismatch);
@@ -364,7 +364,7 @@ module kh_deliver_checker
   a_skip_only_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_skip |-> decode_count == 0 && cache_count == 0 && skip_order_count == 0
-      && !check_valid_c[0] && !merge_fire_m && !path_blocked && !ftq_squash.valid
+      && !check_valid_c[0] && !merge_fire_m && !path_blocked && !squash.valid
       && fetch_deliver_token_valid && deliver_fetch_token_ready
       && fetch_deliver_token.path == PATH_UOP_CACHE && ucache_deliver_valid[0] && deliver_ucache_ready);
   a_skip_token_index :
@@ -453,13 +453,13 @@ module kh_deliver_checker
   ));
   a_redirect_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deliver_ftq_redirect_valid && !ftq_squash.valid |=>
+      deliver_ftq_redirect_valid && !squash.valid |=>
       deliver_ftq_redirect_valid && $stable(
       deliver_ftq_redirect
   ));
   a_redirect_gone_after_squash :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftq_squash.valid |=> !deliver_ftq_redirect_valid);
+      squash.valid |=> !deliver_ftq_redirect_valid);
   a_redirect_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_fire_c && check_redirect_c |=>
@@ -490,35 +490,35 @@ module kh_deliver_checker
   // Resume PC
   a_resume_boot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active_q && !ftq_squash.valid |=> deliver_ftq_resume.pc == $past(
+      !active_q && !squash.valid |=> deliver_ftq_resume.pc == $past(
       soc_deliver_boot_pc
   ));
   a_resume_squash :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftq_squash.valid |=> deliver_ftq_resume.pc == $past(
-      ftq_squash.target
+      squash.valid |=> deliver_ftq_resume.pc == $past(
+      squash.target
   ));
   a_resume_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_q && !ftq_squash.valid && delivery_write |=>
+      active_q && !squash.valid && delivery_write |=>
       deliver_ftq_resume.pc == $past(
       accepted_last_next_pc
   ));
   a_resume_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active_q && !ftq_squash.valid && !delivery_write |=> $stable(
+      active_q && !squash.valid && !delivery_write |=> $stable(
       deliver_ftq_resume.pc
   ));
   // Resume point for the safe-state restart
   a_resume_point_halted :
   assert property (@(posedge clk) disable iff (!rst_n) deliver_ftq_resume.halted == trap_seen_q);
   a_resume_point_final_in_squash :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_squash.valid |-> !delivery_write);
+  assert property (@(posedge clk) disable iff (!rst_n) squash.valid |-> !delivery_write);
   a_resume_entry_reset :
   assert property (@(posedge clk) $rose(rst_n) |-> !deliver_ftq_resume.entry_valid);
   a_resume_entry_backend_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftq_squash.valid && ftq_squash.from_backend |=> !deliver_ftq_resume.entry_valid);
+      squash.valid && squash.from_backend |=> !deliver_ftq_resume.entry_valid);
   a_resume_entry_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
       delivery_write |=> deliver_ftq_resume.entry_valid && deliver_ftq_resume.entry == $past(
@@ -526,7 +526,7 @@ module kh_deliver_checker
   ));
   a_resume_entry_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !delivery_write && !(ftq_squash.valid && ftq_squash.from_backend) |=>
+      !delivery_write && !(squash.valid && squash.from_backend) |=>
       $stable(
       deliver_ftq_resume.entry_valid
   ) && (!deliver_ftq_resume.entry_valid || $stable(

@@ -14,7 +14,7 @@ bind kh_deliver kh_deliver_order_checker #(
 ) u_order_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .ftq_squash      (ftq_squash),
+    .squash          (squash),
     .ifu_rename_valid(ifu_rename_valid),
     .ifu_rename_uop  (ifu_rename_uop),
     .rename_ifu_ready(rename_ifu_ready),

@@ -23,7 +23,7 @@ module kh_deliver_order_checker
     input logic rst_n,
 
     // Ports
-    input squash_t                       ftq_squash,
+    input squash_t                       squash,
     input logic    [RENAME_WIDTH-1:0]    ifu_rename_valid,
     input uop_t    [RENAME_WIDTH-1:0]    ifu_rename_uop,
     input logic                          rename_ifu_ready,
@@ -80,7 +80,7 @@ module kh_deliver_order_checker
     if (!rst_n) begin
       model_head  <= 0;
       model_count <= 0;
-    end else if (ftq_squash.valid && ftq_squash.from_backend) begin
+    end else if (squash.valid && squash.from_backend) begin
       model_head  <= 0;
       model_count <= 0;
     end else begin
@@ -159,20 +159,20 @@ module kh_deliver_order_checker
 
   // Leave nothing of the old path in the queues or the check register after a squash
   deliver_no_old_path_held :
-  assert property (ftq_squash.valid |=> decode_count_q == '0 && cache_count_q == '0 &&
+  assert property (squash.valid |=> decode_count_q == '0 && cache_count_q == '0 &&
                    order_count_q == '0 && check_valid_c == '0);
 
   deliver_no_old_path_merge :
-  assert property (ftq_squash.valid |-> !merge_fire_m && !merge_skip);
+  assert property (squash.valid |-> !merge_fire_m && !merge_skip);
 
   deliver_no_old_path_accept :
-  assert property (ftq_squash.valid |-> !check_fire_c);
+  assert property (squash.valid |-> !check_fire_c);
 
   // Cover a full group delivered and a squash with uops waiting
   full_group_seen :
   cover property (rename_ifu_ready && ifu_rename_valid == '1);
 
   squash_with_waiting_uops_seen :
-  cover property (ftq_squash.valid && !ftq_squash.from_backend && decode_count_q != '0);
+  cover property (squash.valid && !squash.from_backend && decode_count_q != '0);
 
 endmodule

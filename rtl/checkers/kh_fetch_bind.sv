@@ -5,7 +5,7 @@ bind kh_fetch kh_fetch_checker #(
 ) u_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .ftq_squash                (ftq_squash),
+    .squash                    (squash),
     .ftq_fetch_valid           (ftq_fetch_valid),
     .ftq_fetch_block           (ftq_fetch_block),
     .ftq_fetch_index           (ftq_fetch_index),

@@ -9,7 +9,7 @@ module kh_fetch_checker
     input logic rst_n,
 
     // verilator lint_off UNUSEDSIGNAL
-    input squash_t ftq_squash,
+    input squash_t squash,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic                             ftq_fetch_valid,
@@ -163,7 +163,7 @@ module kh_fetch_checker
   logic                                    previous_window_valid_q;
   logic           [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
 
-  assign squash_valid = ftq_squash.valid;
+  assign squash_valid = squash.valid;
   assign itlb_fire = ifu_itlb_req_valid && itlb_ifu_req_ready;
   assign l1i_fire = ifu_l1i_req_valid && l1i_ifu_req_ready;
   assign align_fire = fetch_align_valid && align_fetch_ready;
@@ -423,7 +423,7 @@ module kh_fetch_checker
   a_known_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        ftq_squash.valid,
+        squash.valid,
         ftq_fetch_valid,
         deliver_fetch_token_ready,
         itlb_ifu_req_ready,
@@ -565,10 +565,10 @@ module kh_fetch_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_straddle_valid_q <= 1'b0;
-    end else if (squash_valid && !ftq_squash.from_backend &&
-                 (&ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
+    end else if (squash_valid && !squash.from_backend &&
+                 (&squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
       last_straddle_valid_q <= 1'b1;
-      last_straddle_next_q  <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+      last_straddle_next_q  <= squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end
   end
 

@@ -213,11 +213,11 @@ module kh_ftq_checker
   fetch_bypass_seen :
   cover property (write_bypass && fetch_ftq_ready && !squash);
 
-  // Look up early only for a back-end or decoder redirect without a target fault, outside safe
-  // state
+  // Look up early for a decoder redirect that no restart outranks, outside safe state. The cache
+  // adds the back-end redirect itself (kh_ifu_checker).
   early_lookup_rule :
-  assert property (ftq_ucache_early_valid == (squash && !restart && !safety_ftq_safe_state &&
-                   !(be_ftq_redirect_valid && be_ftq_redirect.target_fault != TARGET_FAULT_NONE)));
+  assert property (ftq_ucache_early_valid == (deliver_ftq_redirect_valid && !restart_taken &&
+                   !safety_ftq_safe_state));
 
   fetch_index_is_route :
   assert property (ftq_fetch_index == route_ptr[FTQ_INDEX_WIDTH-1:0]);
@@ -229,24 +229,39 @@ module kh_ftq_checker
       ftq_fetch_block
   ));
 
-  // Check squash and restart
+  // Check the own squash, which leaves the back-end redirect to the units
+  own_squash_valid :
+  assert property (ftq_squash.valid == (restart_taken || deliver_ftq_redirect_valid));
+
+  own_squash_source :
+  assert property (!ftq_squash.from_backend);
+
+  own_squash_target :
+  assert property (ftq_squash.valid |-> ftq_squash.target ==
+                   (restart_taken ? deliver_ftq_resume.pc : deliver_ftq_redirect.target));
+
+  // Check the squash that the units join, and the restart
+  squash_t joined_squash;
+
+  assign joined_squash = squash_join(be_ftq_redirect_valid, be_ftq_redirect.target, ftq_squash);
+
   squash_valid :
-  assert property (ftq_squash.valid == squash);
+  assert property (joined_squash.valid == squash);
 
   squash_source :
-  assert property (squash |-> ftq_squash.from_backend == be_ftq_redirect_valid);
+  assert property (squash |-> joined_squash.from_backend == be_ftq_redirect_valid);
 
   squash_target :
-  assert property (squash |-> ftq_squash.target ==
+  assert property (squash |-> joined_squash.target ==
                    (be_ftq_redirect_valid ? be_ftq_redirect.target :
                     restart_taken ? deliver_ftq_resume.pc :
                     deliver_ftq_redirect.target));
 
   restart_with_squash :
-  assert property (ftq_bpu_restart_valid == ftq_squash.valid);
+  assert property (ftq_bpu_restart_valid == joined_squash.valid);
 
   restart_pc :
-  assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc == ftq_squash.target);
+  assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc == joined_squash.target);
 
   restart_backend_flags :
   assert property (be_ftq_redirect_valid |->

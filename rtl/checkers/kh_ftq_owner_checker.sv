@@ -146,10 +146,14 @@ module kh_ftq_owner_checker
   assert property (flush |=> commit_ptr == $past(enqueue_ptr) && route_ptr == $past(enqueue_ptr));
 
   // Squash and restart at the resume PC on a safe-state restart
+  squash_t joined_squash;
+
+  assign joined_squash = squash_join(be_ftq_redirect_valid, be_ftq_redirect.target, ftq_squash);
+
   ftq_restart_squashes :
   assert property (safety_ftq_restart_valid && !deliver_ftq_resume.halted && !be_ftq_redirect_valid
-                   |-> ftq_squash.valid && !ftq_squash.from_backend &&
-                   ftq_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
+                   |-> joined_squash.valid && !joined_squash.from_backend &&
+                   joined_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
                    ftq_bpu_restart.pc == deliver_ftq_resume.pc);
 
   // Restore the checkpoints of the entry that the redirect names

@@ -2,6 +2,7 @@
 
 module kh_ifu_checker
   import kh_pkg::*;
+  import kh_safety_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,18 @@ module kh_ifu_checker
     input logic ifu_apb_pslverr,
     input logic ifu_sm_fault_valid,
     input logic ifu_sm_fault_pending,
-    input logic ifu_sm_safe_state
+    input logic ifu_sm_safe_state,
+
+    // Redirect sources and the squash that each unit joins
+    input logic                    be_ifu_redirect_valid,
+    input backend_redirect_t       be_ifu_redirect,
+    input logic                    safety_ftq_restart_valid,
+    input logic                    safety_safe_state,
+    input resume_point_t           deliver_ftq_resume,
+    input logic                    deliver_ftq_redirect_valid,
+    input decoder_redirect_t       deliver_ftq_redirect,
+    input squash_t           [4:0] unit_squash,
+    input logic                    ucache_early_valid
 );
 
   // Contiguous from lane 0
@@ -90,5 +102,31 @@ module kh_ifu_checker
   assert property (@(posedge clk) disable iff (!rst_n) ifu_l1i_req_valid |-> !$isunknown(
       {ifu_l1i_req_paddr, ifu_l1i_req_id}
   ));
+
+  // Rank the redirects as the squash did when the FTQ broadcast all of them: back end, safe-state
+  // restart, decoder
+  logic          restart_taken;
+  squash_t       expected_squash;
+  logic          expected_early;
+
+  assign restart_taken = safety_ftq_restart_valid && !deliver_ftq_resume.halted;
+  assign expected_squash.valid = be_ifu_redirect_valid || restart_taken ||
+      deliver_ftq_redirect_valid;
+  assign expected_squash.from_backend = be_ifu_redirect_valid;
+  assign expected_squash.target = be_ifu_redirect_valid ? be_ifu_redirect.target :
+      restart_taken ? deliver_ftq_resume.pc : deliver_ftq_redirect.target;
+  assign expected_early = expected_squash.valid && !(restart_taken && !be_ifu_redirect_valid) &&
+      !safety_safe_state &&
+      !(be_ifu_redirect_valid && be_ifu_redirect.target_fault != TARGET_FAULT_NONE);
+
+  // Every unit joins the same squash, field by field, in every cycle
+  for (genvar unit = 0; unit < 5; unit++) begin : g_unit
+    a_joined_squash :
+    assert property (@(posedge clk) disable iff (!rst_n) unit_squash[unit] === expected_squash);
+  end
+
+  // The cache looks up early exactly where the FTQ's broadcast asked for it
+  a_joined_early :
+  assert property (@(posedge clk) disable iff (!rst_n) ucache_early_valid === expected_early);
 
 endmodule

@@ -3,7 +3,7 @@
 bind kh_uop_cache kh_uop_cache_checker u_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .ftq_squash                (ftq_squash),
+    .squash                    (squash),
     .be_ucache_flush_valid     (be_ucache_flush_valid),
     .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
     .fetch_ucache_lookup       (fetch_ucache_lookup),
@@ -12,7 +12,7 @@ bind kh_uop_cache kh_uop_cache_checker u_checker (
     .ucache_fetch_result       (ucache_fetch_result),
     .fetch_ucache_result_ready (fetch_ucache_result_ready),
     .fetch_ucache_result_accept(fetch_ucache_result_accept),
-    .ftq_ucache_early_valid    (ftq_ucache_early_valid),
+    .early_valid               (early_valid),
     .ucache_fetch_early_ready  (ucache_fetch_early_ready),
     .fetch_ucache_early_take   (fetch_ucache_early_take),
     .fetch_ucache_early_drop   (fetch_ucache_early_drop),

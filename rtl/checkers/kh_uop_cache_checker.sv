@@ -7,7 +7,7 @@ module kh_uop_cache_checker
     input logic clk,
     input logic rst_n,
 
-    input squash_t ftq_squash,
+    input squash_t squash,
     input logic    be_ucache_flush_valid,
 
     input logic              fetch_ucache_lookup_valid,
@@ -17,7 +17,7 @@ module kh_uop_cache_checker
     input uop_cache_result_t ucache_fetch_result,
     input logic              fetch_ucache_result_ready,
     input logic              fetch_ucache_result_accept,
-    input logic              ftq_ucache_early_valid,
+    input logic              early_valid,
     input logic              ucache_fetch_early_ready,
     input logic              fetch_ucache_early_take,
     input logic              fetch_ucache_early_drop,
@@ -116,9 +116,9 @@ module kh_uop_cache_checker
                                       ucache_safety_report[1].error.detected);
   assign offline = safety_ucache_maint[0].offline.valid || safety_ucache_maint[1].offline.valid;
 
-  assign lookup_taken = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !ftq_squash.valid;
-  assign result_taken = ucache_fetch_result_valid && fetch_ucache_result_ready && !ftq_squash.valid;
-  assign early_taken = ucache_fetch_early_ready && fetch_ucache_early_take && !ftq_squash.valid;
+  assign lookup_taken = fetch_ucache_lookup_valid && ucache_fetch_lookup_ready && !squash.valid;
+  assign result_taken = ucache_fetch_result_valid && fetch_ucache_result_ready && !squash.valid;
+  assign early_taken = ucache_fetch_early_ready && fetch_ucache_early_take && !squash.valid;
   assign hit_taken = (result_taken || early_taken) && fetch_ucache_result_accept &&
       ucache_fetch_result.hit;
 
@@ -154,14 +154,14 @@ module kh_uop_cache_checker
   // Handshakes hold until taken
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ucache_fetch_result_valid && !fetch_ucache_result_ready && !ftq_squash.valid |=>
+    ucache_fetch_result_valid && !fetch_ucache_result_ready && !squash.valid |=>
       ucache_fetch_result_valid && $stable(
       ucache_fetch_result
   ));
 
   a_uops_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ucache_deliver_valid != '0) && !deliver_ucache_ready && !ftq_squash.valid |=>
+    (ucache_deliver_valid != '0) && !deliver_ucache_ready && !squash.valid |=>
       $stable(
       ucache_deliver_valid
   ) && $stable(
@@ -184,12 +184,12 @@ module kh_uop_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) (ucache_deliver_valid != '0) |-> $past(
       hit_taken
   ) || $past(
-      (ucache_deliver_valid != '0) && !deliver_ucache_ready && !ftq_squash.valid
+      (ucache_deliver_valid != '0) && !deliver_ucache_ready && !squash.valid
   ));
 
   a_squash_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ftq_squash.valid |=> (ucache_deliver_valid == '0) && !ucache_fetch_result_valid);
+    squash.valid |=> (ucache_deliver_valid == '0) && !ucache_fetch_result_valid);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic last_lane;
@@ -223,7 +223,7 @@ module kh_uop_cache_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_count_q <= '0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       order_count_q <= '0;
     end else begin
       logic [          IN_FLIGHT-1:0][WINDOW_WIDTH_BITS-1:0] window_next;
@@ -257,16 +257,16 @@ module kh_uop_cache_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_asked_q <= 1'b0;
-    end else if (ftq_squash.valid) begin
-      early_asked_q <= ftq_ucache_early_valid;
+    end else if (squash.valid) begin
+      early_asked_q <= early_valid;
     end else if (early_taken || fetch_ucache_early_drop) begin
       early_asked_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ftq_squash.valid) begin
-      early_target_q <= ftq_squash.target;
+    if (squash.valid) begin
+      early_target_q <= squash.target;
     end
   end
 
@@ -567,7 +567,7 @@ module kh_uop_cache_checker
   logic [        PC_WIDTH-1:0] short_second_pc;
 
   assign short_marks = short_mark;
-  assign mark_cleared = ftq_squash.valid || be_ucache_flush_valid;
+  assign mark_cleared = squash.valid || be_ucache_flush_valid;
   assign mark_written = ucache_fetch_result_valid && fetch_ucache_result_ready && !mark_cleared;
   assign mark_index = order_index_q[0];
 
@@ -866,7 +866,7 @@ module kh_uop_cache_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid_q <= 1'b0;
-    end else if (ftq_squash.valid || be_ucache_flush_valid) begin
+    end else if (squash.valid || be_ucache_flush_valid) begin
       open_valid_q <= 1'b0;
     end else begin
       open_valid_q <= cut_valid;

@@ -6,8 +6,10 @@ module kh_decode
     input logic clk,
     input logic rst_n,
 
-    // Squash
-    input squash_t ftq_squash,
+    // Back-end redirect and the FTQ's squash
+    input logic                be_decode_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_decode_redirect_target,
+    input squash_t             ftq_squash,
 
     // Aligner lanes
     input  logic        [DECODE_WIDTH-1:0] align_decode_valid,
@@ -28,9 +30,12 @@ module kh_decode
 
   decode_uop_t [DECODE_WIDTH-1:0] lane_uop_d0;
 
-  // Only the squash strobe matters here
-  logic unused_squash_fields;
-  assign unused_squash_fields = ^{ftq_squash.from_backend, ftq_squash.target};
+  // Join the squash, of which only the strobe matters here
+  squash_t squash;
+  logic    unused_squash_fields;
+
+  assign squash = squash_join(be_decode_redirect_valid, be_decode_redirect_target, ftq_squash);
+  assign unused_squash_fields = ^{squash.from_backend, squash.target};
 
   // Decode each lane
   for (genvar lane = 0; lane < DECODE_WIDTH; lane++) begin : g_lane
@@ -279,7 +284,7 @@ module kh_decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_valid_d1 <= '0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       group_valid_d1 <= '0;
     end else if (decode_align_ready) begin
       group_valid_d1 <= align_decode_valid;

@@ -19,7 +19,10 @@ module kh_deliver
 
     input logic [PC_WIDTH-1:0] soc_deliver_boot_pc,
 
-    input squash_t ftq_squash,
+    // Back-end redirect and the FTQ's squash
+    input logic                be_deliver_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_deliver_redirect_target,
+    input squash_t             ftq_squash,
 
     input  logic           fetch_deliver_token_valid,
     input  segment_token_t fetch_deliver_token,
@@ -83,6 +86,11 @@ module kh_deliver
     end
   end
 
+  // Join the squash
+  squash_t squash;
+
+  assign squash = squash_join(be_deliver_redirect_valid, be_deliver_redirect_target, ftq_squash);
+
   // Drop state, held from a failed check or an accepted trap until the squash
   logic redirect_valid_q;
   logic halted_q;
@@ -90,7 +98,7 @@ module kh_deliver
   logic input_accept;
 
   assign path_blocked = redirect_valid_q | halted_q;
-  assign input_accept = ~ftq_squash.valid & ~path_blocked;
+  assign input_accept = ~squash.valid & ~path_blocked;
 
   // Skip the queues and the merge for a cache segment that arrives with its token while delivery
   // holds nothing else. Its first lanes go straight into the check register, and lanes past the
@@ -131,7 +139,7 @@ module kh_deliver
   ) u_paths (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .squash_valid             (ftq_squash.valid),
+      .squash_valid             (squash.valid),
       .active                   (active_q),
       .input_accept             (input_accept),
       .skip_shape               (skip_shape),
@@ -173,7 +181,7 @@ module kh_deliver
   check_uop_t [RENAME_WIDTH-1:0] merge_uop_m;
   logic check_free_c;
 
-  assign merge_ready_m = check_free_c & ~path_blocked & ~ftq_squash.valid;
+  assign merge_ready_m = check_free_c & ~path_blocked & ~squash.valid;
 
   kh_deliver_merge #(
       .DECODE_QUEUE_DEPTH(DECODE_QUEUE_DEPTH),
@@ -230,7 +238,7 @@ module kh_deliver
       (DELIVERY_COUNT_WIDTH'(DELIVERY_QUEUE_DEPTH) - delivery_count_q
        >= DELIVERY_COUNT_WIDTH'(check_count_c));
   assign check_free_c = ~check_valid_c[0] | check_advance_c;
-  assign check_fire_c = check_advance_c & ~path_blocked & ~ftq_squash.valid;
+  assign check_fire_c = check_advance_c & ~path_blocked & ~squash.valid;
 
   assign check_empty = ~check_valid_c[0];
   assign queues_empty = (decode_count_q == '0) & (cache_count_q == '0) & (order_count_q == '0);
@@ -267,7 +275,7 @@ module kh_deliver
     if (!rst_n) begin
       check_valid_c <= '0;
       check_count_c <= '0;
-    end else if (ftq_squash.valid || path_blocked || merge_fire_m || merge_skip ||
+    end else if (squash.valid || path_blocked || merge_fire_m || merge_skip ||
                  check_advance_c) begin
       check_valid_c <= merge_fire_m ? merge_valid_m : merge_skip ? skip_valid : '0;
       check_count_c <= merge_fire_m ? merge_count_m : merge_skip ? skip_count : '0;
@@ -353,7 +361,7 @@ module kh_deliver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_source_valid_q <= 1'b0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       last_source_valid_q <= 1'b0;
     end else if (check_fire_c && check_accept_c[0]) begin
       last_source_valid_q <= check_last_source_valid_c;
@@ -370,7 +378,7 @@ module kh_deliver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       redirect_valid_q <= 1'b0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       redirect_valid_q <= 1'b0;
     end else if (check_fire_c && check_redirect_c) begin
       redirect_valid_q <= 1'b1;
@@ -398,7 +406,7 @@ module kh_deliver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q <= 1'b0;
-    end else if (ftq_squash.valid) begin
+    end else if (squash.valid) begin
       halted_q <= 1'b0;
     end else if (check_fire_c && check_trap_c) begin
       halted_q <= 1'b1;
@@ -409,8 +417,8 @@ module kh_deliver
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_pc_q <= '0;
-    end else if (ftq_squash.valid) begin
-      resume_pc_q <= ftq_squash.target;
+    end else if (squash.valid) begin
+      resume_pc_q <= squash.target;
     end else if (!active_q) begin
       resume_pc_q <= soc_deliver_boot_pc;
     end else if (check_fire_c && check_accept_c[0]) begin
@@ -483,7 +491,7 @@ module kh_deliver
   ) u_delivery_pointers (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (ftq_squash.valid & ftq_squash.from_backend),
+      .flush     (squash.valid & squash.from_backend),
       .push      (1'b1),
       .push_count(delivery_write_count),
       .pop_count (delivery_pop_count),
@@ -541,7 +549,7 @@ module kh_deliver
     if (!rst_n) begin
       resume_entry_valid_q <= 1'b0;
       resume_entry_q       <= '0;
-    end else if (ftq_squash.valid && ftq_squash.from_backend) begin
+    end else if (squash.valid && squash.from_backend) begin
       resume_entry_valid_q <= 1'b0;
     end else if (check_fire_c && check_accept_c[0]) begin
       resume_entry_valid_q <= 1'b1;

@@ -6,9 +6,11 @@ module kh_align
     input logic clk,
     input logic rst_n,
 
-    // Only the valid bit of a squash matters here
+    // Back-end redirect and the FTQ's squash, of which only the valid bits matter here
     // verilator lint_off UNUSEDSIGNAL
-    input squash_t ftq_squash,
+    input logic                be_align_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_align_redirect_target,
+    input squash_t             ftq_squash,
     // verilator lint_on UNUSEDSIGNAL
 
     input  logic          fetch_align_valid,
@@ -233,8 +235,15 @@ module kh_align
     end
   end
 
+  // Join the squash, of which only the strobe is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  squash_t squash;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign squash = squash_join(be_align_redirect_valid, be_align_redirect_target, ftq_squash);
+
   // Decide whether the stage moves
-  assign squash_a0       = ftq_squash.valid;
+  assign squash_a0       = squash.valid;
   assign output_ready_a1 = ~(|lane_valid_a1) | decode_align_ready;
   assign advance_a0      = fetch_align_valid & output_ready_a1 & ~squash_a0;
   assign first_a0        = ~busy_a0;

@@ -13,10 +13,10 @@ module kh_fetch
     input  logic safety_fetch_safe_state,
     output logic fetch_ftq_idle,
 
-    // Squash, only its valid bit is used here
-    // verilator lint_off UNUSEDSIGNAL
-    input squash_t ftq_squash,
-    // verilator lint_on UNUSEDSIGNAL
+    // Back-end redirect and the FTQ's squash
+    input logic                be_fetch_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_fetch_redirect_target,
+    input squash_t             ftq_squash,
 
     // FTQ
     input  logic                             ftq_fetch_valid,
@@ -170,7 +170,11 @@ module kh_fetch
   logic                                    safe_state_q;
   logic                                    idle_q;
 
-  assign squash_valid = ftq_squash.valid;
+  // Join the squash
+  squash_t squash;
+
+  assign squash = squash_join(be_fetch_redirect_valid, be_fetch_redirect_target, ftq_squash);
+  assign squash_valid = squash.valid;
 
   // Hold every ready low in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,8 +379,8 @@ module kh_fetch
   // leave the register as it is.
   logic no_follow_load;
 
-  assign no_follow_load = squash_valid && !ftq_squash.from_backend &&
-      (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1);
+  assign no_follow_load = squash_valid && !squash.from_backend &&
+      (squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +392,7 @@ module kh_fetch
 
   always_ff @(posedge clk) begin
     if (no_follow_load) begin
-      no_follow_window_q <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+      no_follow_window_q <= squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end
   end
 

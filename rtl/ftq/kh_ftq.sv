@@ -179,23 +179,25 @@ module kh_ftq
 
   assign restart_fault = deliver_ftq_resume.entry_valid ? TARGET_FAULT_NONE : backend_fault_q;
 
-  // Broadcast the squash and restart
+  // Broadcast the squash of the restart and the decoder redirect. Every unit behind the FTQ gets
+  // the back-end redirect from the block port and puts it ahead of this squash itself
+  // (squash_join), so the squash runs from registers only.
   always_comb begin
-    ftq_squash.valid = squash_valid;
-    ftq_squash.from_backend = be_ftq_redirect_valid;
-    if (be_ftq_redirect_valid) ftq_squash.target = be_ftq_redirect.target;
-    else if (restart_valid) ftq_squash.target = deliver_ftq_resume.pc;
-    else ftq_squash.target = deliver_ftq_redirect.target;
+    ftq_squash.valid = restart_valid || deliver_ftq_redirect_valid;
+    ftq_squash.from_backend = 1'b0;
+    ftq_squash.target = restart_valid ? deliver_ftq_resume.pc : deliver_ftq_redirect.target;
   end
 
-  // Look up the restart PC early for a back-end or decoder redirect that fetch will route as
-  // predicted. A target fault goes to decode, and safe-state fetch looks nothing up.
-  assign ftq_ucache_early_valid = squash_valid && !restart_win && !safety_ftq_safe_state &&
-      !(be_ftq_redirect_valid && be_ftq_redirect.target_fault != TARGET_FAULT_NONE);
+  // Look up the restart PC early for a decoder redirect that fetch will route as predicted. The
+  // cache adds a back-end redirect without a target fault itself, and safe-state fetch looks
+  // nothing up.
+  assign ftq_ucache_early_valid = deliver_ftq_redirect_valid && !restart_valid &&
+      !safety_ftq_safe_state;
 
+  // Restart prediction at the target of the redirect that wins
   always_comb begin
     ftq_bpu_restart_valid = squash_valid;
-    ftq_bpu_restart.pc = ftq_squash.target;
+    ftq_bpu_restart.pc = be_ftq_redirect_valid ? be_ftq_redirect.target : ftq_squash.target;
     if (be_ftq_redirect_valid) begin
       ftq_bpu_restart.retry        = 1'b0;
       ftq_bpu_restart.sequential   = 1'b0;

@@ -219,6 +219,20 @@ package kh_pkg;
     logic [PC_WIDTH-1:0] target;
   } squash_t;
 
+  // Join the back end's redirect with the FTQ's own squash, back end first. The FTQ's squash never
+  // comes from the back end, so its from_backend bit is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic squash_t squash_join(input logic backend_valid,
+                                          input logic [PC_WIDTH-1:0] backend_target,
+                                          input squash_t own);
+  /* verilator lint_on UNUSEDSIGNAL */
+    squash_t joined;
+    joined.valid = backend_valid || own.valid;
+    joined.from_backend = backend_valid;
+    joined.target = backend_valid ? backend_target : own.target;
+    return joined;
+  endfunction
+
   // Decoder redirect raised by the branch and continuity check
   typedef struct packed {
     logic [FTQ_INDEX_WIDTH-1:0] ftq_index;

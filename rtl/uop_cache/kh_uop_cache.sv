@@ -12,10 +12,14 @@ module kh_uop_cache
     input  array_maint_t  [UOP_CACHE_ARRAYS-1:0] safety_ucache_maint,
     output array_report_t [UOP_CACHE_ARRAYS-1:0] ucache_safety_report,
 
-    // Squash, flush and enable
-    input squash_t ftq_squash,
-    input logic    be_ucache_flush_valid,
-    input logic    regs_ucache_enable,
+    // Back-end redirect, squash, flush and enable
+    input logic                be_ucache_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_ucache_redirect_target,
+    input target_fault_e       be_ucache_target_fault,
+    input squash_t             ftq_squash,
+    input logic                be_ucache_flush_valid,
+    input logic                regs_ucache_enable,
+    input logic                safety_ucache_safe_state,
 
     // Router
     input  logic              fetch_ucache_lookup_valid,
@@ -134,6 +138,19 @@ module kh_uop_cache
 
   assign offline = |array_offline;
 
+  // Join the squash
+  squash_t squash;
+
+  assign squash = squash_join(be_ucache_redirect_valid, be_ucache_redirect_target, ftq_squash);
+
+  // Look up a back-end redirect's target early when it has no target fault, outside safe state.
+  // The FTQ decides for its own squash.
+  logic early_valid;
+
+  assign early_valid = be_ucache_redirect_valid ?
+      be_ucache_target_fault == TARGET_FAULT_NONE && !safety_ucache_safe_state :
+      ftq_ucache_early_valid;
+
   // Drop a held early lookup when fetch routes without it, when its lines may change, or when the
   // controller takes the arrays. A waiting fill is not a reason, because the first block after the
   // squash arrives without any help from the fill and ends the wait.
@@ -144,15 +161,15 @@ module kh_uop_cache
   kh_uop_cache_lookup u_lookup (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .squash_valid            (ftq_squash.valid),
+      .squash_valid            (squash.valid),
       .enable                  (regs_ucache_enable),
       .offline                 (offline),
       .fill_request            (fill_port_request && !offline),
       .lookup_valid            (fetch_ucache_lookup_valid),
       .lookup                  (fetch_ucache_lookup),
       .lookup_ready            (ucache_fetch_lookup_ready),
-      .early_valid             (ftq_ucache_early_valid),
-      .early_pc                (ftq_squash.target),
+      .early_valid             (early_valid),
+      .early_pc                (squash.target),
       .early_cancel            (early_cancel),
       .early_ready             (ucache_fetch_early_ready),
       .early_take              (fetch_ucache_early_take),
@@ -267,7 +284,7 @@ module kh_uop_cache
   kh_uop_cache_fill u_fill (
       .clk             (clk),
       .rst_n           (rst_n),
-      .squash_valid    (ftq_squash.valid),
+      .squash_valid    (squash.valid),
       .flush_valid     (be_ucache_flush_valid),
       .enable          (regs_ucache_enable),
       .fill_valid      (decode_ucache_fill_valid),
@@ -651,7 +668,7 @@ module kh_uop_cache
   // Only the squash strobe and target, the notice's set pair and the blocking state of the fill are
   // used here; the blocking state is read by the checker.
   logic unused_inputs;
-  assign unused_inputs = ^{ftq_squash.from_backend,
+  assign unused_inputs = ^{ftq_squash.from_backend, squash.from_backend,
                            l1i_ucache_evict_paddr[PA_WIDTH-1:PAIR_LSB+SET_WIDTH-1],
                            l1i_ucache_evict_paddr[PAIR_LSB-1:0], blocked_set, blocked_straddle};
 

@@ -47,15 +47,17 @@ module tb;
   int unsigned lanes_seen;
 
   kh_align u_align (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ftq_squash        (ftq_squash),
-      .fetch_align_valid (fetch_align_valid),
-      .fetch_align_window(fetch_align_window),
-      .align_fetch_ready (align_fetch_ready),
-      .align_decode_valid(align_decode_valid),
-      .align_decode_inst (align_decode_inst),
-      .decode_align_ready(decode_align_ready)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .be_align_redirect_valid (1'b0),
+      .be_align_redirect_target('0),
+      .ftq_squash              (ftq_squash),
+      .fetch_align_valid       (fetch_align_valid),
+      .fetch_align_window      (fetch_align_window),
+      .align_fetch_ready       (align_fetch_ready),
+      .align_decode_valid      (align_decode_valid),
+      .align_decode_inst       (align_decode_inst),
+      .decode_align_ready      (decode_align_ready)
   );
 
   initial begin

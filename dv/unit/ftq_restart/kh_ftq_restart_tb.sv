@@ -221,7 +221,8 @@ module tb;
   // Check the combinational outputs and step the model over the clock edge
   task automatic check_and_step();
     bit squash, flush, mispredict, restart, decoder, write, pop, commit_accept, restart_taken;
-    bit ready, keep_known, keep, bypass;
+    bit ready, keep_known, keep, bypass, own_squash;
+    squash_t joined;
     int unsigned occupied, routed, keep_index, keep_offset, truncate_offset, commit_offset;
     int unsigned next_enqueue, next_route, next_commit;
 
@@ -250,11 +251,24 @@ module tb;
     pop   = (model_route != model_enqueue || bypass) && fetch_ftq_ready && !squash;
     if (write && occupied == FTQ_DEPTH - 1) reserved_writes++;
 
-    // Squash and restart outputs
-    expect_equal("squash valid", ftq_squash.valid, squash);
+    // Squash and restart outputs. The FTQ's squash carries the restart and the decoder redirect,
+    // and each unit behind it puts the back end's redirect first.
+    own_squash = restart_taken || deliver_ftq_redirect_valid;
+    joined = squash_join(be_ftq_redirect_valid, be_ftq_redirect.target, ftq_squash);
+    expect_equal("own squash valid", ftq_squash.valid, own_squash);
+    expect_equal("squash valid", joined.valid, squash);
+    expect_equal("restart valid", ftq_bpu_restart_valid, squash);
+    if (own_squash) begin
+      expect_equal("own squash from back end", ftq_squash.from_backend, 1'b0);
+      expect_equal("own squash target", ftq_squash.target,
+                   restart_taken ? deliver_ftq_resume.pc : deliver_ftq_redirect.target);
+    end
     if (squash) begin
-      expect_equal("squash from back end", ftq_squash.from_backend, be_ftq_redirect_valid);
-      expect_equal("restart valid", ftq_bpu_restart_valid, 1'b1);
+      expect_equal("squash from back end", joined.from_backend, be_ftq_redirect_valid);
+      expect_equal("restart pc is the squash target", ftq_bpu_restart.pc, joined.target);
+    end
+    if (be_ftq_redirect_valid) begin
+      expect_equal("back-end target", joined.target, be_ftq_redirect.target);
     end
     if (restart) begin
       target_fault_e fault;
@@ -262,7 +276,7 @@ module tb;
       restarts++;
       if (fault != TARGET_FAULT_NONE) restart_faults++;
       if (deliver_ftq_redirect_valid) restart_with_decoder++;
-      expect_equal("restart target", ftq_squash.target, deliver_ftq_resume.pc);
+      expect_equal("restart target", joined.target, deliver_ftq_resume.pc);
       expect_equal("restart pc", ftq_bpu_restart.pc, deliver_ftq_resume.pc);
       expect_equal("restart sequential", ftq_bpu_restart.sequential, 1'b1);
       expect_equal("restart retry", ftq_bpu_restart.retry, 1'b0);
@@ -271,7 +285,7 @@ module tb;
     end
     if (be_ftq_redirect_valid && restart_taken) begin
       restart_with_backend++;
-      expect_equal("back-end target wins", ftq_squash.target, be_ftq_redirect.target);
+      expect_equal("back-end target wins", joined.target, be_ftq_redirect.target);
     end
 
     // Kept entry of a restart
