@@ -170,8 +170,10 @@ module kh_fetch
   logic                                    safe_state_q;
   logic                                    idle_q;
 
-  // Join the squash
+  // Join the squash, of which only the strobe is read
+  /* verilator lint_off UNUSEDSIGNAL */
   squash_t squash;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign squash = squash_join(be_fetch_redirect_valid, be_fetch_redirect_target, ftq_squash);
   assign squash_valid = squash.valid;
@@ -376,11 +378,12 @@ module kh_fetch
   // up, which means the line at the next window base was not the straddler's successor. Mark no
   // later segment that ends at that window base, so that the straddler is joined by a continuation
   // on every later pass instead of refetched again. Back-end squashes never refetch a straddler and
-  // leave the register as it is.
+  // leave the register as it is. Only the FTQ's squash loads the register, so the window is formed
+  // from its target and the back end's redirect, which arrives later, only holds off the load.
   logic no_follow_load;
 
-  assign no_follow_load = squash_valid && !squash.from_backend &&
-      (squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1);
+  assign no_follow_load = ftq_squash.valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1) &&
+      !be_fetch_redirect_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +395,7 @@ module kh_fetch
 
   always_ff @(posedge clk) begin
     if (no_follow_load) begin
-      no_follow_window_q <= squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+      no_follow_window_q <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end
   end
 
