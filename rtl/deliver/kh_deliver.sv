@@ -232,13 +232,15 @@ module kh_deliver
   logic [LANE_COUNT_WIDTH-1:0] check_count_c;
   logic [DELIVERY_COUNT_WIDTH-1:0] delivery_count_q;
   logic check_advance_c;
+  logic check_ready_c;
   logic check_fire_c;
 
   assign check_advance_c = (check_valid_c[0]) &
       (DELIVERY_COUNT_WIDTH'(DELIVERY_QUEUE_DEPTH) - delivery_count_q
        >= DELIVERY_COUNT_WIDTH'(check_count_c));
   assign check_free_c = ~check_valid_c[0] | check_advance_c;
-  assign check_fire_c = check_advance_c & ~path_blocked & ~squash.valid;
+  assign check_ready_c = check_advance_c & ~path_blocked;
+  assign check_fire_c = check_ready_c & ~squash.valid;
 
   assign check_empty = ~check_valid_c[0];
   assign queues_empty = (decode_count_q == '0) & (cache_count_q == '0) & (order_count_q == '0);
@@ -413,16 +415,24 @@ module kh_deliver
     end
   end
 
-  // Resume PC
+  // Resume PC. The squash selects last, because the back end's redirect arrives late from the
+  // block port.
+  logic [PC_WIDTH-1:0] resume_pc_kept;
+
+  always_comb begin
+    resume_pc_kept = resume_pc_q;
+    if (!active_q) begin
+      resume_pc_kept = soc_deliver_boot_pc;
+    end else if (check_ready_c && check_accept_c[0]) begin
+      resume_pc_kept = check_last_next_pc_c;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_pc_q <= '0;
-    end else if (squash.valid) begin
-      resume_pc_q <= squash.target;
-    end else if (!active_q) begin
-      resume_pc_q <= soc_deliver_boot_pc;
-    end else if (check_fire_c && check_accept_c[0]) begin
-      resume_pc_q <= check_last_next_pc_c;
+    end else begin
+      resume_pc_q <= squash.valid ? squash.target : resume_pc_kept;
     end
   end
 
@@ -430,6 +440,7 @@ module kh_deliver
   uop_t [DELIVERY_QUEUE_DEPTH-1:0] delivery_queue_q;
   logic [DELIVERY_POINTER_WIDTH-1:0] delivery_head_q;
   logic [DELIVERY_POINTER_WIDTH-1:0] delivery_tail_q;
+  logic [DELIVERY_QUEUE_DEPTH-1:0] delivery_entry_offered;
   logic [DELIVERY_QUEUE_DEPTH-1:0] delivery_entry_write;
   logic [DELIVERY_QUEUE_DEPTH-1:0][LANE_INDEX_WIDTH-1:0] delivery_entry_lane;
   logic [LANE_COUNT_WIDTH-1:0] delivery_write_count;
@@ -437,17 +448,20 @@ module kh_deliver
 
   assign delivery_write_count = check_fire_c ? check_accept_count_c : '0;
 
-  // Pick the lane for each entry
+  // Pick the lane for each entry. The squash cancels the writes only at the end, so the back end's
+  // late redirect stays off the lane decode.
   always_comb begin
-    delivery_entry_write = '0;
-    delivery_entry_lane  = '0;
+    delivery_entry_offered = '0;
+    delivery_entry_lane    = '0;
     for (int lane = 0; lane < RENAME_WIDTH; lane++) begin
-      if (check_fire_c && check_accept_c[lane]) begin
-        delivery_entry_write[delivery_pointer_add(delivery_tail_q, lane)] = 1'b1;
-        delivery_entry_lane[delivery_pointer_add(delivery_tail_q, lane)]  = LANE_INDEX_WIDTH'(lane);
+      if (check_ready_c && check_accept_c[lane]) begin
+        delivery_entry_offered[delivery_pointer_add(delivery_tail_q, lane)] = 1'b1;
+        delivery_entry_lane[delivery_pointer_add(delivery_tail_q, lane)]    = LANE_INDEX_WIDTH'(lane);
       end
     end
   end
+
+  assign delivery_entry_write = delivery_entry_offered & {DELIVERY_QUEUE_DEPTH{~squash.valid}};
 
   // Write each entry from its lane. The lane test always passes, and shows synthesis that the
   // read stays within the 6 lanes.
