@@ -28,10 +28,18 @@ Ports
      - in
      - 1
      - Asynchronous reset, active low
+   * - ``be_align_redirect_valid``
+     - in
+     - 1
+     - Back-end redirect from the block port (``be_ifu_redirect_valid``)
+   * - ``be_align_redirect_target``
+     - in
+     - 40
+     - Its target (``be_ifu_redirect.target``)
    * - ``ftq_squash``
      - in
      - ``squash_t``
-     - Only ``valid`` is used. It drops the held half and the window position
+     - The FTQ's squash of a safe-state restart or a decoder redirect. The unit joins it with the back-end redirect (``squash_join`` in ``kh_pkg``), and only the joined ``valid`` is used. It drops the held half and the window position
    * - ``fetch_align_valid``
      - in
      - 1
@@ -210,7 +218,7 @@ A block whose last instruction straddles is closed when the held half is joined 
 Squash and reset
 ----------------
 
-In a cycle with ``ftq_squash.valid`` the aligner pops nothing, shows no valid lane, and at the clock
+In a cycle with a squash, from the back end or from the FTQ, the aligner pops nothing, shows no valid lane, and at the clock
 edge clears the held half, the window position and the output register. The fetch unit drops the
 head window on the same squash. While ``rst_n`` is low no lane is valid.
 

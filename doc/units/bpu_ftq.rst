@@ -99,7 +99,7 @@ A block and its metadata are written when ``bpu_ftq_write_valid_p3`` and ``ftq_b
 high. The write clears the entry's cut and transfer records. The router takes the entry at the route
 pointer when ``ftq_fetch_valid`` and ``fetch_ftq_ready`` are both high. ``ftq_fetch_valid``,
 ``ftq_fetch_index`` and ``ftq_fetch_block`` stay unchanged until then, unless a squash intervenes. In
-a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
+a cycle with a redirect of any kind, neither handshake takes effect.
 
 Commit
 ~~~~~~
@@ -114,10 +114,18 @@ the same cycle as a redirect is applied together with it.
 Redirects
 ---------
 
-``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
-so every unit sees a redirect in the cycle it arrives. When several arrive in one cycle, the back-end
-redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The losers
-are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
+``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs, so the
+prediction pipeline sees a redirect in the cycle it arrives. When several arrive in one cycle, the
+back-end redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The
+losers are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
+
+``ftq_squash`` carries only the safe-state restart and the decoder redirect, ranked as above, so it
+runs from registers of kh_safety and kh_deliver alone. Its ``from_backend`` is always low. The back
+end's redirect reaches fetch, the aligner, the decoders, the micro-op cache and delivery straight
+from the block port, and each of them joins it with ``ftq_squash`` through ``squash_join`` of
+``kh_pkg``: the joined squash is valid when either is, takes the back end's target when the back
+end's redirect is valid, and is a back-end squash exactly then. Every unit therefore sees the same
+squash in the cycle its cause arrives, as it would from one broadcast of all three redirects.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +156,7 @@ are dropped. A decoder redirect that loses to a restart would have restarted at 
        below
      - ``restore`` = 0
 
-``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
+In the joined squash, ``from_backend`` is high for the two back-end kinds, and ``target`` equals the
 restart PC. A mispredict and a decoder redirect must name a routed entry. Entries that a flush frees
 without a commit are never trained.
 
@@ -635,8 +643,9 @@ window requests both windows, and a mispredict to such a straddler took 17 cycle
 were measured with ``make run-test TEST=redirect_latency`` at ``25d3d2a``. Four parts make up the
 refill:
 
-1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
-   restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
+1. The micro-op cache starts an early lookup with the squash and looks the restart PC up while the
+   prediction pipeline forms the first block. The cache decides it for a back-end redirect itself,
+   and the FTQ raises ``ftq_ucache_early_valid`` for a decoder redirect. The result waits in U2 (see
    ``doc/units/uop_cache.rst``, section Early lookup).
 2. The FTQ shows a block on ``ftq_fetch_*`` in the cycle P3 writes it when no older block waits for
    the router (the write bypass below).
@@ -658,9 +667,9 @@ entry budget keep their behaviour.
      - Event
    * - R
      - FTQ, cache
-     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally. The
-       cache registers ``ftq_squash.target`` when ``ftq_ucache_early_valid`` is high, and every
-       unit behind the FTQ empties at the edge
+     - ``be_ifu_redirect_valid``. ``ftq_bpu_restart`` follows combinationally, and every unit
+       behind the FTQ joins the redirect with ``ftq_squash``. The cache registers the joined
+       target when it makes an early lookup, and every unit behind the FTQ empties at the edge
    * - R+1
      - BPU, cache
      - The P0 multiplexer selects the registered restart PC. The early lookup takes U0
@@ -697,9 +706,10 @@ entry budget keep their behaviour.
      - Meaning
    * - ``ftq_ucache_early_valid``
      - FTQ, cache
-     - Look up ``ftq_squash.target`` early. High with ``ftq_squash.valid`` for a back-end or decoder
-       redirect, low for a back-end redirect with a target fault, for a safe-state restart and in
-       safe state
+     - Look up ``ftq_squash.target`` early. High with a decoder redirect that no restart
+       outranks, outside safe state. The cache adds a back-end redirect without a target fault,
+       outside safe state, itself, so no early lookup is made for a target fault, a safe-state
+       restart or in safe state
    * - ``ftq_fetch_bypass``, ``ftq_fetch_bypass_block``
      - FTQ, fetch
      - The block on ``ftq_fetch_*`` is P3's block in its write cycle, and the same block straight
@@ -761,7 +771,9 @@ every case below falls back to the refill through the normal lookup.
      - The squash empties the uop register, so the early routing finds it free. The merge skip waits
        for an empty check register like any other input
 
-``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above, a bypass block
+``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above, and
+``kh_ifu_checker`` requires every unit's joined squash, field by field, and the cache's early lookup
+to equal the ranking of the three redirects in every cycle. ``kh_ftq_checker`` also requires a bypass block
 equal to P3's block, and ``ftq_fetch_valid`` high exactly when the pointers differ or the bypass
 applies. The directed tests ``restart_ftq_full``, ``restart_target_fault``, ``restart_cached_loop``
 and ``restart_rename_stall`` drive the refill under a nearly full FTQ with commits stalled, target

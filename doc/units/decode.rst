@@ -30,10 +30,18 @@ Ports
      - in
      - 1
      - Asynchronous reset, active low
+   * - ``be_decode_redirect_valid``
+     - in
+     - 1
+     - Back-end redirect from the block port (``be_ifu_redirect_valid``)
+   * - ``be_decode_redirect_target``
+     - in
+     - 40
+     - Its target (``be_ifu_redirect.target``)
    * - ``ftq_squash``
      - in
      - ``squash_t``
-     - Only ``valid`` is used. It empties the output register at the clock edge
+     - The FTQ's squash of a safe-state restart or a decoder redirect. The unit joins it with the back-end redirect (``squash_join`` in ``kh_pkg``), and only the joined ``valid`` is used. It empties the output register at the clock edge
    * - ``align_decode_valid``
      - in
      - 4

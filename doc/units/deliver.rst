@@ -78,9 +78,15 @@ Ports
    * - ``soc_deliver_boot_pc``
      - in
      - Loaded into the resume PC in the first cycle after reset
+   * - ``be_deliver_redirect_valid``, ``be_deliver_redirect_target``
+     - in
+     - Back-end redirect and its target, straight from the block port
    * - ``ftq_squash``
      - in
-     - Squash broadcast from the FTQ
+     - The FTQ's squash of a safe-state restart or a decoder redirect. The unit joins it with the
+       back-end redirect (``squash_join`` in ``kh_pkg``): the squash is valid when either is, takes
+       the back end's target when the back end's redirect is valid, and is a back-end squash exactly
+       then. Below, "the squash" is this joined squash.
    * - ``fetch_deliver_token_valid``, ``fetch_deliver_token``, ``deliver_fetch_token_ready``
      - in, in, out
      - One segment token per segment, in program order. Ready while the order queue has a free
@@ -170,15 +176,15 @@ push no more than the free entries and pop no more than the count.
      - Push
      - Pop
    * - ``u_decode_pointers``
-     - ``ftq_squash.valid``
+     - Squash
      - Accepted decode group, its lane count
      - Entries the merge takes
    * - ``u_cache_pointers``
-     - ``ftq_squash.valid``
+     - Squash
      - Accepted cache transfer, its lane count
      - Entries the merge takes
    * - ``u_order_pointers``
-     - ``ftq_squash.valid``
+     - Squash
      - Accepted token, one entry
      - Tokens the merge closes
    * - ``u_delivery_pointers``
@@ -270,7 +276,7 @@ same group, or else the last uop that entered the delivery queue since the last 
 ``deliver_ftq_redirect_source_valid`` is high only for a PC mismatch that has such a uop. A refetch
 redirect, and a mismatch on the first uop after a squash, carry no source.
 
-The decoder redirect is raised from a register in the next cycle and held until ``ftq_squash``
+The decoder redirect is raised from a register in the next cycle and held until the squash
 arrives. From the cycle the redirect is raised, and from the cycle after a trap uop is accepted,
 every token, decode group and cache transfer is accepted and dropped, the merge stops and the check
 register is emptied, until a squash.
@@ -279,8 +285,10 @@ Resume PC
 ---------
 
 The resume PC is the PC that the next uop must have. It is loaded from ``soc_deliver_boot_pc`` in
-the first cycle after reset and from ``ftq_squash.target`` on every squash. Otherwise it is
-advanced to the ``next_pc`` of the last uop that enters the delivery queue in a cycle. Note that a
+the first cycle after reset and from the squash target on every squash. Otherwise it is
+advanced to the ``next_pc`` of the last uop that enters the delivery queue in a cycle. The squash
+selects last, ahead of the register and of the delivery queue's write enables, because the back-end
+redirect arrives late from the block port. Note that a
 trap uop carries ``next_pc`` zero, so the resume PC reads zero behind an accepted trap until the
 next squash.
 
@@ -324,9 +332,9 @@ off the check path. A read therefore lags the delivery queue by two cycles.
 Squash
 ------
 
-In a cycle with ``ftq_squash.valid``, the unit drops both path queues, the order queue, the check
-register, the halt and the pending decoder redirect at the clock edge, and it drops the inputs
-presented in that cycle. When ``ftq_squash.from_backend`` is set it also clears the delivery queue.
+In a squash cycle the unit drops both path queues, the order queue, the check register, the halt
+and the pending decoder redirect at the clock edge, and it drops the inputs presented in that cycle.
+A back-end squash also clears the delivery queue.
 A transfer to rename in the same cycle still takes place, and the back end drops it.
 
 Checker

@@ -186,7 +186,8 @@ being right:
 
 Every squash from delivery whose target is the last halfword of its window, as the refetch of a
 given-up straddler is, loads the no-follow register with the following window. Reset clears it, and
-back-end squashes leave it. A segment that ends at that window end is not marked again on later
+back-end squashes leave it. Only the FTQ's squash loads it, so the window is formed from that
+squash's target, and the back-end redirect only holds the load off. A segment that ends at that window end is not marked again on later
 passes, so a stale line behind a straddler costs one refetch rather than one a pass. A decoder
 redirect to the last halfword for another reason, such as a branch target there, only keeps rule 2
 at that window end.
@@ -331,7 +332,10 @@ then. A popped slot is freed in the same cycle.
 Squash
 ------
 
-In a cycle with ``ftq_squash.valid`` the unit accepts no block, routes no result, gives no
+The unit gets the back-end redirect from the block port (``be_fetch_redirect_valid`` and
+``be_fetch_redirect_target``) and the FTQ's squash of a safe-state restart or a decoder redirect
+(``ftq_squash``), and joins them with ``squash_join`` of ``kh_pkg``, back end first. In a cycle with
+the joined squash the unit accepts no block, routes no result, gives no
 ``fetch_ucache_result_accept`` and withdraws its lookup. At the clock edge it empties the flight,
 segment and token queues, clears the previous-segment facts, marks every slot squashed, moves the
 head to the tail and advances the 3-bit epoch. A token or window handed over in the squash cycle is

@@ -45,11 +45,24 @@ Ports
      - Dir
      - Type
      - Meaning
+   * - ``be_ucache_redirect_valid``
+     - in
+     - 1
+     - Back-end redirect from the block port (``be_ifu_redirect_valid``)
+   * - ``be_ucache_redirect_target``, ``be_ucache_target_fault``
+     - in
+     - 40, ``target_fault_e``
+     - Its target and target fault
    * - ``ftq_squash``
      - in
      - ``squash_t``
-     - Only ``valid``: empties the pipeline, drops the open fill line, clears the short-line marks
-       and lifts notice blocking
+     - The FTQ's squash of a safe-state restart or a decoder redirect. The unit joins it with the
+       back-end redirect (``squash_join`` in ``kh_pkg``). The joined ``valid`` empties the
+       pipeline, drops the open fill line, clears the short-line marks and lifts notice blocking
+   * - ``safety_ucache_safe_state``
+     - in
+     - 1
+     - Safe state, which allows no early lookup
    * - ``be_ucache_flush_valid``
      - in
      - 1
@@ -166,8 +179,10 @@ adders at this place as ripple chains, which do not fit the cycle behind the dat
 Early lookup
 ------------
 
-When ``ftq_ucache_early_valid`` is high in a squash cycle, the cache registers ``ftq_squash.target``
-and looks it up in the next cycle without a block. The squash has emptied U1 and U2, so U0 is free.
+The cache makes an early lookup for a back-end redirect without a target fault outside safe state,
+and for the FTQ's squash when ``ftq_ucache_early_valid`` is high and no back-end redirect arrives in
+the same cycle. In that squash cycle it registers the joined target and looks it up in the next cycle
+without a block. The squash has emptied U1 and U2, so U0 is free.
 The early lookup takes U0 ahead of the router, also while the fill asks for the ports, and reads the
 tags as any lookup does. While an array is offline it is taken without a read and misses. Because no
 block end is known, U1 reads the continuation line whenever the tags name one, and the straddle state
@@ -198,7 +213,8 @@ that the early lookup read are held.
      - Use
    * - ``ftq_ucache_early_valid``
      - in
-     - Look up ``ftq_squash.target`` early, with the squash
+     - Look up ``ftq_squash.target`` early, for a decoder redirect that no restart outranks,
+       outside safe state
    * - ``ucache_fetch_early_ready``
      - out
      - An early lookup waits in U2 and the uop register is free
