@@ -101,7 +101,7 @@ high. The write clears the entry's cut and transfer records. While entries wait 
 at the route pointer. The router takes it when ``fetch_ftq_ready`` is high, and the three stay
 unchanged until then, unless a squash intervenes. The router also takes P3's block in its write
 cycle through the write bypass (section Write bypass), and the route pointer then moves in the same
-way. In a cycle with ``ftq_squash.valid`` high, neither handshake takes effect.
+way. In a cycle with a redirect of any kind, neither handshake takes effect.
 
 Commit
 ~~~~~~
@@ -116,10 +116,18 @@ the same cycle as a redirect is applied together with it.
 Redirects
 ---------
 
-``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
-so every unit sees a redirect in the cycle it arrives. When several arrive in one cycle, the back-end
-redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The losers
-are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
+``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs, so the
+prediction pipeline sees a redirect in the cycle it arrives. When several arrive in one cycle, the
+back-end redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The
+losers are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
+
+``ftq_squash`` carries only the safe-state restart and the decoder redirect, ranked as above, so it
+runs from registers of kh_safety and kh_deliver alone. Its ``from_backend`` is always low. The back
+end's redirect reaches fetch, the aligner, the decoders, the micro-op cache and delivery straight
+from the block port, and each of them joins it with ``ftq_squash`` through ``squash_join`` of
+``kh_pkg``: the joined squash is valid when either is, takes the back end's target when the back
+end's redirect is valid, and is a back-end squash exactly then. Every unit therefore sees the same
+squash in the cycle its cause arrives, as it would from one broadcast of all three redirects.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +158,7 @@ are dropped. A decoder redirect that loses to a restart would have restarted at 
        below
      - ``restore`` = 0
 
-``ftq_squash.from_backend`` is high for the two back-end kinds, and ``ftq_squash.target`` equals the
+In the joined squash, ``from_backend`` is high for the two back-end kinds, and ``target`` equals the
 restart PC. A mispredict and a decoder redirect must name a routed entry. Entries that a flush frees
 without a commit are never trained.
 
@@ -638,8 +646,9 @@ window requests both windows, and a mispredict to such a straddler took 17 cycle
 were measured with ``make run-test TEST=redirect_latency`` at ``25d3d2a``. Four parts make up the
 refill:
 
-1. The FTQ raises ``ftq_ucache_early_valid`` with the squash, and the micro-op cache looks the
-   restart PC up while the prediction pipeline forms the first block. The result waits in U2 (see
+1. The micro-op cache starts an early lookup with the squash and looks the restart PC up while the
+   prediction pipeline forms the first block. The cache decides it for a back-end redirect itself,
+   and the FTQ raises ``ftq_ucache_early_valid`` for a decoder redirect. The result waits in U2 (see
    ``doc/units/uop_cache.rst``, section Early lookup).
 2. The router takes the block from P3 in the cycle P3 writes it when no older block waits for it
    (the write bypass below).
@@ -661,9 +670,9 @@ entry budget keep their behaviour.
      - Event
    * - R
      - FTQ, cache
-     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally. The
-       cache registers ``ftq_squash.target`` when ``ftq_ucache_early_valid`` is high, and every
-       unit behind the FTQ empties at the edge
+     - ``be_ifu_redirect_valid``. ``ftq_bpu_restart`` follows combinationally, and every unit
+       behind the FTQ joins the redirect with ``ftq_squash``. The cache registers the joined
+       target when it makes an early lookup, and every unit behind the FTQ empties at the edge
    * - R+1
      - BPU, cache
      - The P0 multiplexer selects the registered restart PC. The early lookup takes U0
@@ -700,9 +709,10 @@ entry budget keep their behaviour.
      - Meaning
    * - ``ftq_ucache_early_valid``
      - FTQ, cache
-     - Look up ``ftq_squash.target`` early. High with ``ftq_squash.valid`` for a back-end or decoder
-       redirect, low for a back-end redirect with a target fault, for a safe-state restart and in
-       safe state
+     - Look up ``ftq_squash.target`` early. High with a decoder redirect that no restart
+       outranks, outside safe state. The cache adds a back-end redirect without a target fault,
+       outside safe state, itself, so no early lookup is made for a target fault, a safe-state
+       restart or in safe state
    * - ``ftq_fetch_bypass_open``
      - FTQ, fetch
      - The write bypass is open: nothing waits for the router and fewer than 15 entries are
@@ -773,7 +783,9 @@ every case below falls back to the refill through the normal lookup.
      - The squash empties the uop register, so the early routing finds it free. The merge skip waits
        for an empty check register like any other input
 
-``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above. It forms the
+``kh_ftq_checker`` requires ``ftq_ucache_early_valid`` exactly under the rule above, and
+``kh_ifu_checker`` requires every unit's joined squash, field by field, and the cache's early lookup
+to equal the ranking of the three redirects in every cycle. ``kh_ftq_checker`` forms the
 block that the router sees from the queue, the flag and P3's valid, and requires it to be P3's block
 when the bypass applies and valid exactly when the pointers differ or the bypass applies, the queue
 valid exactly when the pointers differ, and the flag exactly when they are equal and fewer than 15

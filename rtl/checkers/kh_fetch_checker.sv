@@ -9,7 +9,7 @@ module kh_fetch_checker
     input logic rst_n,
 
     // verilator lint_off UNUSEDSIGNAL
-    input squash_t ftq_squash,
+    input squash_t squash,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic                             ftq_fetch_queue_valid,
@@ -170,7 +170,7 @@ module kh_fetch_checker
   logic                                    previous_window_valid_q;
   logic           [WINDOW_INDEX_WIDTH-1:0] previous_window_q;
 
-  assign squash_valid = ftq_squash.valid;
+  assign squash_valid = squash.valid;
 
   // Block shown by the FTQ: its queue, or P3's block through the write bypass outside safe state
   assign bypass_shown = bpu_fetch_write_valid_p3 && ftq_fetch_bypass_open &&
@@ -437,7 +437,7 @@ module kh_fetch_checker
   a_known_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        ftq_squash.valid,
+        squash.valid,
         ftq_fetch_queue_valid,
         ftq_fetch_bypass_open,
         bpu_fetch_write_valid_p3,
@@ -581,10 +581,10 @@ module kh_fetch_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_straddle_valid_q <= 1'b0;
-    end else if (squash_valid && !ftq_squash.from_backend &&
-                 (&ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
+    end else if (squash_valid && !squash.from_backend &&
+                 (&squash.target[WINDOW_OFFSET_WIDTH-1:1])) begin
       last_straddle_valid_q <= 1'b1;
-      last_straddle_next_q  <= ftq_squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
+      last_straddle_next_q  <= squash.target[PC_WIDTH-1:WINDOW_OFFSET_WIDTH] + 1'b1;
     end
   end
 

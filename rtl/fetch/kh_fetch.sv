@@ -13,10 +13,10 @@ module kh_fetch
     input  logic safety_fetch_safe_state,
     output logic fetch_ftq_idle,
 
-    // Squash, only its valid bit is used here
-    // verilator lint_off UNUSEDSIGNAL
-    input squash_t ftq_squash,
-    // verilator lint_on UNUSEDSIGNAL
+    // Back-end redirect and the FTQ's squash
+    input logic                be_fetch_redirect_valid,
+    input logic [PC_WIDTH-1:0] be_fetch_redirect_target,
+    input squash_t             ftq_squash,
 
     // FTQ, and P3's block for the write bypass
     input  logic                             ftq_fetch_queue_valid,
@@ -176,7 +176,13 @@ module kh_fetch
   logic                                    safe_state_q;
   logic                                    idle_q;
 
-  assign squash_valid = ftq_squash.valid;
+  // Join the squash, of which only the strobe is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  squash_t squash;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign squash = squash_join(be_fetch_redirect_valid, be_fetch_redirect_target, ftq_squash);
+  assign squash_valid = squash.valid;
 
   // Hold every ready low in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -392,11 +398,12 @@ module kh_fetch
   // up, which means the line at the next window base was not the straddler's successor. Mark no
   // later segment that ends at that window base, so that the straddler is joined by a continuation
   // on every later pass instead of refetched again. Back-end squashes never refetch a straddler and
-  // leave the register as it is.
+  // leave the register as it is. Only the FTQ's squash loads the register, so the window is formed
+  // from its target and the back end's redirect, which arrives later, only holds off the load.
   logic no_follow_load;
 
-  assign no_follow_load = squash_valid && !ftq_squash.from_backend &&
-      (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1);
+  assign no_follow_load = ftq_squash.valid && (ftq_squash.target[WINDOW_OFFSET_WIDTH-1:1] == '1) &&
+      !be_fetch_redirect_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
