@@ -256,6 +256,7 @@ module kh_ecc_tests
         if (int'(tb.dut.u_bpu.u_ras.pointer_q) == watch.row
             && flop_entry(ARRAY_RAS, watch.row) == watch.flop_corrupted
             && tb.dut.u_bpu.u_ras.bpu_ras_update_valid_p2 === 1'b1
+            && tb.dut.u_bpu.u_ras.bpu_ras_update_drop_p2 === 1'b0
             && tb.dut.u_bpu.u_ras.bpu_ras_repair_valid === 1'b0) begin
           watch_due = 1;
           watch_due_cycle = run_cycles;
@@ -266,7 +267,8 @@ module kh_ecc_tests
         if (flop_entry(ARRAY_UBTB, watch.row) == watch.flop_corrupted && entry.data.valid
             && tb.dut.u_bpu.u_ubtb.bpu_ubtb_lookup_valid_p0 === 1'b1
             && tb.dut.u_bpu.u_ubtb.bpu_ubtb_lookup_pc_p0[UBTB_TAG_WIDTH:1] == entry.data.tag
-            && tb.dut.u_bpu.u_ubtb.bpu_ubtb_write_valid_p3 === 1'b0) begin
+            && !(tb.dut.u_bpu.u_ubtb.bpu_ubtb_write_valid_p3 === 1'b1
+                 && tb.dut.u_bpu.u_ubtb.bpu_ubtb_write_drop_p3 === 1'b0)) begin
           watch_due = 1;
           watch_due_cycle = run_cycles;
         end

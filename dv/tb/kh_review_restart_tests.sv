@@ -157,7 +157,7 @@ module kh_review_restart_tests
       // The first block after a restart, until P3 writes it
       if (tb.dut.u_bpu.ftq_bpu_restart_valid === 1'b1) begin
         first_open = 1;
-        first_pc = tb.dut.u_bpu.ftq_bpu_restart.pc;
+        first_pc = tb.dut.u_ftq.restart_next.pc;
         cancel_open = 0;
       end else if (first_open) begin
         if (tb.dut.u_bpu.valid_p2 === 1'b1 && tb.dut.u_bpu.pc_p2 == first_pc) begin

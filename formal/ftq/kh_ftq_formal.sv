@@ -112,6 +112,15 @@ module kh_ftq_formal
     else assume (rst_n);
   end
 
+  // Register the flag of the sixteenth entry, which the unit forms for its next cycle only
+  logic safe_limit_q;
+  logic safe_limit_checked_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    safe_limit_q         <= u_ftq.below_safe_limit_next;
+    safe_limit_checked_q <= rst_n;
+  end
+
   // Pointers and the distances between them
   pointer_t enqueue_ptr;
   pointer_t route_ptr;
@@ -257,7 +266,7 @@ module kh_ftq_formal
               u_ftq.route_caught_up_q == (route_ptr == enqueue_ptr));
       occupancy_flags_match :
       assert (u_ftq.below_prediction_limit_q == (occupied < pointer_t'(FTQ_DEPTH - 1)) &&
-              u_ftq.below_safe_limit_q == (occupied < pointer_t'(FTQ_DEPTH)));
+              (!safe_limit_checked_q || safe_limit_q == (occupied < pointer_t'(FTQ_DEPTH))));
       ftq_write_to_free_entry :
       assert (!u_ftq.write_fire || !(owned_by_backend[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] ||
                                      owned_by_router[enqueue_ptr[FTQ_INDEX_WIDTH-1:0]] ||
@@ -274,7 +283,7 @@ module kh_ftq_formal
       assert (!(safety_ftq_restart_valid && !deliver_ftq_resume.halted && !be_ftq_redirect_valid) ||
               (ftq_squash.valid && !ftq_squash.from_backend &&
                ftq_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
-               ftq_bpu_restart.pc == deliver_ftq_resume.pc));
+               u_ftq.restart_next.pc == deliver_ftq_resume.pc));
       btb_no_retired_allocation :
       assert (!u_ftq.u_train.u_btb.btb_write || !btb_retired_way_changed);
       ftq_checkpoint_kept :
@@ -282,8 +291,9 @@ module kh_ftq_formal
                                      u_ftq.entry_ras[tracked_entry] == tracked_ras_q));
       ftq_checkpoint_named_entry :
       assert (!(truncate && tracked_written_q && u_ftq.truncate_index == tracked_entry) ||
-              (ftq_bpu_repair.ghist == ghist_shift(tracked_ghist_q, u_ftq.u_repair.repair_shift) &&
-               (u_ftq.source_call || ftq_bpu_repair.ras.checkpoint == tracked_ras_q)));
+              (u_ftq.repair_next.ghist ==
+               ghist_shift(tracked_ghist_q, u_ftq.u_repair.repair_shift) &&
+               (u_ftq.source_call || u_ftq.repair_next.ras.checkpoint == tracked_ras_q)));
     end
   end
 

@@ -62,26 +62,17 @@ module kh_bpu
   logic         valid_p3;
   logic         fault_stop_p0;
 
-  // Register the restart. The redirect cycle only empties P1 to P3, and P0 loads the restart PC
-  // and the repair in the next cycle, which keeps the FTQ's checkpoint select and history shift
-  // off the path into P0 and the return stack.
-  logic         restart_valid_q;
-  logic         restart_squash;
-  bpu_restart_t restart_q;
-  bpu_repair_t  repair_q;
+  // Load the restart in the cycle after the redirect. The redirect cycle only empties P1 to P3.
+  // The FTQ registers the restart PC and the repair in the redirect cycle, which keeps its
+  // checkpoint select and history shift off the path into P0 and the return stack.
+  logic restart_valid_q;
+  logic restart_squash;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_valid_q <= 1'b0;
     end else begin
       restart_valid_q <= ftq_bpu_restart_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ftq_bpu_restart_valid) begin
-      restart_q <= ftq_bpu_restart;
-      repair_q  <= ftq_bpu_repair;
     end
   end
 
@@ -164,11 +155,11 @@ module kh_bpu
     marked_next_p0       = 1'b0;
     ignore_ways_next_p0  = '0;
     if (restart_valid_q) begin
-      pc_next_p0           = restart_q.pc;
-      retry_next_p0        = restart_q.retry;
-      sequential_next_p0   = restart_q.sequential;
-      target_fault_next_p0 = restart_q.target_fault;
-      ghist_next_p0        = repair_q.restore ? repair_q.ghist : ghist_p0;
+      pc_next_p0           = ftq_bpu_restart.pc;
+      retry_next_p0        = ftq_bpu_restart.retry;
+      sequential_next_p0   = ftq_bpu_restart.sequential;
+      target_fault_next_p0 = ftq_bpu_restart.target_fault;
+      ghist_next_p0        = ftq_bpu_repair.restore ? ftq_bpu_repair.ghist : ghist_p0;
     end else if (!valid_p0) begin
       pc_next_p0    = soc_bpu_boot_pc;
       ghist_next_p0 = '0;
@@ -226,8 +217,14 @@ module kh_bpu
   logic launch_p0;
   logic lookup_valid_p0;
 
-  assign launch_p0       = valid_p0 && advance_p0 && !fault_stop_p0;
-  assign lookup_valid_p0 = launch_p0 && safety_bpu_enable;
+  // Form the lookup valid apart from the stage control, with the FTQ's ready, the forced write and
+  // the controller's hold and enable last, because the arrays plan their banks on it
+  logic lookup_wanted_p0;
+
+  assign launch_p0        = valid_p0 && advance_p0 && !fault_stop_p0;
+  assign lookup_wanted_p0 = valid_p0 && !fault_stop_p0;
+  assign lookup_valid_p0  = lookup_wanted_p0 && (ftq_bpu_ready || !valid_p3) && !force_hold &&
+      !safety_bpu_hold_p0 && safety_bpu_enable;
 
   // Stop after a target-fault block until the next restart. Its first instruction traps, so no
   // block behind it is delivered, and fetching them would only send requests into the faulting
@@ -457,8 +454,7 @@ module kh_bpu
   logic ras_push_p2;
   logic ras_pop_p2;
 
-  assign ras_update_p2 = valid_p2 && pipeline_advance && !ftq_bpu_restart_valid && !results_unused_p2 &&
-      !cancel_p2;
+  assign ras_update_p2 = valid_p2 && pipeline_advance && !results_unused_p2 && !cancel_p2;
   assign ras_push_p2 = formed_p2.block.end_kind == END_TAKEN &&
       formed_p2.block.end_cfi inside {CFI_CALL, CFI_CALL_INDIRECT};
   assign ras_pop_p2 = formed_p2.block.end_kind == END_TAKEN &&
@@ -505,7 +501,7 @@ module kh_bpu
   // changed. The bit is set only when the guess was right and TAGE decided against the bimodal
   // table, so a branch whose direction keeps changing never waits for P2. A plain block with the
   // bit is stored rather than cleared, because a miss cannot carry the bit.
-  logic        write_fire_p3;
+  logic        ubtb_write_drop_p3;
   logic        plain_p3;
   logic        guess_wrong_p3;
   logic        tagged_direction_p3;
@@ -513,14 +509,14 @@ module kh_bpu
   logic        ubtb_write_valid_p3;
   ubtb_write_t ubtb_write_p3;
 
-  assign write_fire_p3 = valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
+  assign ubtb_write_drop_p3 = !ftq_bpu_ready || ftq_bpu_restart_valid;
   assign plain_p3 = formed_p3.end_halfword == BLOCK_WINDOW_END &&
       formed_p3.history == HISTORY_NONE && formed_p3.block.next_pc == formed_p3.block.end_pc;
   assign guess_wrong_p3 = guess_p3.end_halfword != formed_p3.end_halfword ||
       guess_p3.next_pc != formed_p3.block.next_pc || guess_p3.history != formed_p3.history;
   assign tagged_direction_p3 = tagged_p3 && !guess_wrong_p3;
   assign guess_differs_p3 = guess_wrong_p3 || guess_p3.tagged_direction != tagged_direction_p3;
-  assign ubtb_write_valid_p3 = write_fire_p3 && !results_unused_p3 && guess_differs_p3;
+  assign ubtb_write_valid_p3 = valid_p3 && !results_unused_p3 && guess_differs_p3;
 
   always_comb begin
     ubtb_write_p3                  = '0;
@@ -550,6 +546,7 @@ module kh_bpu
       .bpu_ubtb_lookup_pc_p0   (pc_p0),
       .ubtb_bpu_guess_p0       (ubtb_guess_p0),
       .bpu_ubtb_write_valid_p3 (ubtb_write_valid_p3),
+      .bpu_ubtb_write_drop_p3  (ubtb_write_drop_p3),
       .bpu_ubtb_write_p3       (ubtb_write_p3)
   );
 
@@ -614,11 +611,12 @@ module kh_bpu
       .ras_safety_report      (bpu_safety_report[ARRAY_RAS]),
       .ras_bpu_checkpoint_p2  (ras_checkpoint_p2),
       .bpu_ras_update_valid_p2(ras_update_p2),
+      .bpu_ras_update_drop_p2 (ftq_bpu_restart_valid),
       .bpu_ras_push_p2        (ras_push_p2),
       .bpu_ras_pop_p2         (ras_pop_p2),
       .bpu_ras_push_address_p2(formed_p2.block.end_pc),
-      .bpu_ras_repair_valid   (restart_valid_q && repair_q.restore),
-      .bpu_ras_repair         (repair_q.ras)
+      .bpu_ras_repair_valid   (restart_valid_q && ftq_bpu_repair.restore),
+      .bpu_ras_repair         (ftq_bpu_repair.ras)
   );
 
   assign bpu_ftq_trainable_p3 = predict_p3;

@@ -100,11 +100,15 @@ module kh_btb
   btb_row_t   [LOOKUP_SETS-1:0]                  row_p1;
 
   // Find each set of the lookup in the buffer
+  // The lookup valid arrives late, from the FTQ's ready and the forced training write. Every user
+  // of the banks and the buffer is therefore planned twice below, for a cycle without and with a
+  // launched lookup, and the valid selects one plan last.
+  localparam int unsigned PLANS = 2;
+
   logic       [LOOKUP_SETS-1:0][LOOKUP_SETS-1:0] reuse_hit_p0;
   logic       [LOOKUP_SETS-1:0]                  reuse_p0;
   logic       [LOOKUP_SETS-1:0]                  lookup_offline_p0;
-  bank_mask_t [LOOKUP_SETS-1:0]                  want_bank_p0;
-  bank_mask_t                                    lookup_want_bank;
+  bank_mask_t [LOOKUP_SETS-1:0]                  lookup_bank_p0;
 
   always_comb begin
     for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
@@ -114,12 +118,10 @@ module kh_btb
       reuse_p0[set] = |reuse_hit_p0[set];
       lookup_offline_p0[set] =
           row_offline(offline, set_bank(lookup_set_p0[set]), set_row(lookup_set_p0[set]));
-      want_bank_p0[set] = bpu_btb_lookup_valid_p0 && !reuse_p0[set] && !lookup_offline_p0[set] ?
+      lookup_bank_p0[set] = !reuse_p0[set] && !lookup_offline_p0[set] ?
           bank_of(set_bank(lookup_set_p0[set])) : '0;
     end
   end
-
-  assign lookup_want_bank = want_bank_p0[0] | want_bank_p0[1];
 
   // Maintenance pipeline: a read or scrub is taken in M0, checked in M1 and answered in M2
 
@@ -151,10 +153,6 @@ module kh_btb
   logic       request_repair;
   logic       request_high;
   bank_mask_t request_bank;
-  bank_mask_t request_blocked;
-  logic       request_taken;
-  bank_mask_t maint_bank;
-  bank_mask_t maint_high_bank;
   logic       update_offline;
   bank_mask_t update_bank;
   bank_mask_t update_want_bank;
@@ -180,30 +178,18 @@ module kh_btb
   assign update_bank = bank_of(set_bank(bpu_btb_update.set));
   assign update_want_bank = bpu_btb_update_valid && !update_offline ? update_bank : '0;
 
-  // Take the request when no user of a higher rank has its banks
+  // Encode the training write and pick the bank rows of the lookup
+  // The two sets are consecutive, so they never share a bank.
+  btb_row_t                    update_row;
+  bank_row_t [BTB_BANKS-1:0]   bank_row_p0;
+  bank_mask_t                  start_bank_p0;
+
   always_comb begin
-    request_blocked = scrub_write_bank;
-    if (!request.forced || request.op == MAINT_SCRUB) request_blocked |= scrub_hold_bank;
-    if (!request_high) request_blocked |= lookup_want_bank | update_want_bank;
+    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
+      update_row[way] = secded_encode(secded_data_t'(bpu_btb_update.ways[way]));
+    end
   end
 
-  assign btb_safety_report.request_ready = (request_bank & request_blocked) == '0;
-  assign request_taken = safety_btb_maint.request_valid && btb_safety_report.request_ready;
-  assign maint_bank = request_taken ? request_bank : '0;
-  assign maint_high_bank = request_high ? maint_bank : '0;
-
-  // Lookup reads on the banks that maintenance leaves free
-  // The two sets are consecutive, so they never share a bank.
-  bank_mask_t                   busy_bank;
-  bank_mask_t [LOOKUP_SETS-1:0] read_bank_p0;
-  bank_mask_t                   bank_read_p0;
-  bank_row_t  [  BTB_BANKS-1:0] bank_row_p0;
-  bank_mask_t                   start_bank_p0;
-
-  assign busy_bank = maint_high_bank | scrub_hold_bank | scrub_write_bank;
-  assign read_bank_p0[0] = want_bank_p0[0] & ~busy_bank;
-  assign read_bank_p0[1] = want_bank_p0[1] & ~busy_bank;
-  assign bank_read_p0 = read_bank_p0[0] | read_bank_p0[1];
   assign start_bank_p0 = bank_of(set_bank(lookup_set_p0[0]));
 
   always_comb begin
@@ -213,56 +199,109 @@ module kh_btb
     end
   end
 
-  // Training write on a bank that no user of a higher rank takes; an offline row is dropped
-
-  btb_row_t   update_row;
-  logic       update_fire;
-  bank_mask_t bank_write;
-
-  always_comb begin
-    for (int unsigned way = 0; way < BTB_WAYS; way++) begin
-      update_row[way] = secded_encode(secded_data_t'(bpu_btb_update.ways[way]));
-    end
-  end
-
-  assign btb_bpu_update_ready = update_offline || (update_bank & (busy_bank | bank_read_p0)) == '0;
-  assign update_fire = bpu_btb_update_valid && btb_bpu_update_ready;
-  assign bank_write = update_fire && !update_offline ? update_bank : '0;
-
-  // Bank ports, one user each in the order scrub write, request, lookup, training write
-
-  logic      [BTB_BANKS-1:0] bank_enable;
-  logic      [BTB_BANKS-1:0] bank_write_enable;
-  bank_row_t [BTB_BANKS-1:0] bank_address;
-  btb_row_t  [BTB_BANKS-1:0] bank_write_data;
-  btb_row_t  [BTB_BANKS-1:0] bank_read_data;
+  // Plan the bank users without and with the lookup
+  // A request is taken when no user of a higher rank has its banks. The lookup reads on the banks
+  // that maintenance leaves free, and the training write takes a bank that no user of a higher
+  // rank takes; an offline row is dropped. The bank ports take one user each in the order scrub
+  // write, request, lookup, training write.
+  bank_mask_t                                plan_request_blocked [PLANS];
+  logic                                      plan_request_ready   [PLANS];
+  bank_mask_t                                plan_maint_bank      [PLANS];
+  bank_mask_t                                plan_busy_bank       [PLANS];
+  bank_mask_t [LOOKUP_SETS-1:0]              plan_read_bank       [PLANS];
+  bank_mask_t                                plan_bank_read       [PLANS];
+  logic                                      plan_update_ready    [PLANS];
+  bank_mask_t                                plan_bank_write      [PLANS];
+  logic       [  BTB_BANKS-1:0]              plan_enable          [PLANS];
+  logic       [  BTB_BANKS-1:0]              plan_write_enable    [PLANS];
+  bank_row_t  [  BTB_BANKS-1:0]              plan_address         [PLANS];
+  btb_row_t   [  BTB_BANKS-1:0]              plan_write_data      [PLANS];
 
   always_comb begin
-    for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
-      bank_enable[bank]       = 1'b0;
-      bank_write_enable[bank] = 1'b0;
-      bank_address[bank]      = set_row(bpu_btb_update.set);
-      bank_write_data[bank]   = update_row;
-      if (scrub_write_bank[bank]) begin
-        bank_enable[bank]       = 1'b1;
-        bank_write_enable[bank] = 1'b1;
-        bank_address[bank]      = scrub_row_m2;
-        bank_write_data[bank]   = scrub_data_m2;
-      end else if (maint_bank[bank]) begin
-        bank_enable[bank] = 1'b1;
-        bank_write_enable[bank] = request.op inside {MAINT_WRITE, MAINT_INVALIDATE};
-        bank_address[bank] = request_row;
-        bank_write_data[bank]   = request.op == MAINT_WRITE ?
-            {BTB_ROW_WIDTH{request.background}} : '0;
-      end else if (bank_read_p0[bank]) begin
-        bank_enable[bank]  = 1'b1;
-        bank_address[bank] = bank_row_p0[bank];
-      end else if (bank_write[bank]) begin
-        bank_enable[bank]       = 1'b1;
-        bank_write_enable[bank] = 1'b1;
+    for (int unsigned plan = 0; plan < PLANS; plan++) begin
+      bank_mask_t lookup_want_bank;
+      bank_mask_t maint_high_bank;
+      logic       taken;
+      logic       update_fire;
+
+      lookup_want_bank = plan == 1 ? lookup_bank_p0[0] | lookup_bank_p0[1] : '0;
+
+      plan_request_blocked[plan] = scrub_write_bank;
+      if (!request.forced || request.op == MAINT_SCRUB) begin
+        plan_request_blocked[plan] |= scrub_hold_bank;
+      end
+      if (!request_high) plan_request_blocked[plan] |= lookup_want_bank | update_want_bank;
+      plan_request_ready[plan] = (request_bank & plan_request_blocked[plan]) == '0;
+      taken = safety_btb_maint.request_valid && plan_request_ready[plan];
+      plan_maint_bank[plan] = taken ? request_bank : '0;
+      maint_high_bank = request_high ? plan_maint_bank[plan] : '0;
+
+      plan_busy_bank[plan] = maint_high_bank | scrub_hold_bank | scrub_write_bank;
+      for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
+        plan_read_bank[plan][set] = plan == 1 ? lookup_bank_p0[set] & ~plan_busy_bank[plan] : '0;
+      end
+      plan_bank_read[plan] = plan_read_bank[plan][0] | plan_read_bank[plan][1];
+
+      plan_update_ready[plan] = update_offline ||
+          (update_bank & (plan_busy_bank[plan] | plan_bank_read[plan])) == '0;
+      update_fire = bpu_btb_update_valid && plan_update_ready[plan];
+      plan_bank_write[plan] = update_fire && !update_offline ? update_bank : '0;
+
+      for (int unsigned bank = 0; bank < BTB_BANKS; bank++) begin
+        plan_enable[plan][bank]       = 1'b0;
+        plan_write_enable[plan][bank] = 1'b0;
+        plan_address[plan][bank]      = set_row(bpu_btb_update.set);
+        plan_write_data[plan][bank]   = update_row;
+        if (scrub_write_bank[bank]) begin
+          plan_enable[plan][bank]       = 1'b1;
+          plan_write_enable[plan][bank] = 1'b1;
+          plan_address[plan][bank]      = scrub_row_m2;
+          plan_write_data[plan][bank]   = scrub_data_m2;
+        end else if (plan_maint_bank[plan][bank]) begin
+          plan_enable[plan][bank] = 1'b1;
+          plan_write_enable[plan][bank] = request.op inside {MAINT_WRITE, MAINT_INVALIDATE};
+          plan_address[plan][bank] = request_row;
+          plan_write_data[plan][bank] = request.op == MAINT_WRITE ?
+              {BTB_ROW_WIDTH{request.background}} : '0;
+        end else if (plan_bank_read[plan][bank]) begin
+          plan_enable[plan][bank]  = 1'b1;
+          plan_address[plan][bank] = bank_row_p0[bank];
+        end else if (plan_bank_write[plan][bank]) begin
+          plan_enable[plan][bank]       = 1'b1;
+          plan_write_enable[plan][bank] = 1'b1;
+        end
       end
     end
   end
+
+  // Select the plan of the lookup. The bank masks that no logic here reads are kept for the
+  // checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bank_mask_t                   maint_bank;
+  bank_mask_t                   busy_bank;
+  bank_mask_t                   bank_read_p0;
+  bank_mask_t                   bank_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_mask_t [LOOKUP_SETS-1:0] read_bank_p0;
+  logic                         request_taken;
+  logic      [BTB_BANKS-1:0]    bank_enable;
+  logic      [BTB_BANKS-1:0]    bank_write_enable;
+  bank_row_t [BTB_BANKS-1:0]    bank_address;
+  btb_row_t  [BTB_BANKS-1:0]    bank_write_data;
+  btb_row_t  [BTB_BANKS-1:0]    bank_read_data;
+
+  assign btb_safety_report.request_ready = plan_request_ready[bpu_btb_lookup_valid_p0];
+  assign btb_bpu_update_ready = plan_update_ready[bpu_btb_lookup_valid_p0];
+  assign maint_bank        = plan_maint_bank[bpu_btb_lookup_valid_p0];
+  assign busy_bank         = plan_busy_bank[bpu_btb_lookup_valid_p0];
+  assign read_bank_p0      = plan_read_bank[bpu_btb_lookup_valid_p0];
+  assign bank_read_p0      = plan_bank_read[bpu_btb_lookup_valid_p0];
+  assign bank_write        = plan_bank_write[bpu_btb_lookup_valid_p0];
+  assign bank_enable       = plan_enable[bpu_btb_lookup_valid_p0];
+  assign bank_write_enable = plan_write_enable[bpu_btb_lookup_valid_p0];
+  assign bank_address      = plan_address[bpu_btb_lookup_valid_p0];
+  assign bank_write_data   = plan_write_data[bpu_btb_lookup_valid_p0];
+  assign request_taken     = safety_btb_maint.request_valid && btb_safety_report.request_ready;
 
   for (genvar bank = 0; bank < BTB_BANKS; bank++) begin : g_bank
     kh_ram_1rw #(
@@ -288,44 +327,62 @@ module kh_btb
     end
   end
 
-  // Refill the buffer
+  // Refill the buffer, planned without and with the lookup
   // A row read from a bank is captured at the end of its read cycle, so a held P1 never needs the
   // bank again and a write to that bank can go ahead. Every bank write to a buffered set, from any
   // user, replaces the buffered row at the same edge.
-  btb_set_t [LOOKUP_SETS-1:0] reuse_set_next;
-  logic     [LOOKUP_SETS-1:0] reuse_valid_next;
-  btb_row_t [LOOKUP_SETS-1:0] reuse_row_next;
-  logic     [LOOKUP_SETS-1:0] reuse_row_enable;
-  logic     [LOOKUP_SETS-1:0] write_hit;
-  logic     [LOOKUP_SETS-1:0] set_offline;
-  logic     [LOOKUP_SETS-1:0] offline_next;
-
-  assign reuse_set_next = bpu_btb_lookup_valid_p0 ? lookup_set_p0 : reuse_set_q;
+  logic     [LOOKUP_SETS-1:0] plan_write_hit        [PLANS];
+  logic     [LOOKUP_SETS-1:0] plan_reuse_valid_next [PLANS];
+  logic     [LOOKUP_SETS-1:0] plan_offline_next     [PLANS];
+  btb_row_t [LOOKUP_SETS-1:0] plan_reuse_row_next   [PLANS];
+  logic     [LOOKUP_SETS-1:0] plan_reuse_row_enable [PLANS];
 
   always_comb begin
-    for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
-      bank_index_t bank;
-      bank = set_bank(reuse_set_next[set]);
-      write_hit[set] = bank_write_enable[bank] &&
-          bank_address[bank] == set_row(reuse_set_next[set]);
+    for (int unsigned plan = 0; plan < PLANS; plan++) begin
+      for (int unsigned set = 0; set < LOOKUP_SETS; set++) begin
+        btb_set_t    next_set;
+        bank_index_t bank;
+        logic        set_offline;
+        next_set = plan == 1 ? lookup_set_p0[set] : reuse_set_q[set];
+        bank = set_bank(next_set);
+        plan_write_hit[plan][set] = plan_write_enable[plan][bank] &&
+            plan_address[plan][bank] == set_row(next_set);
 
-      // Keep a set that was reused or read, and drop one that lost its bank or went offline
-      set_offline[set] = row_offline(offline, bank, set_row(reuse_set_next[set]));
-      reuse_valid_next[set] = bpu_btb_lookup_valid_p0 ?
-          reuse_p0[set] || read_bank_p0[set] != '0 : reuse_valid_q[set];
-      if (set_offline[set]) reuse_valid_next[set] = 1'b0;
-      offline_next[set] = set_offline[set] || (!bpu_btb_lookup_valid_p0 && offline_q[set]);
+        // Keep a set that was reused or read, and drop one that lost its bank or went offline
+        set_offline = row_offline(offline, bank, set_row(next_set));
+        plan_reuse_valid_next[plan][set] = plan == 1 ?
+            reuse_p0[set] || plan_read_bank[plan][set] != '0 : reuse_valid_q[set];
+        if (set_offline) plan_reuse_valid_next[plan][set] = 1'b0;
+        plan_offline_next[plan][set] = set_offline || (plan == 0 && offline_q[set]);
 
-      if (bpu_btb_lookup_valid_p0) begin
-        reuse_row_next[set]   = reuse_hit_p0[set][0] ? row_p1[0] : row_p1[1];
-        reuse_row_enable[set] = reuse_p0[set] || write_hit[set];
-      end else begin
-        reuse_row_next[set]   = row_p1[set];
-        reuse_row_enable[set] = read_bank_p1[set] != '0 || write_hit[set];
+        if (plan == 1) begin
+          plan_reuse_row_next[plan][set]   = reuse_hit_p0[set][0] ? row_p1[0] : row_p1[1];
+          plan_reuse_row_enable[plan][set] = reuse_p0[set] || plan_write_hit[plan][set];
+        end else begin
+          plan_reuse_row_next[plan][set]   = row_p1[set];
+          plan_reuse_row_enable[plan][set] =
+              read_bank_p1[set] != '0 || plan_write_hit[plan][set];
+        end
+        if (plan_write_hit[plan][set]) begin
+          plan_reuse_row_next[plan][set] = plan_write_data[plan][bank];
+        end
       end
-      if (write_hit[set]) reuse_row_next[set] = bank_write_data[bank];
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [LOOKUP_SETS-1:0] write_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [LOOKUP_SETS-1:0] reuse_valid_next;
+  logic     [LOOKUP_SETS-1:0] offline_next;
+  btb_row_t [LOOKUP_SETS-1:0] reuse_row_next;
+  logic     [LOOKUP_SETS-1:0] reuse_row_enable;
+
+  assign write_hit        = plan_write_hit[bpu_btb_lookup_valid_p0];
+  assign reuse_valid_next = plan_reuse_valid_next[bpu_btb_lookup_valid_p0];
+  assign offline_next     = plan_offline_next[bpu_btb_lookup_valid_p0];
+  assign reuse_row_next   = plan_reuse_row_next[bpu_btb_lookup_valid_p0];
+  assign reuse_row_enable = plan_reuse_row_enable[bpu_btb_lookup_valid_p0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

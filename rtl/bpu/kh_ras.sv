@@ -15,8 +15,9 @@ module kh_ras
     // Top of stack and pointer before the P2 block's update
     output ras_checkpoint_t ras_bpu_checkpoint_p2,
 
-    // Update by the P2 block
+    // Update by the P2 block, dropped by a restart in the same cycle
     input logic                bpu_ras_update_valid_p2,
+    input logic                bpu_ras_update_drop_p2,
     input logic                bpu_ras_push_p2,
     input logic                bpu_ras_pop_p2,
     input logic [PC_WIDTH-1:0] bpu_ras_push_address_p2,
@@ -74,11 +75,11 @@ module kh_ras
   assign ras_bpu_checkpoint_p2.top.address = top_entry.data.address;
 
   // A block leaving P2 reports a corrupt top, which is cleared unless a repair writes the stack
+  logic update_valid;
   logic error_found;
-  logic error_clear;
 
-  assign error_found = bpu_ras_update_valid_p2 && top_error && !maint_offline;
-  assign error_clear = error_found && !bpu_ras_repair_valid;
+  assign update_valid = bpu_ras_update_valid_p2 && !bpu_ras_update_drop_p2;
+  assign error_found  = update_valid && top_error && !maint_offline;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,64 +90,41 @@ module kh_ras
     end
   end
 
-  // Pick the new pointer and the entries to write
-  // A repair writes the checkpoint's top back and can push above it in the same cycle, so up to
-  // two entries are written, always at different pointers.
-  logic                            pointer_load;
-  ras_pointer_t                    pointer_next;
-  logic                            restore_write;
-  ras_pointer_t                    restore_pointer;
-  ras_data_t                       restore_data;
-  logic                            push_write;
-  ras_pointer_t                    push_pointer;
-  logic         [TARGET_WIDTH-1:0] push_address;
+  // Pick the new pointer and whether a repair pushes
+  logic         pointer_load;
+  ras_pointer_t pointer_next;
+  logic         repair_push;
+  ras_pointer_t restore_pointer;
+  ras_pointer_t update_push_pointer;
+  ras_pointer_t repair_push_pointer;
 
-  assign restore_pointer = bpu_ras_repair.checkpoint.pointer;
-  assign restore_data    = bpu_ras_repair.checkpoint.top;
+  assign restore_pointer     = bpu_ras_repair.checkpoint.pointer;
+  assign update_push_pointer = pointer_q + 1'b1;
+  assign repair_push_pointer = restore_pointer + 1'b1;
 
   always_comb begin
-    pointer_load  = 1'b0;
-    pointer_next  = pointer_q;
-    restore_write = 1'b0;
-    push_write    = 1'b0;
-    push_pointer  = pointer_q + 1'b1;
-    push_address  = bpu_ras_push_address_p2[PC_WIDTH-1:1];
+    pointer_load = 1'b0;
+    pointer_next = pointer_q;
+    repair_push  = 1'b0;
     if (bpu_ras_repair_valid) begin
-      pointer_load  = 1'b1;
-      restore_write = 1'b1;
-      push_pointer  = restore_pointer + 1'b1;
-      push_address  = bpu_ras_repair.push_address[PC_WIDTH-1:1];
+      pointer_load = 1'b1;
       if (bpu_ras_repair.push) begin
-        pointer_next = push_pointer;
-        push_write   = 1'b1;
+        pointer_next = repair_push_pointer;
+        repair_push  = 1'b1;
       end else if (bpu_ras_repair.pop) begin
         pointer_next = restore_pointer - 1'b1;
       end else begin
         pointer_next = restore_pointer;
       end
-    end else if (bpu_ras_update_valid_p2 && bpu_ras_push_p2) begin
+    end else if (update_valid && bpu_ras_push_p2) begin
       pointer_load = 1'b1;
-      pointer_next = push_pointer;
-      push_write   = 1'b1;
-    end else if (bpu_ras_update_valid_p2 && bpu_ras_pop_p2) begin
+      pointer_next = update_push_pointer;
+    end else if (update_valid && bpu_ras_pop_p2) begin
       pointer_load = 1'b1;
       pointer_next = pointer_q - 1'b1;
     end
   end
 
-  // Add the parity to the written entries
-  ras_entry_t restore_entry;
-  ras_entry_t push_entry;
-
-  always_comb begin
-    restore_entry.data      = restore_data;
-    restore_entry.parity    = ras_parity(restore_data);
-    push_entry.data.valid   = 1'b1;
-    push_entry.data.address = push_address;
-    push_entry.parity       = ras_parity(push_entry.data);
-  end
-
-  // Store the pointer and the entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
@@ -155,31 +133,78 @@ module kh_ras
     end
   end
 
-  // Drop the stack writes while offline; the pointer still moves
-  logic push_store;
-  logic restore_store;
+  // Form the written entries with their parity
+  // A repair writes the checkpoint's top back and can push above it in the same cycle, so up to
+  // two entries are written, always at different pointers.
+  ras_entry_t restore_entry;
+  ras_entry_t update_push_entry;
+  ras_entry_t repair_push_entry;
 
-  assign push_store    = push_write && !maint_offline;
-  assign restore_store = restore_write && !maint_offline;
+  always_comb begin
+    restore_entry.data             = bpu_ras_repair.checkpoint.top;
+    restore_entry.parity           = ras_parity(restore_entry.data);
+    update_push_entry.data.valid   = 1'b1;
+    update_push_entry.data.address = bpu_ras_push_address_p2[PC_WIDTH-1:1];
+    update_push_entry.parity       = ras_parity(update_push_entry.data);
+    repair_push_entry.data.valid   = 1'b1;
+    repair_push_entry.data.address = bpu_ras_repair.push_address[PC_WIDTH-1:1];
+    repair_push_entry.parity       = ras_parity(repair_push_entry.data);
+  end
+
+  // Drop the stack writes while offline; the pointer still moves
+  logic restore_store;
+  logic repair_push_store;
+  logic update_push_store;
+  logic update_clear;
+
+  assign restore_store     = bpu_ras_repair_valid && !maint_offline;
+  assign repair_push_store = repair_push && !maint_offline;
+  assign update_push_store = !bpu_ras_repair_valid && bpu_ras_update_valid_p2 && bpu_ras_push_p2 &&
+      !maint_offline;
+  assign update_clear = !bpu_ras_repair_valid && bpu_ras_update_valid_p2 && top_error &&
+      !maint_offline;
 
   // Store the entries; a maintenance request takes the entry over the stack writes
-  // Reset leaves the all-zero entry, which is a clean empty one.
+  // The restart arrives late in the cycle, so it drops the P2 block's push or error clear in the
+  // last select of each entry rather than in the update valid. Reset leaves the all-zero entry,
+  // which is a clean empty one.
+  ras_entry_t                   entry_kept         [RAS_ENTRIES];
+  ras_entry_t                   entry_update       [RAS_ENTRIES];
+  logic       [RAS_ENTRIES-1:0] entry_update_select;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) begin
+      entry_kept[entry] = entry_q[entry];
+      if (maint_write[entry]) begin
+        entry_kept[entry] = ras_entry_t'(maint_write_entry);
+      end else if (maint_clear[entry]) begin
+        entry_kept[entry] = '0;
+      end else if (repair_push_store && repair_push_pointer == RAS_POINTER_WIDTH'(entry)) begin
+        entry_kept[entry] = repair_push_entry;
+      end else if (restore_store && restore_pointer == RAS_POINTER_WIDTH'(entry)) begin
+        entry_kept[entry] = restore_entry;
+      end
+
+      entry_update[entry] = '0;
+      entry_update_select[entry] = 1'b0;
+      if (!maint_write[entry] && !maint_clear[entry]) begin
+        if (update_push_store && update_push_pointer == RAS_POINTER_WIDTH'(entry)) begin
+          entry_update[entry] = update_push_entry;
+          entry_update_select[entry] = 1'b1;
+        end else if (update_clear && pointer_q == RAS_POINTER_WIDTH'(entry)) begin
+          entry_update_select[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) entry_q[entry] <= '0;
     end else begin
       for (int unsigned entry = 0; entry < RAS_ENTRIES; entry++) begin
-        if (maint_write[entry]) begin
-          entry_q[entry] <= ras_entry_t'(maint_write_entry);
-        end else if (maint_clear[entry]) begin
-          entry_q[entry] <= '0;
-        end else if (push_store && push_pointer == RAS_POINTER_WIDTH'(entry)) begin
-          entry_q[entry] <= push_entry;
-        end else if (restore_store && restore_pointer == RAS_POINTER_WIDTH'(entry)) begin
-          entry_q[entry] <= restore_entry;
-        end else if (error_clear && pointer_q == RAS_POINTER_WIDTH'(entry)) begin
-          entry_q[entry] <= '0;
-        end
+        entry_q[entry] <= entry_update_select[entry] && !bpu_ras_update_drop_p2 ?
+            entry_update[entry] : entry_kept[entry];
       end
     end
   end
@@ -188,6 +213,5 @@ module kh_ras
   logic unused_address_bits;
 
   assign unused_address_bits = bpu_ras_push_address_p2[0] ^ bpu_ras_repair.push_address[0];
-
 
 endmodule

@@ -17,8 +17,9 @@ module kh_ubtb
     input  logic        [PC_WIDTH-1:0] bpu_ubtb_lookup_pc_p0,
     output ubtb_guess_t                ubtb_bpu_guess_p0,
 
-    // Write from P3
+    // Write from P3, dropped when the FTQ does not take the block
     input logic        bpu_ubtb_write_valid_p3,
+    input logic        bpu_ubtb_write_drop_p3,
     input ubtb_write_t bpu_ubtb_write_p3
 );
 
@@ -150,14 +151,18 @@ module kh_ubtb
     end
   end
 
+  // The target and clear masks leave out the drop, which the entries take in their last select
+  logic write_store_candidate_p3;
+
   assign write_found_p3 = |write_match_p3;
-  assign write_store_p3 = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate &&
+  assign write_store_candidate_p3 = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate &&
       !maint_offline;
+  assign write_store_p3 = write_store_candidate_p3 && !bpu_ubtb_write_drop_p3;
   assign write_index_p3 = write_found_p3 ? write_found_index_p3 : tree_victim(tree_q);
 
   always_comb begin
     write_target_p3 = '0;
-    if (write_store_p3) write_target_p3[write_index_p3] = 1'b1;
+    if (write_store_candidate_p3) write_target_p3[write_index_p3] = 1'b1;
   end
 
   // Clear every other entry with the tag, so a tag is never held twice
@@ -175,21 +180,31 @@ module kh_ubtb
   end
 
   // Store the entries; a maintenance request takes the entry over a write from P3
-  // Reset leaves the all-zero entry, which is a clean empty one.
+  // The FTQ's ready and the restart arrive late in the cycle, so the drop of the P3 write enters
+  // the last select of each entry. Reset leaves the all-zero entry, which is a clean empty one.
+  ubtb_entry_t                    entry_kept        [UBTB_ENTRIES];
+  ubtb_entry_t                    entry_written     [UBTB_ENTRIES];
+  logic        [UBTB_ENTRIES-1:0] entry_write_select;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
+      entry_kept[entry] = entry_q[entry];
+      if (maint_write[entry]) entry_kept[entry] = ubtb_entry_t'(maint_write_entry);
+      else if (maint_clear[entry] || error_clear_p0[entry]) entry_kept[entry] = '0;
+
+      entry_written[entry] = write_target_p3[entry] ? write_entry_p3 : '0;
+      entry_write_select[entry] = (write_target_p3[entry] || write_clear_p3[entry]) &&
+          !maint_write[entry] && !maint_clear[entry];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_q[entry] <= '0;
     end else begin
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
-        if (maint_write[entry]) begin
-          entry_q[entry] <= ubtb_entry_t'(maint_write_entry);
-        end else if (maint_clear[entry]) begin
-          entry_q[entry] <= '0;
-        end else if (write_target_p3[entry]) begin
-          entry_q[entry] <= write_entry_p3;
-        end else if (write_clear_p3[entry] || error_clear_p0[entry]) begin
-          entry_q[entry] <= '0;
-        end
+        entry_q[entry] <= entry_write_select[entry] && !bpu_ubtb_write_drop_p3 ?
+            entry_written[entry] : entry_kept[entry];
       end
     end
   end

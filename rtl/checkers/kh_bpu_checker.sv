@@ -72,24 +72,15 @@ module kh_bpu_checker
 
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !ftq_bpu_restart_valid;
 
-  // Keep the restart for the cycle after it, in which P0 loads it
-  logic         restart_pending;
-  logic         restart_active;
-  bpu_restart_t restart_held;
-  bpu_repair_t  repair_held;
+  // Mark the cycle after a restart, in which P0 loads the registered restart PC and repair
+  logic restart_pending;
+  logic restart_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending <= 1'b0;
     end else begin
       restart_pending <= ftq_bpu_restart_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ftq_bpu_restart_valid) begin
-      restart_held <= ftq_bpu_restart;
-      repair_held  <= ftq_bpu_repair;
     end
   end
 
@@ -116,7 +107,7 @@ module kh_bpu_checker
   assert property (!boot_seen |-> soc_bpu_boot_pc[0] == 1'b0);
 
   restart_pc_aligned :
-  assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc[0] == 1'b0);
+  assert property (restart_pending |-> ftq_bpu_restart.pc[0] == 1'b0);
 
   btb_update_held_until_ready :
   assert property (ftq_bpu_btb_update_valid && !bpu_ftq_btb_update_ready |=>
@@ -180,7 +171,7 @@ module kh_bpu_checker
 
   restart_loads_p0 :
   assert property (ftq_bpu_restart_valid |=> ##1 valid_p0 && pc_p0 == $past(
-      ftq_bpu_restart.pc, 2
+      ftq_bpu_restart.pc, 1
   ) && !valid_p1 && !valid_p2 && !bpu_ftq_write_valid_p3);
 
   // Check the overrides and the forced write
@@ -358,11 +349,11 @@ module kh_bpu_checker
     end else begin
       boot_seen <= 1'b1;
       if (restart_pending) begin
-        expected_start_pc     <= restart_held.pc;
-        expected_retry        <= restart_held.retry;
-        expected_target_fault <= restart_held.target_fault;
-        expected_ghist_known  <= repair_held.restore;
-        expected_ghist        <= repair_held.ghist;
+        expected_start_pc     <= ftq_bpu_restart.pc;
+        expected_retry        <= ftq_bpu_restart.retry;
+        expected_target_fault <= ftq_bpu_restart.target_fault;
+        expected_ghist_known  <= ftq_bpu_repair.restore;
+        expected_ghist        <= ftq_bpu_repair.ghist;
       end else if (!boot_seen) begin
         expected_start_pc     <= soc_bpu_boot_pc;
         expected_retry        <= 1'b0;

@@ -30,6 +30,7 @@ module kh_ftq_checker
     input logic                                           ftq_bpu_ready,
     input logic                                           ftq_bpu_restart_valid,
     input bpu_restart_t                                   ftq_bpu_restart,
+    input bpu_restart_t                                   restart_next,
     input logic                                           ftq_fetch_valid,
     input ftq_block_t                                     ftq_fetch_block,
     input logic                     [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
@@ -38,6 +39,7 @@ module kh_ftq_checker
     input squash_t                                        ftq_squash,
     input bpu_meta_t                                      bpu_ftq_meta_p3,
     input bpu_repair_t                                    ftq_bpu_repair,
+    input bpu_repair_t                                    repair_next,
     input logic                                           ftq_bpu_btb_update_valid,
     input btb_update_t                                    ftq_bpu_btb_update,
     input logic                                           bpu_ftq_btb_update_ready,
@@ -59,7 +61,7 @@ module kh_ftq_checker
     input logic            [FTQ_INDEX_WIDTH:0] unrouted_count,
     input logic                                route_caught_up,
     input logic                                below_prediction_limit,
-    input logic                                below_safe_limit,
+    input logic                                below_safe_limit_next,
     input logic            [    FTQ_DEPTH-1:0] entry_trainable,
     input logic            [    FTQ_DEPTH-1:0] entry_train_allowed,
     input ftq_block_t                          entry_block        [FTQ_DEPTH],
@@ -155,6 +157,17 @@ module kh_ftq_checker
   assert property (unrouted_count == enqueue_ptr - route_ptr &&
                    route_caught_up == (route_ptr == enqueue_ptr));
 
+  // Register the flag of the sixteenth entry, which the unit forms for its next cycle only
+  logic below_safe_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below_safe_limit <= 1'b1;
+    end else begin
+      below_safe_limit <= below_safe_limit_next;
+    end
+  end
+
   occupancy_flags_match :
   assert property (below_prediction_limit == (occupied_count < NORMAL_LIMIT) &&
                    below_safe_limit == (occupied_count < SAFE_LIMIT));
@@ -193,6 +206,29 @@ module kh_ftq_checker
 
   reserved_entry_first_block :
   assert property (write_fire && occupied_count == NORMAL_LIMIT |-> controller_restart_q);
+
+  // Record that fetch holds no block in this cycle: it was idle in the last one and took no block,
+  // or a squash emptied it
+  logic fetch_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_clear_q <= 1'b1;
+    end else begin
+      fetch_clear_q <= squash || (fetch_ftq_idle && !pop_fire);
+    end
+  end
+
+  // Ready in safe state is the rule above with fetch idle taken from the last cycle, so it comes
+  // from a register and is never high while fetch holds a block
+  safe_ready_registered :
+  assert property (safety_ftq_safe_state |-> ftq_bpu_ready ==
+                   ((occupied_count < NORMAL_LIMIT ||
+                     (controller_restart_q && occupied_count < SAFE_LIMIT)) &&
+                    route_ptr == enqueue_ptr && fetch_clear_q));
+
+  fetch_idle_kept :
+  assert property (safety_ftq_safe_state && fetch_clear_q |-> fetch_ftq_idle);
 
   reserved_entry_seen :
   cover property (write_fire && occupied_count == NORMAL_LIMIT);
@@ -246,12 +282,34 @@ module kh_ftq_checker
   assert property (ftq_bpu_restart_valid == ftq_squash.valid);
 
   restart_pc :
-  assert property (ftq_bpu_restart_valid |-> ftq_bpu_restart.pc == ftq_squash.target);
+  assert property (ftq_bpu_restart_valid |-> restart_next.pc == ftq_squash.target);
+
+  // The pipeline reads the restart PC and the repair from registers in the next cycle, which hold
+  // the redirect cycle's decision until the next restart
+  logic restart_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_seen <= 1'b0;
+    end else if (ftq_bpu_restart_valid) begin
+      restart_seen <= 1'b1;
+    end
+  end
+
+  // The repair of an entry never written carries unknown bits, so the compares are exact
+  restart_registered :
+  assert property (ftq_bpu_restart_valid |=> ftq_bpu_restart === $past(restart_next) &&
+                   ftq_bpu_repair === $past(repair_next));
+
+  restart_register_held :
+  assert property (restart_seen && !ftq_bpu_restart_valid |=>
+                   ftq_bpu_restart === $past(ftq_bpu_restart) &&
+                   ftq_bpu_repair === $past(ftq_bpu_repair));
 
   restart_backend_flags :
   assert property (be_ftq_redirect_valid |->
-                   !ftq_bpu_restart.retry && !ftq_bpu_restart.sequential &&
-                   ftq_bpu_restart.target_fault == be_ftq_redirect.target_fault);
+                   !restart_next.retry && !restart_next.sequential &&
+                   restart_next.target_fault == be_ftq_redirect.target_fault);
 
   // A restart before any delivery since a back-end redirect carries that redirect's target fault
   target_fault_e backend_fault;
@@ -265,13 +323,13 @@ module kh_ftq_checker
   end
 
   restart_safe_flags :
-  assert property (restart |-> !ftq_bpu_restart.retry && ftq_bpu_restart.sequential &&
-                   ftq_bpu_restart.target_fault ==
+  assert property (restart |-> !restart_next.retry && restart_next.sequential &&
+                   restart_next.target_fault ==
                    (deliver_ftq_resume.entry_valid ? TARGET_FAULT_NONE : backend_fault) &&
-                   !ftq_bpu_repair.restore && !ftq_bpu_repair.ras.push && !ftq_bpu_repair.ras.pop);
+                   !repair_next.restore && !repair_next.ras.push && !repair_next.ras.pop);
 
   restart_with_target_fault_seen :
-  cover property (restart && ftq_bpu_restart.target_fault != TARGET_FAULT_NONE);
+  cover property (restart && restart_next.target_fault != TARGET_FAULT_NONE);
 
   restart_not_halted :
   assert property (restart_taken |-> !deliver_ftq_resume.halted);
@@ -294,9 +352,9 @@ module kh_ftq_checker
 
   restart_decoder_flags :
   assert property (decoder_truncate |->
-                   ftq_bpu_restart.retry == deliver_ftq_redirect.retry &&
-                   ftq_bpu_restart.sequential == !decoder_followed &&
-                   ftq_bpu_restart.target_fault == TARGET_FAULT_NONE);
+                   restart_next.retry == deliver_ftq_redirect.retry &&
+                   restart_next.sequential == !decoder_followed &&
+                   restart_next.target_fault == TARGET_FAULT_NONE);
 
   decoder_followed_seen :
   cover property (decoder_truncate && decoder_followed);
@@ -499,11 +557,11 @@ module kh_ftq_checker
   end
 
   restore_on_truncate :
-  assert property (ftq_bpu_restart_valid |-> ftq_bpu_repair.restore ==
+  assert property (ftq_bpu_restart_valid |-> repair_next.restore ==
                    (backend_truncate || decoder_truncate));
 
   repair_history :
-  assert property (backend_truncate || decoder_truncate |-> ftq_bpu_repair.ghist == expected_ghist);
+  assert property (backend_truncate || decoder_truncate |-> repair_next.ghist == expected_ghist);
 
   // A decoder redirect after a call that the decoder took pushes the call's end on the
   // checkpoint of the call's own entry
@@ -522,25 +580,25 @@ module kh_ftq_checker
 
   repair_stack_checkpoint :
   assert property (backend_truncate || decoder_truncate |->
-                   ftq_bpu_repair.ras.checkpoint == entry_ras[decoder_call ?
+                   repair_next.ras.checkpoint == entry_ras[decoder_call ?
                    deliver_ftq_redirect_source.ftq_index : repair_index]);
 
   repair_push_pop :
   assert property (backend_truncate || decoder_truncate |->
-                   ftq_bpu_repair.ras.push == (decoder_call || backend_truncate &&
+                   repair_next.ras.push == (decoder_call || backend_truncate &&
                    be_ftq_redirect.cfi inside {CFI_CALL, CFI_CALL_INDIRECT}) &&
-                   ftq_bpu_repair.ras.pop == (backend_truncate &&
+                   repair_next.ras.pop == (backend_truncate &&
                    be_ftq_redirect.cfi == CFI_RETURN));
 
   repair_decoder_push_address :
-  assert property (decoder_call |-> ftq_bpu_repair.ras.push_address == source_end);
+  assert property (decoder_call |-> repair_next.ras.push_address == source_end);
 
   decoder_call_push_seen :
   cover property (decoder_call);
 
   repair_push_address :
-  assert property (backend_truncate && ftq_bpu_repair.ras.push |->
-                   ftq_bpu_repair.ras.push_address ==
+  assert property (backend_truncate && repair_next.ras.push |->
+                   repair_next.ras.push_address ==
                    be_ftq_redirect.pc + (be_ftq_redirect.compressed ? PC_WIDTH'(2) : PC_WIDTH'(4)));
 
   // Check the train pointer: it trails the commit pointer, and no write overtakes it

@@ -18,10 +18,10 @@ module kh_ftq_owner_checker
     input logic                                deliver_ftq_redirect_valid,
     input decoder_redirect_t                   deliver_ftq_redirect,
     input bpu_meta_t                           bpu_ftq_meta_p3,
-    input bpu_repair_t                         ftq_bpu_repair,
+    input bpu_repair_t                         repair_next,
     input squash_t                             ftq_squash,
     input logic                                ftq_bpu_restart_valid,
-    input bpu_restart_t                        ftq_bpu_restart,
+    input bpu_restart_t                        restart_next,
     input logic                                ftq_fetch_valid,
     input logic                                ftq_fetch_bypass,
     input logic            [FTQ_INDEX_WIDTH-1:0] ftq_fetch_index,
@@ -150,7 +150,7 @@ module kh_ftq_owner_checker
   assert property (safety_ftq_restart_valid && !deliver_ftq_resume.halted && !be_ftq_redirect_valid
                    |-> ftq_squash.valid && !ftq_squash.from_backend &&
                    ftq_squash.target == deliver_ftq_resume.pc && ftq_bpu_restart_valid &&
-                   ftq_bpu_restart.pc == deliver_ftq_resume.pc);
+                   restart_next.pc == deliver_ftq_resume.pc);
 
   // Restore the checkpoints of the entry that the redirect names
   for (genvar entry = 0; entry < FTQ_DEPTH; entry++) begin : g_entry
@@ -161,8 +161,8 @@ module kh_ftq_owner_checker
 
   ftq_checkpoint_named_entry :
   assert property (truncate && kept_valid[truncate_index] |->
-                   ftq_bpu_repair.ghist == ghist_shift(kept_ghist[truncate_index], repair_shift) &&
-                   (source_call || ftq_bpu_repair.ras.checkpoint == kept_ras[truncate_index]));
+                   repair_next.ghist == ghist_shift(kept_ghist[truncate_index], repair_shift) &&
+                   (source_call || repair_next.ras.checkpoint == kept_ras[truncate_index]));
 
   // Cover a write that meets training's read and a redirect at the oldest routed entry
   write_meets_training_read_seen :

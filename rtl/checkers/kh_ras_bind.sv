@@ -5,6 +5,7 @@ bind kh_ras kh_ras_checker u_checker (
     .rst_n                  (rst_n),
     .ras_bpu_checkpoint_p2  (ras_bpu_checkpoint_p2),
     .bpu_ras_update_valid_p2(bpu_ras_update_valid_p2),
+    .bpu_ras_update_drop_p2 (bpu_ras_update_drop_p2),
     .bpu_ras_push_p2        (bpu_ras_push_p2),
     .bpu_ras_pop_p2         (bpu_ras_pop_p2),
     .bpu_ras_push_address_p2(bpu_ras_push_address_p2),

@@ -10,6 +10,7 @@ module kh_ras_checker
     // Ports
     input ras_checkpoint_t                ras_bpu_checkpoint_p2,
     input logic                           bpu_ras_update_valid_p2,
+    input logic                           bpu_ras_update_drop_p2,
     input logic                           bpu_ras_push_p2,
     input logic                           bpu_ras_pop_p2,
     input logic            [PC_WIDTH-1:0] bpu_ras_push_address_p2,
@@ -32,6 +33,7 @@ module kh_ras_checker
 
   default disable iff (!rst_n);
 
+  logic update_valid;
   logic update_push;
   logic update_pop;
   logic stack_write;
@@ -41,8 +43,11 @@ module kh_ras_checker
   assign stack_write = !maint_offline;
   assign top_corrupt = ^entry_q[pointer_q];
 
-  assign update_push = bpu_ras_update_valid_p2 && bpu_ras_push_p2 && !bpu_ras_repair_valid;
-  assign update_pop  = bpu_ras_update_valid_p2 && bpu_ras_pop_p2 && !bpu_ras_repair_valid;
+  // A restart in the cycle drops the update
+  assign update_valid = bpu_ras_update_valid_p2 && !bpu_ras_update_drop_p2;
+
+  assign update_push = update_valid && bpu_ras_push_p2 && !bpu_ras_repair_valid;
+  assign update_pop  = update_valid && bpu_ras_pop_p2 && !bpu_ras_repair_valid;
 
   // Track the pointer and the entries written in the last cycle
   // A testbench can flip stored bits, so the entry checks skip entries with odd parity.
@@ -107,7 +112,7 @@ module kh_ras_checker
       corrupt_pointer_q <= '0;
     end else begin
       maint_written_q <= maint_write | maint_clear;
-      corrupt_clear_q   <= bpu_ras_update_valid_p2 && top_corrupt && !maint_offline &&
+      corrupt_clear_q   <= update_valid && top_corrupt && !maint_offline &&
           !bpu_ras_repair_valid && !maint_write[pointer_q] && !maint_clear[pointer_q];
       corrupt_pointer_q <= pointer_q;
     end
@@ -120,7 +125,13 @@ module kh_ras_checker
 
   valids_known :
   assert property (!$isunknown(
-      {bpu_ras_update_valid_p2, bpu_ras_repair_valid, pointer_q, ras_bpu_checkpoint_p2.top.valid}
+      {
+        bpu_ras_update_valid_p2,
+        bpu_ras_update_drop_p2,
+        bpu_ras_repair_valid,
+        pointer_q,
+        ras_bpu_checkpoint_p2.top.valid
+      }
   ));
 
   update_known :
@@ -163,7 +174,7 @@ module kh_ras_checker
   // Check the corrupt top: reported by a leaving block, then cleared unless a repair wrote
   error_reports_top :
   assert property (error_q.valid == $past(
-      bpu_ras_update_valid_p2 && top_corrupt && !maint_offline
+      update_valid && top_corrupt && !maint_offline
   ) && error_q.detected == (error_q.valid ? kh_safety_pkg::ERROR_UNITS'(1) << $past(
       pointer_q
   ) : '0) && error_q.corrected == '0 && error_q.index == '0);
@@ -194,13 +205,13 @@ module kh_ras_checker
   cover property (bpu_ras_repair_valid && bpu_ras_repair.pop);
 
   corrupt_top_seen :
-  cover property (bpu_ras_update_valid_p2 && top_corrupt && !maint_offline);
+  cover property (update_valid && top_corrupt && !maint_offline);
 
   offline_push_seen :
   cover property (maint_offline && update_push);
 
   repair_over_update_seen :
-  cover property (bpu_ras_repair_valid && bpu_ras_update_valid_p2 &&
+  cover property (bpu_ras_repair_valid && update_valid &&
                   (bpu_ras_push_p2 || bpu_ras_pop_p2));
 
 endmodule

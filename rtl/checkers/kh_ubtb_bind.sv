@@ -7,6 +7,7 @@ bind kh_ubtb kh_ubtb_checker u_checker (
     .bpu_ubtb_lookup_pc_p0   (bpu_ubtb_lookup_pc_p0),
     .ubtb_bpu_guess_p0       (ubtb_bpu_guess_p0),
     .bpu_ubtb_write_valid_p3 (bpu_ubtb_write_valid_p3),
+    .bpu_ubtb_write_drop_p3  (bpu_ubtb_write_drop_p3),
     .bpu_ubtb_write_p3       (bpu_ubtb_write_p3),
     .entry_q                 (entry_q),
     .tree_q                  (tree_q),

@@ -12,6 +12,7 @@ module kh_ubtb_checker
     input logic        [PC_WIDTH-1:0] bpu_ubtb_lookup_pc_p0,
     input ubtb_guess_t                ubtb_bpu_guess_p0,
     input logic                       bpu_ubtb_write_valid_p3,
+    input logic                       bpu_ubtb_write_drop_p3,
     input ubtb_write_t                bpu_ubtb_write_p3,
 
     // Entries, replacement tree and the entries written or cleared
@@ -39,6 +40,15 @@ module kh_ubtb_checker
 
   typedef logic [UBTB_ENTRIES-1:0] entry_mask_t;
 
+  // A drop cancels the P3 write in its cycle, and the unit's masks leave it out
+  logic        write_valid;
+  entry_mask_t write_target;
+  entry_mask_t write_clear;
+
+  assign write_valid  = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_drop_p3;
+  assign write_target = bpu_ubtb_write_drop_p3 ? '0 : write_target_p3;
+  assign write_clear  = bpu_ubtb_write_drop_p3 ? '0 : write_clear_p3;
+
   logic        [UBTB_TAG_WIDTH-1:0] lookup_tag;
   logic        [UBTB_TAG_WIDTH-1:0] write_tag;
   entry_mask_t                      entry_clean;
@@ -56,7 +66,7 @@ module kh_ubtb_checker
 
   assign lookup_tag  = bpu_ubtb_lookup_pc_p0[UBTB_TAG_WIDTH:1];
   assign write_tag   = bpu_ubtb_write_p3.start_pc[UBTB_TAG_WIDTH:1];
-  assign write_store = bpu_ubtb_write_valid_p3 && !bpu_ubtb_write_p3.invalidate && !maint_offline;
+  assign write_store = write_valid && !bpu_ubtb_write_p3.invalidate && !maint_offline;
 
   // Classify every entry
   always_comb begin
@@ -92,9 +102,9 @@ module kh_ubtb_checker
       written_entry_q <= '0;
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) entry_last_q[entry] <= '0;
     end else begin
-      written_q       <= write_target_p3 & ~maint_write & ~maint_clear;
+      written_q       <= write_target & ~maint_write & ~maint_clear;
       maint_written_q <= maint_write | maint_clear;
-      cleared_q       <= (write_clear_p3 | error_clear_p0) & ~write_target_p3 & ~maint_write;
+      cleared_q       <= (write_clear | error_clear_p0) & ~write_target & ~maint_write;
       written_entry_q <= write_entry_p3;
       for (int unsigned entry = 0; entry < UBTB_ENTRIES; entry++) begin
         entry_last_q[entry] <= entry_q[entry];
@@ -108,7 +118,13 @@ module kh_ubtb_checker
 
   valids_known :
   assert property (!$isunknown(
-      {bpu_ubtb_lookup_valid_p0, bpu_ubtb_write_valid_p3, ubtb_bpu_guess_p0.hit, tree_q}
+      {
+        bpu_ubtb_lookup_valid_p0,
+        bpu_ubtb_write_valid_p3,
+        bpu_ubtb_write_drop_p3,
+        ubtb_bpu_guess_p0.hit,
+        tree_q
+      }
   ));
 
   guess_known :
@@ -139,18 +155,18 @@ module kh_ubtb_checker
 
   // Check the writes
   write_one_target :
-  assert property (write_store |-> $onehot(write_target_p3));
+  assert property (write_store |-> $onehot(write_target));
 
   no_target_without_store :
-  assert property (!write_store |-> write_target_p3 == '0);
+  assert property (!write_store |-> write_target == '0);
 
   write_to_holder :
   assert property (write_store && |(write_match & entry_valid) |->
-                   |(write_target_p3 & write_match & entry_valid));
+                   |(write_target & write_match & entry_valid));
 
   write_clears_other_holders :
-  assert property (bpu_ubtb_write_valid_p3 && !maint_offline |->
-                   write_clear_p3 == (write_match & entry_valid & ~write_target_p3));
+  assert property (write_valid && !maint_offline |->
+                   write_clear == (write_match & entry_valid & ~write_target));
 
   // Check the offline array: no hit, no clear and no write from P3
   offline_no_hit :
@@ -158,7 +174,7 @@ module kh_ubtb_checker
 
   offline_no_write :
   assert property (maint_offline |->
-                   write_target_p3 == '0 && write_clear_p3 == '0 && error_clear_p0 == '0);
+                   write_target == '0 && write_clear == '0 && error_clear_p0 == '0);
 
   offline_tree_stable :
   assert property (maint_offline |=> $stable(tree_q));
@@ -208,7 +224,7 @@ module kh_ubtb_checker
   cover property (|error_clear_p0);
 
   offline_write_dropped_seen :
-  cover property (maint_offline && bpu_ubtb_write_valid_p3);
+  cover property (maint_offline && write_valid);
 
   offline_lookup_seen :
   cover property (maint_offline && bpu_ubtb_lookup_valid_p0 && |(lookup_match & entry_valid));
@@ -220,7 +236,7 @@ module kh_ubtb_checker
   cover property (write_store && (write_match & entry_valid) == '0 && &entry_valid);
 
   invalidate_seen :
-  cover property (bpu_ubtb_write_valid_p3 && bpu_ubtb_write_p3.invalidate &&
+  cover property (write_valid && bpu_ubtb_write_p3.invalidate &&
                   |(write_match & entry_valid));
 
   write_with_hit_seen :

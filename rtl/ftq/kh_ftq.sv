@@ -193,21 +193,34 @@ module kh_ftq
   assign ftq_ucache_early_valid = squash_valid && !restart_win && !safety_ftq_safe_state &&
       !(be_ftq_redirect_valid && be_ftq_redirect.target_fault != TARGET_FAULT_NONE);
 
+  // Decide the restart of the prediction pipeline. P0 loads it in the next cycle, so the restart
+  // and the repair leave this unit from registers loaded in the redirect cycle.
+  bpu_restart_t restart_next;
+  bpu_repair_t  repair_next;
+
+  assign ftq_bpu_restart_valid = squash_valid;
+
   always_comb begin
-    ftq_bpu_restart_valid = squash_valid;
-    ftq_bpu_restart.pc = ftq_squash.target;
+    restart_next.pc = ftq_squash.target;
     if (be_ftq_redirect_valid) begin
-      ftq_bpu_restart.retry        = 1'b0;
-      ftq_bpu_restart.sequential   = 1'b0;
-      ftq_bpu_restart.target_fault = be_ftq_redirect.target_fault;
+      restart_next.retry        = 1'b0;
+      restart_next.sequential   = 1'b0;
+      restart_next.target_fault = be_ftq_redirect.target_fault;
     end else if (restart_valid) begin
-      ftq_bpu_restart.retry        = 1'b0;
-      ftq_bpu_restart.sequential   = 1'b1;
-      ftq_bpu_restart.target_fault = restart_fault;
+      restart_next.retry        = 1'b0;
+      restart_next.sequential   = 1'b1;
+      restart_next.target_fault = restart_fault;
     end else begin
-      ftq_bpu_restart.retry        = deliver_ftq_redirect.retry;
-      ftq_bpu_restart.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
-      ftq_bpu_restart.target_fault = TARGET_FAULT_NONE;
+      restart_next.retry        = deliver_ftq_redirect.retry;
+      restart_next.sequential   = deliver_ftq_redirect_valid && !restart_predicted;
+      restart_next.target_fault = TARGET_FAULT_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (squash_valid) begin
+      ftq_bpu_restart <= restart_next;
+      ftq_bpu_repair  <= repair_next;
     end
   end
 
@@ -271,14 +284,15 @@ module kh_ftq
   // back-end redirects do not grant the entry. In safe state every taken jump is a decoder
   // redirect, and a block behind one would otherwise fill the entry that a quick re-entry needs.
   logic first_after_restart_q;
+  logic first_after_restart_next;
+
+  assign first_after_restart_next = restart_valid || (first_after_restart_q && !write_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_after_restart_q <= 1'b0;
-    end else if (restart_valid) begin
-      first_after_restart_q <= 1'b1;
-    end else if (write_fire) begin
-      first_after_restart_q <= 1'b0;
+    end else begin
+      first_after_restart_q <= first_after_restart_next;
     end
   end
 
@@ -287,29 +301,50 @@ module kh_ftq
   // than a compare of the route and enqueue pointers. Every squash leaves both pointers equal.
   logic [POINTER_WIDTH-1:0] unrouted_count_q;
   logic                     route_caught_up_q;
+  logic                     route_caught_up_next;
+
+  assign route_caught_up_next = squash_valid || (route_caught_up_q ? write_fire == pop_fire :
+      unrouted_count_q == POINTER_WIDTH'(1) && pop_fire && !write_fire);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unrouted_count_q  <= '0;
       route_caught_up_q <= 1'b1;
-    end else if (squash_valid) begin
-      unrouted_count_q  <= '0;
-      route_caught_up_q <= 1'b1;
     end else begin
-      unrouted_count_q <= unrouted_count_q + POINTER_WIDTH'(write_fire) - POINTER_WIDTH'(pop_fire);
-      route_caught_up_q <= route_caught_up_q ? write_fire == pop_fire :
-          unrouted_count_q == POINTER_WIDTH'(1) && pop_fire && !write_fire;
+      route_caught_up_q <= route_caught_up_next;
+      if (squash_valid) begin
+        unrouted_count_q <= '0;
+      end else begin
+        unrouted_count_q <= unrouted_count_q + POINTER_WIDTH'(write_fire) -
+            POINTER_WIDTH'(pop_fire);
+      end
     end
   end
 
   // Occupancy below each limit, compared a cycle early from the next pointers for the same reason
   logic below_prediction_limit_q;
-  logic below_safe_limit_q;
+  logic below_prediction_limit_next;
+  logic below_safe_limit_next;
 
-  assign ftq_bpu_ready = safety_ftq_safe_state ?
-      ((below_prediction_limit_q || (first_after_restart_q && below_safe_limit_q)) &&
-       route_caught_up_q && fetch_ftq_idle) :
-      below_prediction_limit_q;
+  // Take fetch as idle in the next cycle after a squash, or while it is idle and takes no block.
+  // Ready in safe state is registered from this, so it rises one cycle after fetch_ftq_idle when
+  // fetch finishes a block, and never waits on fetch_ftq_idle in the same cycle.
+  logic fetch_clear_next;
+  logic safe_ready_q;
+
+  assign fetch_clear_next = squash_valid || (fetch_ftq_idle && !pop_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      safe_ready_q <= 1'b1;
+    end else begin
+      safe_ready_q <= (below_prediction_limit_next ||
+                       (first_after_restart_next && below_safe_limit_next)) &&
+          route_caught_up_next && fetch_clear_next;
+    end
+  end
+
+  assign ftq_bpu_ready = safety_ftq_safe_state ? safe_ready_q : below_prediction_limit_q;
   assign write_fire = bpu_ftq_write_valid_p3 && ftq_bpu_ready && !squash_valid;
 
   // Show a block in its write cycle while nothing else waits for the router. The bypass reads
@@ -384,13 +419,14 @@ module kh_ftq
 
   assign occupied_count_next = enqueue_ptr_next - commit_ptr_next;
 
+  assign below_prediction_limit_next = occupied_count_next < PREDICTION_LIMIT;
+  assign below_safe_limit_next       = occupied_count_next < SAFE_LIMIT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       below_prediction_limit_q <= 1'b1;
-      below_safe_limit_q       <= 1'b1;
     end else begin
-      below_prediction_limit_q <= occupied_count_next < PREDICTION_LIMIT;
-      below_safe_limit_q       <= occupied_count_next < SAFE_LIMIT;
+      below_prediction_limit_q <= below_prediction_limit_next;
     end
   end
 
@@ -536,7 +572,7 @@ module kh_ftq
       .entry_branch_offset(entry_branch_offset),
       .entry_ghist        (entry_ghist),
       .entry_ras          (entry_ras),
-      .ftq_bpu_repair     (ftq_bpu_repair)
+      .ftq_bpu_repair     (repair_next)
   );
 
   // Record the cut and the transfer that the BTB learns. The end of the cut block is never

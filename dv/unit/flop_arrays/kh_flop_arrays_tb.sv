@@ -25,12 +25,14 @@ module tb;
   logic            [PC_WIDTH-1:0] lookup_pc;
   ubtb_guess_t                    guess;
   logic                           ubtb_write_valid;
+  logic                           ubtb_write_drop;
   ubtb_write_t                    ubtb_write;
 
   array_maint_t                   ras_maint;
   array_report_t                  ras_report;
   ras_checkpoint_t                checkpoint;
   logic                           update_valid;
+  logic                           update_drop;
   logic                           update_push;
   logic                           update_pop;
   logic            [PC_WIDTH-1:0] push_address;
@@ -46,6 +48,7 @@ module tb;
       .bpu_ubtb_lookup_pc_p0   (lookup_pc),
       .ubtb_bpu_guess_p0       (guess),
       .bpu_ubtb_write_valid_p3 (ubtb_write_valid),
+      .bpu_ubtb_write_drop_p3  (ubtb_write_drop),
       .bpu_ubtb_write_p3       (ubtb_write)
   );
 
@@ -56,6 +59,7 @@ module tb;
       .ras_safety_report      (ras_report),
       .ras_bpu_checkpoint_p2  (checkpoint),
       .bpu_ras_update_valid_p2(update_valid),
+      .bpu_ras_update_drop_p2 (update_drop),
       .bpu_ras_push_p2        (update_push),
       .bpu_ras_pop_p2         (update_pop),
       .bpu_ras_push_address_p2(push_address),
@@ -325,6 +329,7 @@ module tb;
     lookup_valid = $urandom_range(3) != 0;
     lookup_pc = tag_pc($urandom_range(TAGS - 1));
     ubtb_write_valid = $urandom_range(2) == 0;
+    ubtb_write_drop = $urandom_range(3) == 0;
     ubtb_write = '0;
     ubtb_write.invalidate = $urandom_range(7) == 0;
     ubtb_write.start_pc = tag_pc($urandom_range(TAGS - 1));
@@ -335,6 +340,7 @@ module tb;
 
     // Drive the return stack
     update_valid = $urandom_range(1);
+    update_drop = $urandom_range(3) == 0;
     update_push = $urandom_range(2) == 0;
     update_pop = !update_push && $urandom_range(1);
     push_address = {PC_WIDTH'({$urandom, $urandom}) >> 1, 1'b0};
@@ -394,10 +400,11 @@ module tb;
            ));
     end
 
-    // Next uBTB state: the write from P3, the lookup's clears, then maintenance on top
+    // Next uBTB state: the write from P3 unless dropped, the lookup's clears, then maintenance on
+    // top
     next_ubtb = model_ubtb;
     next_tree = model_tree;
-    store = ubtb_write_valid && !ubtb_write.invalidate && !offline;
+    store = ubtb_write_valid && !ubtb_write_drop && !ubtb_write.invalidate && !offline;
     found = 1'b0;
     target = victim(model_tree);
     for (int entry = UBTB_ENTRIES - 1; entry >= 0; entry--) begin
@@ -422,16 +429,17 @@ module tb;
           model_ubtb[entry].data.tag == ubtb_write.start_pc[UBTB_TAG_WIDTH:1];
       if (store && entry == target) begin
         next_ubtb[entry] = written;
-      end else if ((ubtb_write_valid && !offline && holder) || error_clear[entry]) begin
+      end else if ((ubtb_write_valid && !ubtb_write_drop && !offline && holder) ||
+                   error_clear[entry]) begin
         next_ubtb[entry] = '0;
       end
     end
-    if (offline && ubtb_write_valid) offline_drops_seen++;
+    if (offline && ubtb_write_valid && !ubtb_write_drop) offline_drops_seen++;
 
-    // Next return-stack state
+    // Next return-stack state, with the update unless dropped
     next_ras = model_ras;
     next_pointer = model_pointer;
-    ras_error = update_valid && top_corrupt && !offline;
+    ras_error = update_valid && !update_drop && top_corrupt && !offline;
     if (repair_valid) begin
       if (!offline) begin
         next_ras[repair.checkpoint.pointer].data   = repair.checkpoint.top;
@@ -450,14 +458,14 @@ module tb;
       end
     end else begin
       if (ras_error) next_ras[model_pointer] = '0;
-      if (update_valid && update_push) begin
+      if (update_valid && !update_drop && update_push) begin
         next_pointer = model_pointer + 1'b1;
         if (!offline) begin
           next_ras[next_pointer].data.valid = 1'b1;
           next_ras[next_pointer].data.address = push_address[PC_WIDTH-1:1];
           next_ras[next_pointer].parity = ^next_ras[next_pointer].data;
         end
-      end else if (update_valid && update_pop) begin
+      end else if (update_valid && !update_drop && update_pop) begin
         next_pointer = model_pointer - 1'b1;
       end
     end
@@ -584,8 +592,10 @@ module tb;
     lookup_valid = 1'b0;
     lookup_pc = '0;
     ubtb_write_valid = 1'b0;
+    ubtb_write_drop = 1'b0;
     ubtb_write = '0;
     update_valid = 1'b0;
+    update_drop = 1'b0;
     update_push = 1'b0;
     update_pop = 1'b0;
     push_address = '0;

@@ -112,6 +112,10 @@ module tb;
   int unsigned model_commit;
   bit model_mispredict_valid;
   bit model_first_after_restart;
+  bit model_fetch_clear;
+  bit model_restart_due;
+  logic [PC_WIDTH-1:0] model_restart_pc;
+  target_fault_e model_restart_fault;
   int unsigned halted_restarts;
   int unsigned model_mispredict_index;
   target_fault_e model_backend_fault;
@@ -159,7 +163,8 @@ module tb;
     bpu_ftq_meta_p3.ras = {$urandom, $urandom};
     bpu_ftq_trainable_p3 = $urandom_range(3) != 0;
     fetch_ftq_ready = $urandom_range(99) < pop_percent;
-    fetch_ftq_idle = $urandom_range(99) < idle_percent;
+    // Fetch stays idle after a squash and while it takes no block, as its port rules require
+    fetch_ftq_idle = model_fetch_clear || $urandom_range(99) < idle_percent;
     safety_ftq_safe_state = phase_safe;
 
     be_ftq_commit_valid = routed > 0 && $urandom_range(99) < commit_percent;
@@ -236,11 +241,21 @@ module tb;
     restart = !be_ftq_redirect_valid && restart_taken;
     decoder = !be_ftq_redirect_valid && !restart_taken && deliver_ftq_redirect_valid;
 
+    // The restart PC and the repair of the last cycle's restart, from the FTQ's registers
+    if (model_restart_due) begin
+      expect_equal("restart pc", ftq_bpu_restart.pc, model_restart_pc);
+      expect_equal("restart sequential", ftq_bpu_restart.sequential, 1'b1);
+      expect_equal("restart retry", ftq_bpu_restart.retry, 1'b0);
+      expect_equal("restart target fault", ftq_bpu_restart.target_fault, model_restart_fault);
+      expect_equal("restart restore", ftq_bpu_repair.restore, 1'b0);
+    end
+
     // Ready: one block at a time in safe state, and the sixteenth entry only for the first block
-    // after a restart
+    // after a restart. Fetch counts as idle from the last cycle, when it was idle and took no block
+    // or a squash emptied it.
     if (safety_ftq_safe_state)
       ready = (occupied < FTQ_DEPTH - 1 || (model_first_after_restart && occupied < FTQ_DEPTH)) &&
-          routed == occupied && fetch_ftq_idle;
+          routed == occupied && model_fetch_clear;
     else ready = occupied < FTQ_DEPTH - 1;
     expect_equal("ready", ftq_bpu_ready, ready);
     write = bpu_ftq_write_valid_p3 && ready && !squash;
@@ -263,12 +278,10 @@ module tb;
       if (fault != TARGET_FAULT_NONE) restart_faults++;
       if (deliver_ftq_redirect_valid) restart_with_decoder++;
       expect_equal("restart target", ftq_squash.target, deliver_ftq_resume.pc);
-      expect_equal("restart pc", ftq_bpu_restart.pc, deliver_ftq_resume.pc);
-      expect_equal("restart sequential", ftq_bpu_restart.sequential, 1'b1);
-      expect_equal("restart retry", ftq_bpu_restart.retry, 1'b0);
-      expect_equal("restart target fault", ftq_bpu_restart.target_fault, fault);
-      expect_equal("restart restore", ftq_bpu_repair.restore, 1'b0);
+      model_restart_pc = deliver_ftq_resume.pc;
+      model_restart_fault = fault;
     end
+    model_restart_due = restart;
     if (be_ftq_redirect_valid && restart_taken) begin
       restart_with_backend++;
       expect_equal("back-end target wins", ftq_squash.target, be_ftq_redirect.target);
@@ -330,6 +343,7 @@ module tb;
 
     if (restart_taken) model_first_after_restart = 1'b1;
     else if (write) model_first_after_restart = 1'b0;
+    model_fetch_clear = squash || (fetch_ftq_idle && !pop);
 
     model_enqueue = next_enqueue;
     model_route   = next_route;
@@ -360,6 +374,8 @@ module tb;
     model_commit = 0;
     model_mispredict_valid = 1'b0;
     model_first_after_restart = 1'b0;
+    model_fetch_clear = 1'b1;
+    model_restart_due = 1'b0;
     halted_restarts = 0;
     model_mispredict_index = 0;
     model_backend_fault = TARGET_FAULT_NONE;

@@ -286,6 +286,11 @@ module tb;
              slot_taken, placement.name(), x_kind.name(), x_compressed, x_taken, source.name());
     checks++;
     if (!ftq_bpu_restart_valid) fail({name, ": no restart"});
+
+    // Read the repair from the FTQ's register in the next cycle
+    @(posedge clk);
+    idle_inputs();
+    #1;
     if (source == REDIRECT_BACKEND_FLUSH) begin
       if (ftq_bpu_repair.restore) fail({name, ": a flush restores a checkpoint"});
     end else begin
