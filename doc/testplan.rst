@@ -568,9 +568,10 @@ bit of its array and severity must be set.
 
 For the two flop arrays the test also decides from the documented ports when a report is due, sampled
 at every falling edge while the upset is in place: for the return stack, the corrupted entry is at
-``pointer_q`` while ``bpu_ras_update_valid_p2`` is high and ``bpu_ras_repair_valid`` low (a valid P2
-block moves into P3), and for the uBTB, a launched lookup (``bpu_ubtb_lookup_valid_p0``) carries the
-corrupted entry's tag in ``bpu_ubtb_lookup_pc_p0[19:1]`` in a cycle without a P3 write. An upset whose
+``pointer_q`` while ``bpu_ras_update_valid_p2`` is high and ``bpu_ras_update_drop_p2`` and
+``bpu_ras_repair_valid`` low (a valid P2 block moves into P3), and for the uBTB, a launched lookup (``bpu_ubtb_lookup_valid_p0``) carries the
+corrupted entry's tag in ``bpu_ubtb_lookup_pc_p0[19:1]`` in a cycle without a P3 write that is not
+dropped. An upset whose
 report was due must be counted. The other arrays' reads depend on the reuse buffer, the port priority
 and the offline rows, so their upsets are only measured.
 

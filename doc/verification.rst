@@ -587,7 +587,9 @@ Properties
        in that cycle, and the router reads only entries it owns.
    * - ``unrouted_count_matches``, ``occupancy_flags_match``
      - The count of entries that wait for the router, the flag of a caught-up router and the two
-       occupancy flags, all registered a cycle early, equal the pointer expressions they stand for.
+       occupancy flags, all formed a cycle early, equal the pointer expressions they stand for. The
+       flag of 16 entries feeds only the register of ready in safe state, so the proof registers it
+       itself.
        These close the induction.
    * - ``ftq_redirect_frees_younger``, ``ftq_flush_frees_all``
      - After a mispredict or a decoder redirect the enqueue and route pointers sit one past the named
@@ -599,7 +601,8 @@ Properties
        entry.
    * - ``ftq_restart_squashes``
      - A safe-state restart that is not halted and meets no back-end redirect squashes and restarts
-       prediction at the resume PC in the same cycle.
+       prediction in the same cycle, and the restart PC that the FTQ registers for the next cycle is
+       the resume PC.
    * - ``btb_no_retired_allocation``
      - A BTB training write leaves every retired way as it was in the row it was formed on, except
        the way that holds the transfer, under any retire mask, including one that retires every way.

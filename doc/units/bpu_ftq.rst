@@ -13,8 +13,8 @@ The stages, the predictors, block formation, overrides, the history and return-s
 the training interface are described in ``doc/units/prediction.rst``. The points that the FTQ relies
 on are these. In the first cycle after reset P0 loads ``soc_bpu_boot_pc``. When P3 holds a block and
 ``ftq_bpu_ready`` is low, every stage holds, and the block and its metadata stay on the write port
-unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared, and ``kh_bpu`` registers
-``ftq_bpu_restart`` and ``ftq_bpu_repair``. In the next cycle P0 loads them, the return stack is
+unchanged. When ``ftq_bpu_restart_valid`` is high, P1 to P3 are cleared, and the FTQ loads
+``ftq_bpu_restart`` and ``ftq_bpu_repair`` into their registers. In the next cycle P0 loads them, the return stack is
 repaired and P1 to P3 are cleared again, so the first block after a restart starts one cycle after
 the redirect cycle. A second restart in that cycle is loaded one cycle later and replaces the first.
 The first block after the restart carries ``retry`` and
@@ -114,8 +114,10 @@ the same cycle as a redirect is applied together with it.
 Redirects
 ---------
 
-``ftq_squash``, ``ftq_bpu_restart`` and ``ftq_bpu_repair`` are combinational from the redirect inputs,
-so every unit sees a redirect in the cycle it arrives. When several arrive in one cycle, the back-end
+``ftq_squash`` and ``ftq_bpu_restart_valid`` are combinational from the redirect inputs, so every
+unit sees a redirect in the cycle it arrives. ``ftq_bpu_restart`` and ``ftq_bpu_repair`` come from
+registers that are loaded in that cycle and hold until the next restart, because the prediction
+pipeline reads them only in the next cycle. When several arrive in one cycle, the back-end
 redirect wins over the safe-state restart, and the restart wins over a decoder redirect. The losers
 are dropped. A decoder redirect that loses to a restart would have restarted at the same PC.
 
@@ -183,12 +185,18 @@ Safe state
 
 While ``safety_ftq_safe_state`` is high, ``ftq_bpu_ready`` is high only when fewer than 15 entries are
 occupied, or fewer than 16 for the first block after a restart of the safety controller, no entry
-waits for the router and ``fetch_ftq_idle`` is high. A decoder or back-end redirect does not grant
+waits for the router and fetch holds no block. The FTQ counts fetch as holding no block in the cycle
+after a squash, and in the cycle after one in which ``fetch_ftq_idle`` was high and the router took no
+block. A decoder or back-end redirect does not grant
 the sixteenth entry, because in safe state every taken jump is a decoder redirect, and a block behind
 one would take the entry that a quick re-entry after an exit needs. At most one block is then in
 flight between P3 and the aligner. The router raises ``fetch_ftq_idle`` from a register one cycle
-after it has taken the last window of a block, so the next block is written in that cycle at the
-earliest. All 16 entries may be used, and the queue can hold 16 entries when it leaves safe state.
+after it has taken the last window of a block, and ready rises one cycle after that, so the next
+block is written two cycles after the last window at the earliest. Ready in safe state is loaded into
+a register a cycle early, and ``safety_ftq_safe_state`` selects it or the occupancy flag, so ready
+never waits on ``fetch_ftq_idle`` in the same cycle. This costs one cycle per block in safe state
+against a ready that follows ``fetch_ftq_idle`` in its own cycle, and none after a squash. All 16
+entries may be used, and the queue can hold 16 entries when it leaves safe state.
 Prediction then waits until commits bring the count below 15.
 
 Repair
@@ -453,12 +461,16 @@ bits and one bit of the stored start PC, and the transfer record stores X's PC a
 arrive. The repair decodes the redirect's index one-hot. Every entry compares its slots with X's
 position, for the back-end and the decoder PC apart, and shifts its own checkpoint by 0, 1 or 2
 bits. An AND-OR tree then selects X's entry, so the back-end valid and index reach the repair
-through one wide select each and never through a compare behind a select. The BPU registers the
-restart and the repair before P0 and the return stack use them. In ``make synth`` at commit
-``6965ec2`` no bit of ``repair_q`` fails, and the worst path of ``u_bpu`` (-126.5 ps) runs from the
-return stack pointer into ``ghist_p0``. The slack of the path into ``repair_q`` is not reported,
-and it is not known to exceed the spread of about 230 ps between runs of different trees (known
-issue ``repair_path_margin``).
+through one wide select each and never through a compare behind a select. The FTQ registers the
+restart PC and the repair, and P0 and the return stack read the registers in the next cycle. The
+path from the redirect inputs through the repair select therefore ends at a register of the FTQ, and
+the BPU takes the registered repair early in the cycle (known issue ``repair_path_margin``).
+
+The prediction pipeline still takes ``ftq_bpu_restart_valid`` in the redirect cycle, to empty P1 to
+P3 and to drop the P2 block's update of the return stack and the P3 block's write of the uBTB. The
+two arrays take the drop in the last select of each entry, and the BTB plans its banks and its
+reuse buffer for a cycle with and without a lookup and lets the lookup valid, which
+``ftq_bpu_ready`` and the forced training write decide, select the plan last.
 
 Training reads the entry and hashes and looks up its rows in one cycle, and forms the rows in the
 next. The look-up compares row indices only, and stage 2 adds a 3-to-1 select in front of the row
@@ -476,8 +488,9 @@ training queues. It is cut on both ends by whole levels. The FTQ keeps the count
 for the router and a flag for a count of zero, computed a cycle early from the handshakes (every
 squash leaves nothing to route), so ready, the write bypass and ``ftq_fetch_valid`` read that flag
 rather than a compare of the route and enqueue pointers. It also compares the occupancy with the
-limits of 15 and 16 entries a cycle early, from the next enqueue and commit pointers, so ready is a
-few gates on flops, ``safety_ftq_safe_state`` and ``fetch_ftq_idle``. Each queue registers the row
+limits of 15 and 16 entries a cycle early, from the next enqueue and commit pointers, and forms ready
+in safe state a cycle early as well, so ready is a select by ``safety_ftq_safe_state`` between two
+flops. Each queue registers the row
 that its array takes and files it in the recent-write file one cycle later, so an array's
 ``ready`` drives the slot shift, the count and one flop, not the file's write enables.
 
@@ -522,8 +535,10 @@ Checkers
    * - ``kh_ftq_checker``
      - No valid or pointer is unknown after reset. The pointers keep commit <= route <= enqueue with
        at most 16 entries occupied, and no block is written when full.
-       The route port follows the pointers and holds until taken. The squash and restart outputs
-       equal the winning redirect with the flags above. Commit and redirect indices lie in the routed
+       The route port follows the pointers and holds until taken. The squash output, the restart
+       valid and the restart that the FTQ decides (``restart_next``, ``repair_next``) equal the
+       winning redirect with the flags above, and ``ftq_bpu_restart`` and ``ftq_bpu_repair`` hold
+       exactly that decision from the cycle after the restart until the next restart. Commit and redirect indices lie in the routed
        range. Every write, pop, commit, flush and truncation moves the pointers as described, a written
        block and its checkpoints are stored unchanged, and a cut leaves the block unchanged. The
        restart of a decoder redirect is sequential exactly as above. The repair restores exactly when
@@ -555,7 +570,9 @@ Checkers
        equal the difference of the enqueue and route pointers, and the two occupancy flags always
        equal the compare of the occupancy with 15 and 16. Outside safe state ready is high exactly
        below 15 entries. In safe state ready is high only when fewer than 16 are occupied, nothing
-       waits for the router and ``fetch_ftq_idle`` is high, and only then is a block written. The
+       waits for the router and ``fetch_ftq_idle`` is high, and only then is a block written. In safe
+       state ready equals the rule of section Safe state, with fetch counted idle from the last
+       cycle, and ``fetch_ftq_idle`` is high whenever the FTQ counts fetch idle. The
        sixteenth entry is written only in safe state, and only by the first block after a restart of
        the safety controller, which the checker records on its own. An entry without the training
        allowed bit is never trainable, and the bit
@@ -566,7 +583,8 @@ It writes a block through the FTQ's ports and redirects at X for every combinati
 slots, their predicted directions, X's place against the slots (before, at a slot, between or after
 them), X being a conditional branch or another kind, and X's direction, six times each with random
 positions, histories and PCs, for mispredicts, decoder redirects and flushes. A reference history in
-the testbench applies the repair rule bit by bit. The test compares the whole history, its folds for
+the testbench applies the repair rule bit by bit. The test reads the repair from the FTQ's register
+in the cycle after the redirect and compares the whole history, its folds for
 the four tagged tables (9, 10 and 9 bits) and the ITC (8 bits), and the return-stack repair.
 
 ``make run-test TEST=train_short_loop`` runs two conditional branches with outcome patterns of period
@@ -616,8 +634,10 @@ The safe-state restart has its own unit test, ``dv/unit/ftq_restart`` (``make te
 drives the FTQ's ports for 40,000 cycles in phases of 400 with random knobs: write, pop, commit and
 redirect rates, safe state on or off, commits stalled in some phases, and random retired ways. A
 reference queue in the testbench follows the pointers, the mispredict record, the last back-end target
-fault and the training allowed bits. Each cycle it compares ready and the squash and restart outputs,
-and after each edge the three pointers. It also checks that exactly the committed entries with the
+fault and the training allowed bits. Fetch stays idle after a squash and while it takes no block, as
+its port rules require, and otherwise drops and raises idle at random. Each cycle it compares ready,
+the squash and the restart valid, and in the cycle after a restart the registered restart PC and
+repair, and after each edge the three pointers. It also checks that exactly the committed entries with the
 allowed bit are trained. The test fails unless it has seen each kind of kept entry, a restart with a
 target fault, a restart together with a decoder redirect and with a back-end redirect, a write into
 the sixteenth entry, and committed entries both trained and skipped.
@@ -658,7 +678,8 @@ entry budget keep their behaviour.
      - Event
    * - R
      - FTQ, cache
-     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart`` follow combinationally. The
+     - ``be_ifu_redirect_valid``. ``ftq_squash`` and ``ftq_bpu_restart_valid`` follow
+       combinationally, and the FTQ registers the restart PC and the repair. The
        cache registers ``ftq_squash.target`` when ``ftq_ucache_early_valid`` is high, and every
        unit behind the FTQ empties at the edge
    * - R+1

@@ -110,7 +110,10 @@ Ports
      - Timing
    * - ``bpu_btb_lookup_valid_p0``, ``bpu_btb_lookup_pc_p0``
      - in
-     - Launch a lookup. The banks are read at the end of this cycle
+     - Launch a lookup. The banks are read at the end of this cycle. The valid arrives late, from
+       ``ftq_bpu_ready`` and the forced training write, so the bank ports, both ready outputs and the
+       reuse buffer's next state are formed for a cycle with and without a lookup, and the valid
+       selects one of the two last
    * - ``btb_bpu_ways_p1``
      - out
      - Valid in the cycle after the launch and in every following cycle until the next launch.

@@ -206,7 +206,7 @@ A block whose lookup read a BTB way with ``error`` set is cancelled in P2 rather
      - P0 next cycle
      - Stages cleared
    * - FTQ restart
-     - Any. One cycle later the restart PC and the FTQ's history, registered
+     - Any. One cycle later the restart PC and the FTQ's history, from the FTQ's registers
      - P1, P2, P3, in both cycles
    * - P2 cancel (BTB error)
      - P2 block's start PC, ``ghist_p2``, ``retry``, ``target_fault`` and ``sequential``, marked
@@ -419,7 +419,11 @@ P1 override, and clears the bit.
        Combinational
    * - ``bpu_ubtb_write_valid_p3``
      - in
-     - Write or clear an entry
+     - Write or clear an entry. Formed from P3's flops
+   * - ``bpu_ubtb_write_drop_p3``
+     - in
+     - Drop the write of this cycle, because the FTQ does not take the block (``ftq_bpu_ready``
+       low) or a restart arrives. Each entry takes it in its last select
    * - ``bpu_ubtb_write_p3``
      - in
      - ``ubtb_write_t``: the P0 hit and index, ``invalidate``, the block's start,
@@ -754,6 +758,10 @@ every ``valid`` bit and the pointer.
    * - ``bpu_ras_update_valid_p2``
      - in
      - The P2 block moves into P3
+   * - ``bpu_ras_update_drop_p2``
+     - in
+     - Drop the update of this cycle, because a restart arrives (``ftq_bpu_restart_valid``). Each
+       entry takes it in its last select, and the pointer and the error report ignore the update
    * - ``bpu_ras_push_p2``, ``bpu_ras_pop_p2``, ``bpu_ras_push_address_p2``
      - in
      - The block's push or pop, and the address to push
@@ -828,8 +836,10 @@ kept in flops. The rest is read only at training.
 Restart
 ~~~~~~~
 
-``ftq_bpu_repair`` (``bpu_repair_t``) comes with every restart. For a mispredict or a decoder redirect
-it holds ``restore`` = 1, the repaired history (see Repair) and the return-stack checkpoint of X's
+``ftq_bpu_restart`` and ``ftq_bpu_repair`` (``bpu_repair_t``) leave the FTQ from registers that it
+loads in the cycle of ``ftq_bpu_restart_valid``, and ``kh_bpu`` reads them in the next cycle, when P0
+loads the restart. They hold until the next restart. For a mispredict or a decoder redirect the
+repair holds ``restore`` = 1, the repaired history (see Repair) and the return-stack checkpoint of X's
 entry. A mispredict at a call or an indirect call also sets ``push`` with X's PC plus its length, and
 a mispredict at a return sets ``pop``. A decoder redirect whose source is a call or an indirect call
 that the decoder took (the redirect's target differs from the source's fall-through) sets ``push``
@@ -915,7 +925,8 @@ These ports are added to ``kh_bpu`` and ``kh_ftq`` and connected by the same nam
      - Meaning
    * - ``ftq_bpu_repair``
      - ``bpu_repair_t``
-     - Checkpoint restore, valid with ``ftq_bpu_restart_valid``
+     - Checkpoint restore, from a register loaded with ``ftq_bpu_restart_valid`` and valid in the
+       next cycle
    * - ``bpu_ftq_meta_p3``
      - ``bpu_meta_t``
      - Metadata, valid with ``bpu_ftq_write_valid_p3``

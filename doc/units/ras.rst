@@ -38,15 +38,16 @@ by the March run.
 Error report
 ~~~~~~~~~~~~
 
-When ``bpu_ras_update_valid_p2`` is high and the top entry has odd parity, the top is reported in
-``ras_safety_report.error`` in the next cycle, from flops: ``valid``, ``detected`` with the bit of
-the entry at the pointer, ``index`` 0 and no ``corrected`` units. In the same cycle that entry is
-written as zero, unless a repair writes the stack then. A push by the same block writes the entry
-above it, so both writes can land together.
+When ``bpu_ras_update_valid_p2`` is high, ``bpu_ras_update_drop_p2`` is low and the top entry has
+odd parity, the top is reported in ``ras_safety_report.error`` in the next cycle, from flops:
+``valid``, ``detected`` with the bit of the entry at the pointer, ``index`` 0 and no ``corrected``
+units. In the same cycle that entry is written as zero, unless a repair writes the stack then. A push
+by the same block writes the entry above it, so both writes can land together.
 
 ``kh_bpu`` raises ``bpu_ras_update_valid_p2`` for a block that moves from P2 into P3 with its
-predictions in use. A sequential block, a block with prediction off, a block cancelled for a BTB
-error and a block dropped by a restart in that cycle leave the stack alone.
+predictions in use. A sequential block, a block with prediction off and a block cancelled for a BTB
+error leave the stack alone, and so does a block dropped by a restart in that cycle, through
+``bpu_ras_update_drop_p2``.
 
 Ports
 -----
@@ -65,6 +66,11 @@ Ports
        ``bpu_ras_push_address_p2``
      - in
      - Applied at the end of the cycle. Push and pop are ignored while valid is low
+   * - ``bpu_ras_update_drop_p2``
+     - in
+     - Drops the update of this cycle, which then neither moves the pointer, writes or clears an
+       entry nor reports an error. ``kh_bpu`` drives it from ``ftq_bpu_restart_valid``, which
+       arrives late, so it is the last select of every entry
    * - ``bpu_ras_repair_valid``, ``bpu_ras_repair``
      - in
      - Applied at the end of the cycle, instead of any update in that cycle
@@ -106,7 +112,8 @@ Checker
 - Neither an update nor a repair asks for a push and a pop together.
 - The checkpoint is the entry at the pointer with its parity checked, and it is invalid while
   offline.
-- The pointer follows a shadow pointer that the checker keeps from the updates and repairs.
+- The pointer follows a shadow pointer that the checker keeps from the updates and repairs. An
+  update counts only while ``bpu_ras_update_drop_p2`` is low, for this and every check below.
 - An entry written by a push or restored by a repair holds the written value in the next cycle.
 - The error report names exactly the corrupt top of the last block that updated the stack, and that
   entry is zero in the next cycle unless a repair or maintenance wrote it.

@@ -101,6 +101,11 @@ Ports
      - in
      - The entry is written at the end of the cycle. ``hit`` and ``index`` are not used, because the
        write finds its entry by tag (see Known limits)
+   * - ``bpu_ubtb_write_drop_p3``
+     - in
+     - Drops the write of this cycle: its entry, the clears of its tag and its touch of the tree.
+       ``kh_bpu`` raises it when the FTQ does not take the P3 block or a restart arrives. It is the
+       last select of every entry, because both causes arrive late in the cycle
    * - ``safety_ubtb_maint``, ``ubtb_safety_report``
      - in, out
      - Maintenance port (section Maintenance). The offline level acts in its own cycle, and the
@@ -140,7 +145,8 @@ Checker
   ``tagged_direction``, and a clean valid match always hits.
 - Exactly the corrupt matching entries of a launched lookup are cleared.
 - A write stores into exactly one entry (the valid tag holder when there is one) and clears the
-  other holders. The stored entry has the written fields and even parity, and it holds the written
+  other holders. A write counts only while ``bpu_ubtb_write_drop_p3`` is low, for this and every
+  check below. The stored entry has the written fields and even parity, and it holds the written
   value in the next cycle.
 - No two clean valid entries share a tag, cleared entries are empty, and a clean valid entry changes
   only by a write.
@@ -167,7 +173,8 @@ Unit test
 the maintenance rules of the safety document, predicts every guess, checkpoint, error report,
 response and ``offline_ready``, and every entry, the tree and the pointer are compared with it after
 each clock. Eight rounds each run 1,500 cycles of random lookups, P3 writes, pushes, pops, repairs
-and maintenance requests of every kind, then take both arrays offline for a March C- run over all
+and maintenance requests of every kind, with a quarter of the P3 writes and of the stack updates
+dropped, then take both arrays offline for a March C- run over all
 32 rows while the random traffic goes on. Single bits of clean entries are flipped at random in the
 design and the model. The test fails if no read, mismatch, error report of either array, hit,
 dropped offline write or scrub repair was seen.

@@ -19,8 +19,8 @@ module kh_bpu
     // Boot strap
     input logic [PC_WIDTH-1:0] soc_bpu_boot_pc,
 
-    // Restart and checkpoint restore from the FTQ. The repair and training inputs default to idle,
-    // so an instance that does not connect them yet predicts without restoring or training.
+    // Restart and checkpoint restore from the FTQ. The restart PC and the repair come from
+    // registers that the FTQ loads with the restart valid, and P0 reads them in the next cycle.
     input logic         ftq_bpu_restart_valid,
     input bpu_restart_t ftq_bpu_restart,
     input bpu_repair_t  ftq_bpu_repair,
