@@ -121,6 +121,8 @@ module tb;
   bit model_first_after_restart;
   bit model_fetch_clear;
   bit model_restart_due;
+  bit model_squash_due;
+  logic [PC_WIDTH-1:0] model_squash_target;
   logic [PC_WIDTH-1:0] model_restart_pc;
   target_fault_e model_restart_fault;
   int unsigned halted_restarts;
@@ -249,6 +251,11 @@ module tb;
     restart = !be_ftq_redirect_valid && restart_taken;
     decoder = !be_ftq_redirect_valid && !restart_taken && deliver_ftq_redirect_valid;
 
+    // The restart PC of the last cycle's redirect of any kind, from the FTQ's registers
+    if (model_squash_due) begin
+      expect_equal("restart pc is the squash target", ftq_bpu_restart.pc, model_squash_target);
+    end
+
     // The restart PC and the repair of the last cycle's restart, from the FTQ's registers
     if (model_restart_due) begin
       expect_equal("restart pc", ftq_bpu_restart.pc, model_restart_pc);
@@ -288,7 +295,7 @@ module tb;
     end
     if (squash) begin
       expect_equal("squash from back end", joined.from_backend, be_ftq_redirect_valid);
-      expect_equal("restart pc is the squash target", ftq_bpu_restart.pc, joined.target);
+      model_squash_target = joined.target;
     end
     if (be_ftq_redirect_valid) begin
       expect_equal("back-end target", joined.target, be_ftq_redirect.target);
@@ -304,6 +311,7 @@ module tb;
       model_restart_fault = fault;
     end
     model_restart_due = restart;
+    model_squash_due = squash;
     if (be_ftq_redirect_valid && restart_taken) begin
       restart_with_backend++;
       expect_equal("back-end target wins", joined.target, be_ftq_redirect.target);
@@ -398,6 +406,7 @@ module tb;
     model_first_after_restart = 1'b0;
     model_fetch_clear = 1'b1;
     model_restart_due = 1'b0;
+    model_squash_due = 1'b0;
     halted_restarts = 0;
     model_mispredict_index = 0;
     model_backend_fault = TARGET_FAULT_NONE;
