@@ -336,6 +336,15 @@ module kh_deliver_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       deliver_decode_ready |-> decode_count + DECODE_WIDTH <= DECODE_QUEUE_DEPTH);
 
+  // Readies leave from flops and still follow the occupancy of this cycle
+  a_decode_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deliver_decode_ready == (active_q && decode_count + DECODE_WIDTH <= DECODE_QUEUE_DEPTH));
+  a_cache_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deliver_ucache_ready == (active_q
+      && cache_count + UOP_CACHE_PATH_WIDTH <= CACHE_QUEUE_DEPTH));
+
   // Merge follows the tokens
   a_merge_takes_in_token_order :
   assert property (@(posedge clk) disable iff (!rst_n)

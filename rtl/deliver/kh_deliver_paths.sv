@@ -63,6 +63,10 @@ module kh_deliver_paths
   localparam int unsigned DECODE_LANE_COUNT_WIDTH = $clog2(DECODE_WIDTH + 1);
   localparam int unsigned CACHE_LANE_INDEX_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH);
   localparam int unsigned CACHE_LANE_COUNT_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH + 1);
+  localparam int unsigned DECODE_SUM_WIDTH =
+      $clog2(DECODE_QUEUE_DEPTH + DECODE_WIDTH + RENAME_WIDTH + 1);
+  localparam int unsigned CACHE_SUM_WIDTH =
+      $clog2(CACHE_QUEUE_DEPTH + UOP_CACHE_PATH_WIDTH + RENAME_WIDTH + 1);
 
   // Queue pointer steps, depths need not be powers of two
   function automatic logic [DECODE_POINTER_WIDTH-1:0] decode_pointer_add(
@@ -82,14 +86,11 @@ module kh_deliver_paths
 
   // Decode path queue
   logic [DECODE_POINTER_WIDTH-1:0] decode_tail_q;
-  logic [DECODE_COUNT_WIDTH-1:0] decode_free;
   logic decode_write;
   logic [DECODE_LANE_COUNT_WIDTH-1:0] decode_write_count;
   logic [DECODE_QUEUE_DEPTH-1:0] decode_entry_write;
   logic [DECODE_QUEUE_DEPTH-1:0][DECODE_LANE_INDEX_WIDTH-1:0] decode_entry_lane;
 
-  assign decode_free = DECODE_COUNT_WIDTH'(DECODE_QUEUE_DEPTH) - decode_count_q;
-  assign deliver_decode_ready = active & (decode_free >= DECODE_COUNT_WIDTH'(DECODE_WIDTH));
   assign decode_write = deliver_decode_ready & decode_deliver_valid[0] & input_accept;
 
   // Count the lanes, contiguous from lane 0
@@ -136,25 +137,58 @@ module kh_deliver_paths
       .count     (decode_count_q)
   );
 
+  // Ready from a flop, loaded with the room for a group that this cycle's push, pop and squash
+  // leave. The flop is cleared by reset as active is, and active is high after every later edge,
+  // so ready equals active with room for a group in every cycle.
+  logic [DECODE_SUM_WIDTH-1:0] decode_filled;
+  logic [RENAME_WIDTH:0] decode_ready_after_pop;
+  logic decode_ready_next;
+  logic decode_ready_q;
+
+  assign decode_filled = DECODE_SUM_WIDTH'(decode_count_q) +
+      (decode_write ? DECODE_SUM_WIDTH'(decode_write_count) : '0);
+
+  // Find the room for every pop count
+  always_comb begin
+    for (int pop = 0; pop <= RENAME_WIDTH; pop++) begin
+      decode_ready_after_pop[pop] =
+          decode_filled <= DECODE_SUM_WIDTH'(DECODE_QUEUE_DEPTH - DECODE_WIDTH + pop);
+    end
+  end
+
+  // Pick the pop count, a squash empties the queue
+  always_comb begin
+    decode_ready_next = decode_ready_after_pop[0];
+    for (int pop = 1; pop <= RENAME_WIDTH; pop++) begin
+      if (decode_pop_count == LANE_COUNT_WIDTH'(pop)) begin
+        decode_ready_next = decode_ready_after_pop[pop];
+      end
+    end
+    if (squash_valid) begin
+      decode_ready_next = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_ready_q <= 1'b0;
+    end else begin
+      decode_ready_q <= decode_ready_next;
+    end
+  end
+
+  assign deliver_decode_ready = decode_ready_q;
+
   // Micro-op cache path queue, by field
   logic [CACHE_POINTER_WIDTH-1:0] cache_head_q;
   logic [CACHE_POINTER_WIDTH-1:0] cache_tail_q;
-  logic [CACHE_COUNT_WIDTH-1:0] cache_free;
   logic cache_write;
-  logic cache_load;
   logic [CACHE_LANE_COUNT_WIDTH-1:0] cache_write_count;
   logic [CACHE_QUEUE_DEPTH-1:0] cache_entry_write;
   logic [CACHE_QUEUE_DEPTH-1:0][CACHE_LANE_INDEX_WIDTH-1:0] cache_entry_lane;
 
-  assign cache_free = CACHE_COUNT_WIDTH'(CACHE_QUEUE_DEPTH) - cache_count_q;
-  assign deliver_ucache_ready = active & (cache_free >= CACHE_COUNT_WIDTH'(UOP_CACHE_PATH_WIDTH));
   assign cache_write = deliver_ucache_ready & ucache_deliver_valid[0] & input_accept &
       (~skip_shape | skip_shift);
-
-  // Load the lanes into the free entries at the tail whether or not input_accept takes them, so
-  // the late squash stays off the wide entry enables. Only cache_write moves the tail, and ready
-  // guarantees room for every lane, so an entry that is not taken stays free.
-  assign cache_load = deliver_ucache_ready & ucache_deliver_valid[0] & (~skip_shape | skip_shift);
 
   // The cache path never carries a refetch or a segment_end_only lane
   logic unused_cache_flags;
@@ -177,19 +211,19 @@ module kh_deliver_paths
     end
   end
 
-  // Pick the lane for each entry
+  // Load the 12 entries at the tail in every cycle with room for a transfer, whatever the lanes,
+  // skip and squash, so that no input reaches the wide entry enables. Only cache_write moves the
+  // tail, and ready leaves these entries free, so an entry that is not taken stays free. A skip
+  // that keeps lanes from lane 6 puts them at the tail.
   always_comb begin
     cache_entry_write = '0;
     cache_entry_lane  = '0;
-    for (int lane = 0; lane < UOP_CACHE_PATH_WIDTH; lane++) begin
-      if (cache_load && ucache_deliver_valid[lane] && !skip_shift) begin
-        cache_entry_write[cache_pointer_add(cache_tail_q, lane)] = 1'b1;
-        cache_entry_lane[cache_pointer_add(cache_tail_q, lane)]  = CACHE_LANE_INDEX_WIDTH'(lane);
-      end
-      if (cache_load && ucache_deliver_valid[lane] && skip_shift && lane >= RENAME_WIDTH) begin
-        cache_entry_write[cache_pointer_add(cache_tail_q, lane-RENAME_WIDTH)] = 1'b1;
-        cache_entry_lane[cache_pointer_add(cache_tail_q, lane-RENAME_WIDTH)] =
-            CACHE_LANE_INDEX_WIDTH'(lane);
+    for (int slot = 0; slot < UOP_CACHE_PATH_WIDTH; slot++) begin
+      if (deliver_ucache_ready) begin
+        cache_entry_write[cache_pointer_add(cache_tail_q, slot)] = 1'b1;
+        cache_entry_lane[cache_pointer_add(cache_tail_q, slot)] =
+            (skip_shift && slot < RENAME_WIDTH) ? CACHE_LANE_INDEX_WIDTH'(slot + RENAME_WIDTH) :
+                                                  CACHE_LANE_INDEX_WIDTH'(slot);
       end
     end
   end
@@ -223,6 +257,46 @@ module kh_deliver_paths
       .tail      (cache_tail_q),
       .count     (cache_count_q)
   );
+
+  // Ready from a flop, loaded as the decode-path ready is, with room for a whole transfer
+  logic [CACHE_SUM_WIDTH-1:0] cache_filled;
+  logic [RENAME_WIDTH:0] cache_ready_after_pop;
+  logic cache_ready_next;
+  logic cache_ready_q;
+
+  assign cache_filled = CACHE_SUM_WIDTH'(cache_count_q) +
+      (cache_write ? CACHE_SUM_WIDTH'(cache_write_count) : '0);
+
+  // Find the room for every pop count
+  always_comb begin
+    for (int pop = 0; pop <= RENAME_WIDTH; pop++) begin
+      cache_ready_after_pop[pop] =
+          cache_filled <= CACHE_SUM_WIDTH'(CACHE_QUEUE_DEPTH - UOP_CACHE_PATH_WIDTH + pop);
+    end
+  end
+
+  // Pick the pop count, a squash empties the queue
+  always_comb begin
+    cache_ready_next = cache_ready_after_pop[0];
+    for (int pop = 1; pop <= RENAME_WIDTH; pop++) begin
+      if (cache_pop_count == LANE_COUNT_WIDTH'(pop)) begin
+        cache_ready_next = cache_ready_after_pop[pop];
+      end
+    end
+    if (squash_valid) begin
+      cache_ready_next = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_ready_q <= 1'b0;
+    end else begin
+      cache_ready_q <= cache_ready_next;
+    end
+  end
+
+  assign deliver_ucache_ready = cache_ready_q;
 
   // Entry numbers of the six cache-path slots at the head, held in flops so that the merge reads
   // the queue without the modulo sum on the head pointer. They are formed for each pop count and
