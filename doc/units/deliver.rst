@@ -87,11 +87,12 @@ Ports
        entry.
    * - ``decode_deliver_valid``, ``decode_deliver_uop``, ``deliver_decode_ready``
      - in, in, out
-     - Up to 4 lanes, contiguous from lane 0. Ready while the decode-path queue has room for 4.
+     - Up to 4 lanes, contiguous from lane 0. Ready while the decode-path queue has room for 4,
+       from a flop (see Readies).
    * - ``ucache_deliver_valid``, ``ucache_deliver_uop``, ``deliver_ucache_ready``
      - in, in, out
      - Up to 12 lanes of one cache segment, contiguous from lane 0, taken all together. Ready while
-       the cache-path queue has room for 12.
+       the cache-path queue has room for 12, from a flop (see Readies).
    * - ``deliver_regs_decode_count``, ``deliver_regs_cache_count``
      - out
      - Uops that entered the delivery queue from each path (32 bits, wrapping)
@@ -112,6 +113,32 @@ Ports
 
 Every ready and valid output other than ``deliver_ftq_redirect_source_valid`` is low while
 ``rst_n`` is low and in the first cycle after it rises.
+
+Readies
+-------
+
+``deliver_decode_ready`` and ``deliver_ucache_ready`` are driven by flops of ``kh_deliver_paths``,
+so the ready chain through ``kh_decode`` and ``kh_uop_cache`` starts at a register. Each flop is
+loaded with the room that its queue will have after the clock edge. The count plus this cycle's
+push is compared with the limit for every pop count that the merge can give, the pop count picks
+one result, and a squash sets the flop, because it empties the queue. Both flops are cleared by
+reset, as ``active_q`` is, and ``active_q`` is set at every later edge. A ready is therefore high in
+exactly the cycles in which the unit is out of reset and the queue holds no more than its depth
+less 4 (decode path) or 12 (cache path) entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Register
+     - Reset
+     - Loaded with
+   * - ``decode_ready_q``
+     - 0
+     - Decode-path queue count after the edge at most ``DECODE_QUEUE_DEPTH`` - 4
+   * - ``cache_ready_q``
+     - 0
+     - Cache-path queue count after the edge at most ``CACHE_QUEUE_DEPTH`` - 12
 
 Queue pointers
 --------------
@@ -229,6 +256,12 @@ sum on its head pointer.
 The micro-op cache never hands over a ``refetch`` or a ``segment_end_only`` lane, so the cache-path
 queue does not store those flags.
 
+The 12 entries at the tail of the cache-path queue are written in every cycle in which
+``deliver_ucache_ready`` is high, with the cache lanes in order, whether they are valid, taken or
+dropped. Ready leaves those entries free, and only an accepted transfer moves the tail, so an
+entry that is not taken stays free. The lane valids, the skip and the squash therefore do not reach
+the wide write enables. A skip that keeps lanes from lane 6 writes lanes 6 to 11 at the tail.
+
 Merge skip
 ~~~~~~~~~~
 
@@ -345,6 +378,9 @@ Checker
    * - Queues
      - Decode ready only with room for 4, cache ready only with room for 12, and the lanes that
        the check accepts fit in the delivery queue
+   * - Readies
+     - Decode ready equals ``active_q`` with room for 4 in the decode-path queue, and cache ready
+       ``active_q`` with room for 12 in the cache-path queue, in every cycle out of reset
    * - Cache lanes
      - Lanes contiguous from lane 0, ``segment_last`` on the last valid lane only, no ``refetch`` or
        ``segment_end_only`` lane
