@@ -65,8 +65,6 @@ module kh_deliver_paths
   localparam int unsigned CACHE_LANE_COUNT_WIDTH = $clog2(UOP_CACHE_PATH_WIDTH + 1);
   localparam int unsigned DECODE_SUM_WIDTH =
       $clog2(DECODE_QUEUE_DEPTH + DECODE_WIDTH + RENAME_WIDTH + 1);
-  localparam int unsigned CACHE_SUM_WIDTH =
-      $clog2(CACHE_QUEUE_DEPTH + UOP_CACHE_PATH_WIDTH + RENAME_WIDTH + 1);
 
   // Queue pointer steps, depths need not be powers of two
   function automatic logic [DECODE_POINTER_WIDTH-1:0] decode_pointer_add(
@@ -259,19 +257,29 @@ module kh_deliver_paths
   );
 
   // Ready from a flop, loaded as the decode-path ready is, with room for a whole transfer
-  logic [CACHE_SUM_WIDTH-1:0] cache_filled;
   logic [RENAME_WIDTH:0] cache_ready_after_pop;
   logic cache_ready_next;
   logic cache_ready_q;
 
-  assign cache_filled = CACHE_SUM_WIDTH'(cache_count_q) +
-      (cache_write ? CACHE_SUM_WIDTH'(cache_write_count) : '0);
-
-  // Find the room for every pop count
+  // Find the room for every pop count. The lanes are contiguous from lane 0, so a transfer fits
+  // when the lane just past the room is invalid, and the late lane valids pass a single select.
+  // A skip that writes the queue leaves out lanes 0 to 5.
   always_comb begin
+    int room;
+    int past;
+    logic [CACHE_LANE_INDEX_WIDTH-1:0] lane;
     for (int pop = 0; pop <= RENAME_WIDTH; pop++) begin
-      cache_ready_after_pop[pop] =
-          cache_filled <= CACHE_SUM_WIDTH'(CACHE_QUEUE_DEPTH - UOP_CACHE_PATH_WIDTH + pop);
+      room = CACHE_QUEUE_DEPTH - UOP_CACHE_PATH_WIDTH + pop - int'(cache_count_q);
+      past = skip_shift ? room + RENAME_WIDTH : room;
+      lane = CACHE_LANE_INDEX_WIDTH'(past);
+      cache_ready_after_pop[pop] = room >= 0;
+      if (room >= 0 && past < UOP_CACHE_PATH_WIDTH) begin
+        if (lane < CACHE_LANE_INDEX_WIDTH'(UOP_CACHE_PATH_WIDTH)) begin
+          if (cache_write && ucache_deliver_valid[lane]) begin
+            cache_ready_after_pop[pop] = 1'b0;
+          end
+        end
+      end
     end
   end
 
