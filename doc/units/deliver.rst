@@ -119,12 +119,14 @@ Readies
 
 ``deliver_decode_ready`` and ``deliver_ucache_ready`` are driven by flops of ``kh_deliver_paths``,
 so the ready chain through ``kh_decode`` and ``kh_uop_cache`` starts at a register. Each flop is
-loaded with the room that its queue will have after the clock edge. The count plus this cycle's
-push is compared with the limit for every pop count that the merge can give, the pop count picks
-one result, and a squash sets the flop, because it empties the queue. Both flops are cleared by
-reset, as ``active_q`` is, and ``active_q`` is set at every later edge. A ready is therefore high in
-exactly the cycles in which the unit is out of reset and the queue holds no more than its depth
-less 4 (decode path) or 12 (cache path) entries.
+loaded with the room that its queue will have after the clock edge. The room is found for every
+pop count that the merge can give, the pop count picks one result, and a squash sets the flop,
+because it empties the queue. On the decode path the count plus the group's lanes is compared with
+the limit. On the cache path the lanes are contiguous, so a transfer fits when the lane just past
+the room is invalid, and the lane valids reach the flop through a single select. Both flops are
+cleared by reset, as ``active_q`` is, and ``active_q`` is set at every later edge. A ready is
+therefore high in exactly the cycles in which the unit is out of reset and the queue holds no more
+than its depth less 4 (decode path) or 12 (cache path) entries.
 
 .. list-table::
    :header-rows: 1
