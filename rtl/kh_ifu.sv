@@ -131,8 +131,6 @@ module kh_ifu
   logic                                                deliver_ucache_ready;
 
   // Fill from the decode path and flush from the back end
-  logic                     [        DECODE_WIDTH-1:0] decode_ucache_fill_valid;
-  logic                                                be_ucache_flush_valid;
 
   // Delivered uops by path
   logic                     [  PERF_COUNTER_WIDTH-1:0] deliver_regs_decode_count;
@@ -300,10 +298,6 @@ module kh_ifu
   );
 
   // Micro-op cache
-  assign be_ucache_flush_valid    = (be_ifu_redirect_valid & be_ifu_redirect.cache_flush)
-                                  | safety_ucache_flush_valid;
-  assign decode_ucache_fill_valid = decode_deliver_valid & {DECODE_WIDTH{deliver_decode_ready}};
-
   kh_uop_cache u_uop_cache (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -313,7 +307,8 @@ module kh_ifu
       .be_ucache_redirect_target (be_ifu_redirect.target),
       .be_ucache_target_fault    (be_ifu_redirect.target_fault),
       .ftq_squash                (ftq_squash),
-      .be_ucache_flush_valid     (be_ucache_flush_valid),
+      .be_ucache_cache_flush     (be_ifu_redirect.cache_flush),
+      .safety_ucache_flush_valid (safety_ucache_flush_valid),
       .regs_ucache_enable        (safety_ucache_enable),
       .safety_ucache_safe_state  (safety_safe_state),
       .fetch_ucache_lookup_valid (fetch_ucache_lookup_valid),
@@ -331,8 +326,9 @@ module kh_ifu
       .ucache_deliver_valid      (ucache_deliver_valid),
       .ucache_deliver_uop        (ucache_deliver_uop),
       .deliver_ucache_ready      (deliver_ucache_ready),
-      .decode_ucache_fill_valid  (decode_ucache_fill_valid),
+      .decode_ucache_valid       (decode_deliver_valid),
       .decode_ucache_fill_uop    (decode_deliver_uop),
+      .deliver_ucache_fill_ready (deliver_decode_ready),
       .l1i_ucache_evict_valid    (l1i_ifu_evict_valid),
       .ucache_l1i_evict_ready    (ifu_l1i_evict_ready),
       .l1i_ucache_evict_paddr    (l1i_ifu_evict_paddr)

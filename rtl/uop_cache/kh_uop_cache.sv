@@ -17,7 +17,8 @@ module kh_uop_cache
     input logic [PC_WIDTH-1:0] be_ucache_redirect_target,
     input target_fault_e       be_ucache_target_fault,
     input squash_t             ftq_squash,
-    input logic                be_ucache_flush_valid,
+    input logic                be_ucache_cache_flush,
+    input logic                safety_ucache_flush_valid,
     input logic                regs_ucache_enable,
     input logic                safety_ucache_safe_state,
 
@@ -43,8 +44,9 @@ module kh_uop_cache
     input  logic                                   deliver_ucache_ready,
 
     // Fill from the decode path
-    input logic        [DECODE_WIDTH-1:0] decode_ucache_fill_valid,
+    input logic        [DECODE_WIDTH-1:0] decode_ucache_valid,
     input decode_uop_t [DECODE_WIDTH-1:0] decode_ucache_fill_uop,
+    input logic                           deliver_ucache_fill_ready,
 
     // L1I eviction notices
     input  logic                l1i_ucache_evict_valid,
@@ -143,6 +145,16 @@ module kh_uop_cache
 
   assign squash = squash_join(be_ucache_redirect_valid, be_ucache_redirect_target, ftq_squash);
 
+  // Flush on the back end's flag or on the controller's request
+  logic                    flush_valid;
+  logic [DECODE_WIDTH-1:0] fill_valid;
+
+  assign flush_valid = (be_ucache_redirect_valid && be_ucache_cache_flush) ||
+      safety_ucache_flush_valid;
+
+  // Fill from the decode lanes that delivery takes
+  assign fill_valid = decode_ucache_valid & {DECODE_WIDTH{deliver_ucache_fill_ready}};
+
   // Look up a back-end redirect's target early when it has no target fault, outside safe state.
   // The FTQ decides for its own squash.
   logic early_valid;
@@ -156,7 +168,7 @@ module kh_uop_cache
   // squash arrives without any help from the fill and ends the wait.
   logic early_cancel;
 
-  assign early_cancel = fetch_ucache_early_drop || be_ucache_flush_valid || notice_valid || offline;
+  assign early_cancel = fetch_ucache_early_drop || flush_valid || notice_valid || offline;
 
   kh_uop_cache_lookup u_lookup (
       .clk                     (clk),
@@ -222,7 +234,7 @@ module kh_uop_cache
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_valid_q <= 1'b0;
-    end else if (be_ucache_flush_valid) begin
+    end else if (flush_valid) begin
       stop_valid_q <= 1'b0;
     end else if (stop_load) begin
       stop_valid_q <= 1'b1;
@@ -251,7 +263,7 @@ module kh_uop_cache
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       want_valid_q <= 1'b0;
-    end else if (be_ucache_flush_valid) begin
+    end else if (flush_valid) begin
       want_valid_q <= 1'b0;
     end else if (want_load) begin
       want_valid_q <= 1'b1;
@@ -285,9 +297,9 @@ module kh_uop_cache
       .clk             (clk),
       .rst_n           (rst_n),
       .squash_valid    (squash.valid),
-      .flush_valid     (be_ucache_flush_valid),
+      .flush_valid     (flush_valid),
       .enable          (regs_ucache_enable),
-      .fill_valid      (decode_ucache_fill_valid),
+      .fill_valid      (fill_valid),
       .fill_uop        (decode_ucache_fill_uop),
       .notice_valid    (notice_valid),
       .notice_pair     (notice_pair),
@@ -582,7 +594,7 @@ module kh_uop_cache
     if (!rst_n) begin
       line_valid_a_q <= '0;
       line_valid_b_q <= '0;
-    end else if (be_ucache_flush_valid) begin
+    end else if (flush_valid) begin
       line_valid_a_q <= '0;
       line_valid_b_q <= '0;
     end else begin
