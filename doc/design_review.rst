@@ -970,3 +970,124 @@ lost before (K3, K4), a rerun, a retired way, BIST switched off and a late run (
      - Low
      - This entry, and the figures in ``README.rst`` (Measured results).
      - None
+
+Review of the timing change
+---------------------------
+
+The unit layouts of ``make pnr`` missed on paths that ran through two to five units without a
+register: the back end's redirect through the FTQ's ranking mux to ``ftq_squash`` and on into every
+unit behind it, the squash through ``kh_align`` to ``align_decode_valid``, the P3 block through
+``kh_ftq`` and ``kh_fetch`` into the cache's early result, ``fetch_ftq_idle`` through ``kh_ftq`` to
+``ftq_bpu_ready``, and the delivery ready through ``kh_decode``. Two forms of a change were
+reviewed from ``doc/interface.rst``, the unit documents, the README and the text of the change,
+without the RTL or the testbench.
+
+The first form registered the squash, the restart and the early lookup in ``kh_ftq`` and the early
+result in the cache, which adds a cycle to every redirect. Its review found ten faults (T1 to T10).
+Among them, a safe-state restart read a resume point that delivery was still changing (T1), two
+loads of the resume point met in one cycle (T2), an old-path window could take the reserved fetch
+slot (T4), old-path requests could start after a redirect (T5), a dropped early lookup could leave
+the router waiting (T6), and the cached redirect would take 9 cycles where ``redirect_latency``
+checks the 8 of ``doc/units/bpu_ftq.rst`` (T10). The first form was not built into the release, so
+T1 to T6, T9 and T10 have no effect on it.
+
+The second form adds no cycle. The back end's redirect reaches fetch, the aligner, the decoders,
+the cache and delivery straight from the block port, and each unit joins it with the FTQ's squash
+of its own causes through ``squash_join`` of ``kh_pkg`` (``doc/units/bpu_ftq.rst``, Redirects).
+The cache forms the result of every block end while its early lookup waits in U2, and the arriving
+block selects one. The P3 block and valid reach ``kh_fetch`` straight from ``kh_bpu``, which forms
+the bypass from a registered flag of ``kh_ftq``. Delivery drives its two readies from registers,
+``kh_ftq`` drives the restart PC and the repair from registers, and the aligner drives its lanes
+from their register while decode drops a squash cycle's lanes at its capture. The cache flush and
+fill gates and the safe-request synchronizer moved from ``kh_ifu`` into the cache and the safety
+controller. Its review (U1 to U10) found no rule of the ports broken. The faults and open points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 7 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T7, U6
+     - Ready in safe state waited on ``fetch_ftq_idle`` in the same cycle. A register of that term
+       alone would let a second block be written while fetch takes the first.
+     - Medium
+     - ``kh_ftq`` registers ready in safe state from its own record: fetch counts as idle in the
+       next cycle after a squash, or while it is idle and takes no block. Ready rises one cycle
+       after fetch finishes a block, so safe-state fetch takes one more cycle a block. That cost
+       was not measured (known issue ``safe_ready_cycle``).
+     - ``kh_ftq_checker`` (ready rules), the safe-state fetch monitor, ``safe_request``,
+       ``safe_r10_full``, ``safe_ftq_all_entries``, ``make test-ftq_restart``
+   * - T8, U7
+     - A share that moves without a change of the logic behind it eases a path. The proposal raised
+       the shares of five registered outputs whose logic did not change.
+     - Medium
+     - The rule for registered outputs was derived from the layouts and applied to every
+       registered output below it: the register, its inverter and the output buffer take about
+       100 ps at the fast corner and 245 ps at the slow one in the small units, so a registered
+       output needs 14% to hold 120 ps at the fast corner with padding, and the 1,100 output bits
+       of ``kh_decode`` 16%. Every reader was laid out with the smaller share, and ``make pnr-top``
+       times each whole path (README, Port budgets).
+     - ``make pnr``, ``make pnr-top``
+   * - U1
+     - With the back end's redirect at the block port's 40% instead of the squash's 32%, every
+       squash path inside a unit has 200 ps less.
+     - Medium
+     - Delivery selects the squash last in its resume PC and its queue writes, and the router
+       forms its no-follow window with the back end's redirect last.
+     - ``make pnr`` (the layouts of every unit behind the FTQ)
+   * - U2
+     - The join of the early lookup was not defined, and the cache had no safe-state level.
+     - Low
+     - The cache takes the back end's part when the back end's redirect is valid (no target
+       fault, outside safe state, from the live safe-state level), else the FTQ's part, so a
+       target fault that meets a decoder redirect makes no early lookup, as before.
+     - ``kh_ifu_checker`` (every unit's joined squash and the cache's early lookup equal the
+       ranking of the three redirects in every cycle), ``redirect_decoder_meet``
+   * - U3
+     - Checkers that read ``ftq_squash`` would stop checking or fail on the back end's part.
+     - Medium
+     - Every checker reads its unit's joined squash. ``kh_ftq_checker`` checks ``ftq_squash`` for
+       the FTQ's own causes and the registered restart PC against the last cycle's joined squash.
+     - ``make test``, ``make test-ftq_restart``
+   * - U4
+     - The key of the early select and the end check of the first block were not defined.
+     - Low
+     - The cache applies the router's range rule to the P3 block: an end in the first window
+       selects its halfword, one in the second window 16 more, and an end at the window's end or
+       out of range the whole window, as ``block_end_of`` gave on the checked block.
+     - ``kh_uop_cache_checker`` (the selected result equals the cut of the held lookup),
+       ``redirect_latency`` (8 cycles for every cached target), ``redirect_cached_1``,
+       ``redirect_cached_2``
+   * - U5
+     - A ready or bypass flag registered with the safe-state level would be a cycle old when the
+       mode changes without a squash.
+     - Medium
+     - Ready selects between its two registers by the live level, the FTQ's bypass flag holds no
+       safe-state term, and the router adds its own live level.
+     - ``kh_ftq_checker``, ``kh_fetch_checker``, ``meet_entry_halted``
+   * - U8
+     - The shares of ``deliver_ftq_*`` and ``safety_ftq_restart_valid`` fall to registered-output
+       shares although their logic did not change.
+     - Low
+     - These outputs were registers before the change. The shares hold their units' clock trees,
+       tighten the drivers, and were met in the layouts of ``kh_deliver`` and ``kh_safety``.
+     - ``make pnr``
+   * - U9
+     - The cache result into delivery, decode into the cache's fill and the restart into the
+       return stack were left open.
+     - Medium
+     - The skew limit of the clock tree (``tools/README.rst``) took the clock insertion of
+       ``kh_bpu`` from 491 ps to 294 ps and that of the cache from 454 ps to 332 ps at the slow
+       corner, and delivery's cache path was shortened. The layouts give the remaining figures.
+     - ``make pnr``, ``make pnr-top``
+   * - U10
+     - The back end's redirect becomes a net from the block port to six units that no layout
+       times, and the cache holds the result of every block end.
+     - Low
+     - The net is timed by ``make pnr-top`` without wires, as every top-level net is (known issue
+       ``pnr_top_timing``).
+     - ``make pnr-top``
