@@ -38,6 +38,7 @@ LINE_PATTERNS = {
     "cross": re.compile(rf"^cross (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
     "searched": re.compile(r"^searched (\w+) (setup|hold) (\d+)$"),
     "glue": re.compile(rf"^glue (\w+) (setup|hold) (\w+) (\w+) {NUMBER} (\S+) (\S+)$"),
+    "top_cells": re.compile(r"^top_cells (\d+)$"),
     "insertion": re.compile(rf"^insertion (\w+) {NUMBER} {NUMBER} {NUMBER} (\d+)$"),
     "latency": re.compile(rf"^latency (\w+) {NUMBER}$"),
     "end": re.compile(r"^end$"),
@@ -53,7 +54,7 @@ def parse_timing(path, corner):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     result = {"laid": {}, "missing": {}, "linked": {}, "slack": {}, "cross": [], "searched": {}, "glue": {},
-              "insertion": {}, "latency": {}, "end": False}
+              "insertion": {}, "latency": {}, "top_cells": None, "end": False}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line:
@@ -87,6 +88,8 @@ def parse_timing(path, corner):
         elif kind == "glue":
             mode, check, start, end, slack, start_pin, end_pin = fields
             result["glue"][(mode, check)] = (start, end, float(slack), start_pin, end_pin)
+        elif kind == "top_cells":
+            result["top_cells"] = int(fields[0])
         elif kind == "insertion":
             result["insertion"][fields[0]] = tuple(float(value) for value in fields[1:4]) + (int(fields[4]),)
         elif kind == "latency":
@@ -95,7 +98,11 @@ def parse_timing(path, corner):
             result["end"] = True
     if not result["end"]:
         raise ReportError(f"{path} ends early: the timing run stopped, see its log")
-    for table in ("slack", "glue", "searched"):
+    if result["top_cells"] is None:
+        raise ReportError(f"{path}: no top_cells line")
+    # Paths through top-level cells exist only when the top level holds cells
+    tables = ("slack", "glue", "searched") if result["top_cells"] > 0 else ("slack", "searched")
+    for table in tables:
         checks = GLUE_CHECKS if table == "glue" else CHECKS
         missing = [f"{mode} {check}" for mode in MODES for check in checks if (mode, check) not in result[table]]
         if missing:
@@ -232,12 +239,17 @@ def main():
     for corner, timing in timings.items():
         for mode in MODES:
             for check in GLUE_CHECKS:
+                if (mode, check) not in timing["glue"]:
+                    continue
                 start, end, slack, start_pin, end_pin = timing["glue"][(mode, check)]
                 rows.append([corner, mode, check, start, end, f"{slack:.2f}", start_pin, end_pin])
     if rows:
         lines.append("Worst path through a cell of the top level")
         lines += ["  " + line for line in table(["corner", "clock", "check", "start", "end", "slack", "startpoint",
                                                  "endpoint"], rows)]
+        lines.append("")
+    elif all(timing["top_cells"] == 0 for timing in timings.values()):
+        lines.append("The top level holds no cell, so no path runs through one.")
         lines.append("")
 
     # Only the sign-off figures fail the run

@@ -138,13 +138,17 @@ proc report_glue {mode check glue_pins} {
  [get_full_name $start] [get_full_name $end]"
 }
 
-# Leaf cells of the top level
+# Leaf cells of the top level. kh_ifu holds only connections today, so the count is recorded and
+# the paths through top-level cells are searched only when there are some.
 set glue_pins {}
+set glue_cells 0
 foreach cell [get_cells *] {
   if {![string match u_* [get_full_name $cell]]} {
+    incr glue_cells
     lappend glue_pins {*}[get_pins -of_objects $cell]
   }
 }
+puts $data "top_cells $glue_cells"
 
 # Report one clock mode
 proc report_mode {mode glue_pins} {
@@ -154,7 +158,9 @@ proc report_mode {mode glue_pins} {
   puts $data "slack $mode hold [format %.2f [worst_slack -min]]"
   foreach check {setup hold} {
     report_crossings $mode $check
-    report_glue $mode $check $glue_pins
+    if {[llength $glue_pins] > 0} {
+      report_glue $mode $check $glue_pins
+    }
   }
   set report [file join $out_dir paths_${corner}_$mode.rpt]
   report_checks -path_delay max -group_path_count 5 > $report
