@@ -612,8 +612,9 @@ edited copies of the top level.
      - The cells of the top level (the safe-state synchronizer, the flush AND and OR, the fill AND)
        are timed by no layout run.
      - High
-     - Not changed. ``make synth`` times them in the flat block with an ideal clock.
-     - Known issue ``pnr_top_level_cells``
+     - The synchronizer moved into ``kh_safety`` and the gates into ``kh_uop_cache``, so every
+       cell is laid out with a unit (Review of the timing change).
+     - ``make pnr``
    * - P4
      - The README still gave every unit port the earlier flat shares.
      - Medium
